@@ -169,6 +169,7 @@ package csh_pkg;
     logic                  bank;
     logic                  advance;
     logic                  epoch;
+    logic                  start;
     logic                  reseed;
     logic [CHIP_W-1:0]     chip;
     logic [TAP_FRAC_W-1:0] frac;

@@ -1,0 +1,492 @@
+Interface specification
+=======================
+
+csh_gnss is the baseband of a multi-constellation GNSS receiver. It takes complex
+8-bit samples from up to three RF bands, correlates them in time-multiplexed
+correlator lanes against locally generated codes, closes the carrier and code
+tracking loops in hardware, and writes measurement records and prompt dumps into
+rings in system memory. Software configures it through an AXI4-Lite slave.
+
+This chapter specifies everything that can be seen at the ports and registers.
+The unit chapters describe how each unit is built and give the arithmetic of
+the units whose outputs are checked bit for bit.
+
+Builds
+------
+
+The block has one top module, ``csh_gnss``, with the parameter ``LargeBuild``.
+
+=========================  ==============  ==============
+Item                       Large build     Small build
+=========================  ==============  ==============
+``LargeBuild``             1               0
+Bands                      A, B, C         A, B
+Correlator lanes           6               2
+Channels                   84              28
+Acquisition MAC lanes      1,024           256
+FFT pipelines              4               1
+=========================  ==============  ==============
+
+Channel ``c`` is served by lane ``c / 14`` in slot ``c mod 14``.
+
+Ports
+-----
+
+===================  =====  =====  ===============  ==============================================
+Port                 Dir    Width  Clock            Description
+===================  =====  =====  ===============  ==============================================
+clk_i                in     1      core             Core clock, 572.88 MHz
+rst_ni               in     1      async            Core reset, active low
+band_clk_i[b]        in     1      band b           Sample clock of band b, 40.92 MHz
+band_rst_ni[b]       in     1      async            Reset of band b's sample domain, active low
+band_valid_i[b]      in     1      band b           A sample is present on this edge
+band_i_i[b]          in     8      band b           In-phase sample, two's complement
+band_q_i[b]          in     8      band b           Quadrature sample, two's complement
+band_agc_o[b]        out    6      band b           AGC word to the RF front end
+s_axil_*             both   \-     core             AXI4-Lite slave, 20-bit address, 32-bit data
+m_axi_aw*/w*/b*      both   \-     core             AXI4 write master, 40-bit address, 64-bit data
+event_mark_i         in     1      async            Event mark, rising edge is timestamped
+pps_o                out    1      core             One pulse per second output
+irq_o                out    5      core             Level interrupts, one per group
+===================  =====  =====  ===============  ==============================================
+
+Band ``b`` numbers 0 for band A (L1/E1 and B1/E2), 1 for band B (L5/E5a) and 2 for
+band C (E5b/B2).
+
+The AXI4 master has write channels only. ``m_axi_awid_o`` is always 0,
+``m_axi_awsize_o`` is 3 (8 bytes), ``m_axi_awburst_o`` is INCR,
+``m_axi_awcache_o`` is 0011 and ``m_axi_awprot_o`` is 000. ``m_axi_wstrb_o`` is
+all ones. ``s_axil_awprot_i`` and ``s_axil_arprot_i`` are ignored.
+
+The core clock and every band clock must be derived from one reference, so they
+are frequency-locked with an unknown phase. The sample FIFOs absorb phase and
+jitter only. A band that delivers samples at a rate other than one per 14 core
+cycles on average will underflow or overflow its FIFO and is reported as faulty.
+
+Clock and reset domains
+-----------------------
+
+=============  ==============  =================  ==================================================
+Domain         Clock           Reset              Contents
+=============  ==============  =================  ==================================================
+core           ``clk_i``       ``rst_ni``         everything except the items below
+band b         ``band_clk_i``  ``band_rst_ni[b]`` FIFO write side, sequence counter, AGC output register
+=============  ==============  =================  ==================================================
+
+Both resets are asserted asynchronously and released synchronously inside the
+block. The core reset is released two core cycles after ``rst_ni`` rises.
+
+A core reset alone returns every core register to its reset value, stops every
+channel, clears the rings' hardware state and drops every outstanding AXI
+transaction of the master. While it is asserted the AXI4-Lite slave accepts
+nothing (all ready outputs are low), the master drives no valid, the AGC words
+keep their last values and every band FIFO write side is held in reset, so no
+sample is accepted. When it is released, the time base restarts at round 0 and
+each band waits until its FIFO is half full before it delivers samples.
+
+A reset of band ``b`` alone clears that band's FIFO and its write-side sequence
+counter and sets ``band_agc_o[b]`` to its reset value (0x20). Samples presented
+while it is asserted are not stored. In the core domain the band delivers
+invalid samples from the first round in which the reset is seen until the FIFO
+is half full again, and counts one fault. Every other band and every channel on
+other bands are unaffected.
+
+Time base and rounds
+--------------------
+
+The core works in rounds of 14 core cycles. A round is never stalled. Cycle
+``k`` of a round is slot ``k``. The first cycle after the core reset is released
+is slot 0 of round 0. The round index is a 48-bit counter, and the sample index
+of a sample is the index of the round that carries it.
+
+Every band delivers exactly one sample to every round: the next FIFO entry, or
+an invalid sample when the band has a fault. The latency from a band's FIFO to
+the correlators is the same for every band, so all bands in one round carry the
+same sample index.
+
+Round samples are requantized to 3 bits. The three bits ``{s, m1, m0}`` stand
+for the value ``(s ? -1 : 1) * (2 * m + 1)``, so the levels are ±1, ±3, ±5 and
+±7. A sample carries two flags: ``valid`` is low for a substitute sample during
+a band fault, and ``blanked`` is high for a sample removed by pulse blanking.
+Neither kind of sample contributes to a correlation.
+
+A measurement epoch is a round whose index is ``EPOCH_FIRST + k * EPOCH_PERIOD``
+for ``k >= 0`` while epochs are enabled. Every lane latches every channel in
+that round.
+
+Channels
+--------
+
+Channel state
+~~~~~~~~~~~~~
+
+Every channel is in one of four states.
+
+=========  =====  ==========================================================================
+State      Code   Behaviour
+=========  =====  ==========================================================================
+Idle       0      NCOs hold, nothing is accumulated, updates are discarded
+Armed      1      Waiting for the start sample of a committed configuration
+Pre-roll   2      NCOs advance, the code NCO counts to the first code epoch, nothing accumulates
+Tracking   3      NCOs advance, correlations accumulate, dumps are produced at code epochs
+=========  =====  ==========================================================================
+
+Configuration banks and commits
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each channel has a shadow row of registers and two configuration banks in its
+lane. Software writes the shadow row, then writes the channel number to the
+``COMMIT`` register. The commit copies the whole row into the channel's standby
+bank in one operation and arms the channel. The ``COMMIT`` write is answered
+when the lane has taken the commit, at most 40 core cycles after the write
+handshake. Shadow writes after that belong to the next commit.
+
+An armed commit applies as follows.
+
+* Idle or armed channel: the channel becomes armed and waits for
+  ``start_index``. At the first pass in a round ``r`` with ``r - start_index >= 0``
+  (48-bit two's complement difference), the bank becomes active, the
+  generation increments, the code phase is set to ``start_chip`` and
+  ``start_frac``, both frequency words are loaded from the bank, and the channel
+  enters pre-roll with sample ``r`` as its first sample. When ``r`` is later
+  than ``start_index`` (the index had already passed when the commit arrived)
+  the channel starts at ``r`` all the same, the measurement flag
+  ``late_start`` is set and a ``commit_error`` interrupt is raised.
+* Pre-roll or tracking channel: the commit applies at the channel's next code
+  epoch. The bank becomes active from the first sample of the new code period,
+  the generation increments, an open integration is closed there, and the
+  frequency words are loaded only when ``load_freq`` is set. When ``disable_ch``
+  is set, the channel becomes idle at that epoch instead.
+
+A second commit to a channel whose first commit has not applied replaces it.
+The first never applies and the generation increments once. The standby bank
+is never written while a pass of the same slot is in the lane pipeline, so a
+bank is never half one commit and half another.
+
+The command ``disable now`` (``COMMIT`` with the command bit set) acts at the
+channel's next pass in any state. An open integration is closed as a truncated
+dump with the current sample as its index, any armed commit is dropped, and the
+channel becomes idle. The generation does not change.
+
+The generation is an 8-bit counter per channel, reset to 0, incremented by
+every applied commit. It is stamped into every dump, update and measurement
+entry.
+
+The carrier phase and carrier cycle count are never written by a commit. They
+hold while a channel is idle or armed and continue from their last value when
+the channel starts again. Only carrier slews jump them.
+
+Per-sample processing
+~~~~~~~~~~~~~~~~~~~~~
+
+A channel in pre-roll or tracking processes one sample per round, from the band
+selected by its active bank. Its live state holds, for the current sample
+``r``, the carrier phase ``{carr_cycles, carr_frac}`` (a 64-bit two's complement
+value in carrier cycles with 32 fractional bits), the code phase ``chip`` (0 to
+``len_m1``) and ``code_frac`` (32 fractional bits of a chip), the frequency words
+``carr_freq`` (signed, cycles per sample times 2^32) and ``code_freq`` (unsigned,
+chips per sample times 2^32, less than 2^31), and the slew remainder.
+
+1. Carrier wipeoff. With ``p = carr_frac[31:26]``, ``C = round(15 * cos(2*pi*(p + 0.5)/64))``
+   and ``S = round(15 * sin(2*pi*(p + 0.5)/64))`` (rounding half away from zero),
+   ``Iw = I*C + Q*S`` and ``Qw = Q*C - I*S``, where ``I`` and ``Q`` are the
+   3-bit sample values. ``Iw = Qw = 0`` when the sample is invalid or blanked.
+2. Code taps. The code generator supplies the value ``t_k`` in {-1, 0, +1} of each
+   tap ``k`` (VE, E, P, L, VL) at the code phase of sample ``r``, as given in the
+   code generator chapter.
+3. Accumulation, in tracking only: ``acc_k.i += t_k * Iw`` and
+   ``acc_k.q += t_k * Qw``, 32-bit signed.
+4. Updates that apply at this pass (below) take effect.
+5. Carrier advance: ``{carr_cycles, carr_frac} += sign_extend(carr_freq) + slew``,
+   where ``slew`` is a carrier slew applied at this pass, else 0.
+6. Code advance by ``code_freq + extra - reduce`` (see slews): ``code_frac`` takes
+   the low 32 bits and the carry increments ``chip``. When ``chip`` passes
+   ``len_m1`` it becomes 0, and the next sample ``r + 1`` is the first sample of a
+   new code period. This is a code epoch at ``r + 1``.
+
+Code epochs and dumps
+~~~~~~~~~~~~~~~~~~~~~
+
+The code epoch that ends pre-roll starts tracking: the code generator seeds
+from the active bank, the period count is set to 0, and the first integration
+starts at that epoch with the flag ``first``. Each later epoch increments the
+32-bit period count.
+
+An integration holds ``int_periods`` code periods (1 after a start, then set by
+integration-control updates, 1 to 20). A dump closes it at a code epoch when
+the number of periods reaches ``int_periods``, when a commit applies there, when
+an integration-control update applies there, or when the channel is disabled.
+The dump's index is the sample index of the epoch (the first sample that is not
+part of the dump), so a dump of samples ``a`` to ``r`` has index ``r + 1``.
+
+===============  ===========================================================================
+Dump field       Meaning
+===============  ===========================================================================
+chan, gen        Channel and the generation under which every sample of the dump was taken
+index            Sample index of the closing epoch
+samples          Number of samples in the dump
+period_count     Period count of the code period starting at ``index``
+carr_freq        Carrier frequency word used for the last sample of the dump
+code_freq        Code frequency word used for the last sample of the dump
+acc[k]           The ten sums
+truncated        Closed by a commit, an integration-control update or a disable with fewer
+                 periods than ``int_periods``
+invalid          At least one sample of the dump was invalid (band fault)
+first            First dump after the start of tracking
+slew             A code slew remainder was non-zero for at least one sample of the dump
+reseed           The loop integrators must be re-seeded (see Updates)
+===============  ===========================================================================
+
+Updates
+~~~~~~~
+
+The loop engine, the lock unit, the dump manager and the host (through the
+channel manager) send update records to the lanes. A record names a channel, a
+generation and an apply sample index. Each field group applies only where its
+valid bit is set.
+
+========================  ==================================================================
+Field group               Effect at the applying pass
+========================  ==================================================================
+carr_freq, code_freq      Replace the frequency words, used from the advance of this pass on
+code_slew                 Added to the slew remainder (signed, units of 2^-24 chip)
+carr_slew                 Added to the carrier phase at this pass (signed, units of 2^-32 cycle)
+cn0, lock                 Replace the values reported in measurement entries
+int_periods, sec_index    Apply at the first code epoch at or after the apply index
+========================  ==================================================================
+
+A record applies at the channel's pass in round ``apply_index``. A record that
+reaches the lane after that pass applies at the next pass and sets the
+measurement flag ``late_update``, and the ``loop_late`` interrupt is raised.
+The loop engine and the lock unit set ``apply_index`` to the dump index plus
+T_apply, and T_apply is 256 rounds.
+
+Every applied carrier or code slew increments the channel's 8-bit slew count.
+A code slew is carried out through the code NCO, so the code phase never steps
+back and never advances more than one chip per round. While the remainder is
+positive, ``extra = min(remainder, 2^30)`` in units of 2^-32 chip is added to the
+advance. While it is negative, ``reduce = min(-remainder, code_freq)`` is taken
+from it, so a backward slew holds the code phase. The remainder moves toward
+zero by the same amount.
+
+Each channel has a reseed generation. An applied commit that loads the
+frequency words (``load_freq``), asks for a loop reset (``loop_reset``) or starts
+the channel sets the reseed generation to the new generation and sets the
+channel's reseed flag. Every dump carries the flag, and it is cleared when a
+dump that is not truncated has been produced, because that is the dump from
+which the loop engine re-seeds its integrators. A record with ``host`` low whose
+generation is older than the reseed generation (8-bit modular compare) is
+discarded whole and counted, and so is every record for an idle or armed
+channel. Commits without those bits leave the loop running, and its updates are
+applied as usual.
+
+When several records of one field group are waiting for the same channel, the
+newer replaces the older.
+
+Measurement entries
+~~~~~~~~~~~~~~~~~~~
+
+In a measurement epoch round every channel writes its entry at its pass, unless
+the ring DMA still holds the previous epoch's entries, in which case the epoch
+is skipped for every channel. The entry shows the state at the start of the
+pass, before the updates and the advance of that pass. ``blanked`` counts the
+blanked samples taken by the channel since the last latched epoch (the epoch's
+own sample counts toward the next one), and the flags are those seen since the
+last latched epoch.
+
+Registers
+---------
+
+Every register is 32 bits wide at a 4-byte aligned byte address. An access to
+an address that no unit decodes returns DECERR. An illegal access (a write to a
+read-only register, a read of a write-only register, an unaligned address, an
+unused offset inside a unit's window or a unit that does not answer within 64
+cycles) returns SLVERR and changes nothing. A 48-bit value is read low word
+first, and reading the low word latches the high word.
+
+===================  ==================  ================================================
+Base                 Size                Contents
+===================  ==================  ================================================
+0x00000              4 KiB               Global registers and interrupt controller
+0x01000              4 KiB               Time base
+0x02000              256 B per band      Band interface of band b at 0x02000 + 0x100*b
+0x03000              4 KiB               Mitigation (not built, DECERR)
+0x04000              4 KiB               Ring DMA
+0x05000              4 KiB               Dump manager
+0x06000              4 KiB               Lock and C/N0
+0x07000              4 KiB               Acquisition (not built, DECERR)
+0x08000              4 KiB               Channel manager
+0x10000              256 B per channel   Shadow row of channel c at 0x10000 + 0x100*c
+0x20000              512 B per channel   Loop engine, channel c at 0x20000 + 0x200*c
+0x2F000              4 KiB               Loop engine global registers
+0x40000              128 KiB             Code RAMs (not built, DECERR)
+===================  ==================  ================================================
+
+The register tables of each unit follow.
+
+.. include:: regs/host_if.rst
+.. include:: regs/timebase.rst
+.. include:: regs/band_if.rst
+.. include:: regs/ring_dma.rst
+.. include:: regs/dump_mgr.rst
+.. include:: regs/lock_cn0.rst
+.. include:: regs/chan_mgr.rst
+.. include:: regs/loop_engine.rst
+
+Shadow row
+~~~~~~~~~~
+
+Word ``k`` of a shadow row (offset ``4*k``) holds bits ``[32*k+31:32*k]`` of the
+channel configuration record. Words 19 to 63 are reserved and read as 0.
+
+=====================  ===========  ========================================================
+Field                  Bits         Meaning
+=====================  ===========  ========================================================
+code.src               591          0 LFSR code, 1 memory code (not built, treated as LFSR)
+lfsr[1].galois         590          Register B form, 0 Fibonacci, 1 Galois
+lfsr[1].len_m1         589:585      Register B length minus one
+lfsr[1].taps           584:560      Register B feedback taps
+lfsr[1].out_mask       559:535      Register B output mask
+lfsr[1].init0          534:510      Register B initial state, first segment
+lfsr[1].init1          509:485      Register B initial state, second segment
+lfsr[0].galois         484          Register A form
+lfsr[0].len_m1         483:479      Register A length minus one
+lfsr[0].taps           478:454      Register A feedback taps
+lfsr[0].out_mask       453:429      Register A output mask
+lfsr[0].init0          428:404      Register A initial state, first segment
+lfsr[0].init1          403:379      Register A initial state, second segment
+code.len_m1            378:365      Code length in chips minus one
+code.seg_en            364          Second segment enabled
+code.seg_chip          363:350      First chip of the second segment
+code.sec_en            349          Secondary code enabled
+code.sec_len_m1        348:342      Secondary code length minus one
+code.sec_code          341:214      Secondary code, bit i is applied to period i
+code.boc               213          BOC(1,1) shaping
+tap_off[4] (VL)        212:203      Tap offset, signed, units of 1/256 chip
+tap_off[3] (L)         202:193
+tap_off[2] (P)         192:183
+tap_off[1] (E)         182:173
+tap_off[0] (VE)        172:163
+band                   162:161      Band of the channel
+disable_ch             160          The commit returns the channel to idle
+load_freq              159          The commit loads both frequency words
+loop_reset             158          The commit re-seeds the loops
+carr_freq              157:126      Carrier frequency word
+code_freq              125:94       Code frequency word
+start_index            93:46        Start sample index
+start_chip             45:32        Start chip
+start_frac             31:0         Start chip fraction
+=====================  ===========  ========================================================
+
+Ring records
+------------
+
+Each ring is a circular buffer of 64-bit words in system memory. Word ``k`` of
+a record is bits ``[64*k+63:64*k]`` of its record structure and is written at
+byte offset ``8*k`` from the record's start (little-endian).
+
+Measurement record
+~~~~~~~~~~~~~~~~~~
+
+Two header words, then one five-word entry per channel in channel order.
+
+===========  ======  =========  ================================================
+Field        Word    Bits       Meaning
+===========  ======  =========  ================================================
+index        0       47:0       Sample index of the measurement epoch
+rtype        0       63:56      0x01
+skipped      1       15:0       Epochs skipped since the last written record
+band_fault   1       23:16      Bit b set when band b had a fault since the last epoch
+channels     1       31:24      Number of entries
+epoch_count  1       63:32      Number of the epoch, counting from 0
+===========  ======  =========  ================================================
+
+=============  ======  =========  ================================================
+Entry field    Word    Bits       Meaning
+=============  ======  =========  ================================================
+carr_frac      0       31:0       Carrier phase fraction
+carr_cycles    0       63:32      Carrier cycle count
+chip_frac      1       31:0       Code phase fraction of a chip
+period_count   1       63:32      Code period count
+code_freq      2       31:0       Code frequency word
+carr_freq      2       63:32      Carrier frequency word
+blanked        3       31:0       Blanked samples since the last latched epoch
+cn0            3       47:32      C/N0 in dB-Hz, unsigned 8.8 fixed point
+chip           3       61:48      Chip index
+chan           4       6:0        Channel number
+state          4       35:34      Channel state
+lock           4       39:36      Lock flags: carr_lock, freq_lock, code_lock, sync (bit 39)
+flags          4       47:40      late_start (47), slew_active, band_fault, late_update, discarded (43)
+slew_count     4       55:48      Slews applied, modulo 256
+gen            4       63:56      Generation
+=============  ======  =========  ================================================
+
+Prompt record
+~~~~~~~~~~~~~
+
+=============  ======  =========  ================================================
+Field          Word    Bits       Meaning
+=============  ======  =========  ================================================
+index          0       47:0       Dump index
+gen            0       55:48      Generation
+rtype          0       63:56      0x02
+samples        1       19:0       Samples in the dump
+flags          1       52:48      reseed (52), slew, first, invalid, truncated (48)
+chan           1       62:56      Channel
+p_q            2       31:0       Prompt quadrature sum
+p_i            2       63:32      Prompt in-phase sum
+period_count   3       63:32      Period count
+=============  ======  =========  ================================================
+
+Acquisition record
+~~~~~~~~~~~~~~~~~~
+
+Four words. The acquisition engine is not built, so no record is written to
+this ring yet.
+
+Interrupts
+----------
+
+Every source sets its pending bit in ``IRQ_PENDING`` with a one-cycle pulse.
+``irq_o[g]`` is high while any pending and enabled source of group ``g`` is set.
+
+=====  ===============  ======  =====================================================
+Bit    Source           Group   Event
+=====  ===============  ======  =====================================================
+0      meas_written     0       A measurement record was written (all beats OKAY)
+1      meas_skipped     0       A measurement epoch was skipped
+2      prompt_written   1       A prompt record was written
+3      prompt_dropped   1       A prompt record was dropped because its FIFO was full
+4      acq_done         2       An acquisition finished (not built)
+5      ring_error       3       A ring stopped on an AXI error response
+6      band_fault       3       A band delivered substitute samples
+7      loop_late        3       An update applied after its apply index
+8      dump_overflow    3       A lane dump buffer overflowed
+9      commit_error     3       A channel started late
+10     pps              4       The 1PPS output rose
+11     event_mark       4       An event mark was timestamped
+12     lock_change      4       A lock flag of a channel changed
+13     event_overflow   4       An event mark was lost because its FIFO was full
+=====  ===============  ======  =====================================================
+
+Requests that meet
+------------------
+
+=============================================================  ==============================================================
+Case                                                           Outcome
+=============================================================  ==============================================================
+A commit arms a channel on the same sample as its code epoch   The commit applies at that epoch when the lane took it before
+                                                               the channel's pass in that round, and at the next epoch
+                                                               otherwise. It never applies half.
+A commit and a neighbour's dump on the same sample             Independent. The neighbour's dump is unaffected.
+A replacing commit before the first applies                    The first never applies. The generation increments once.
+A commit and a loop update on the same sample                  The update applies first (step 4), then the commit at the
+                                                               epoch. Updates older than a frequency-loading commit are
+                                                               discarded.
+Disable now while a commit is armed                            The commit is dropped and the channel becomes idle.
+A measurement epoch while the previous record is being read    The epoch is skipped for every channel and counted.
+Ring full                                                      The record is dropped and counted, nothing is overwritten.
+AXI error response on a ring                                   That ring stops, the others go on.
+Two update records of one group for one channel                The newer replaces the older.
+A host register write and a hardware update of one field       Stated in each unit's register table.
+=============================================================  ==============================================================
