@@ -204,6 +204,47 @@ chips per sample times 2^32, less than 2^31), and the slew remainder.
    ``len_m1`` it becomes 0, and the next sample ``r + 1`` is the first sample of a
    new code period. This is a code epoch at ``r + 1``.
 
+Code sequence and taps
+~~~~~~~~~~~~~~~~~~~~~~
+
+The code of a bank is the chip sequence ``c[0]`` to ``c[L-1]`` with
+``L = len_m1 + 1``. Two registers, A (``lfsr[0]``) and B (``lfsr[1]``), each of
+``n = len_m1 + 1`` bits (at most 25), are loaded with their ``init0`` values at
+chip 0. At chip ``seg_chip``, when ``seg_en`` is set, both are loaded with their
+``init1`` values instead of stepping into that chip. Chip ``k`` is
+``parity(A & out_mask_A) ^ parity(B & out_mask_B)``, and then both registers
+step. A register whose output mask is zero contributes nothing, so a single
+register code leaves the other mask at zero.
+
+A register ``s[n-1:0]`` steps as follows. Bits at and above ``n`` are always 0.
+
+* Fibonacci (``galois = 0``): ``s = {s[n-2:0], parity(s & taps)}``. Stage ``i`` of a
+  textbook register numbered from 1 is bit ``i-1``, so the GPS C/A G1 register
+  (1 + x^3 + x^10) has taps at bits 2 and 9 and its output at bit 9.
+* Galois (``galois = 1``): ``s = {s[n-2:0], 0} ^ (s[n-1] ? taps : 0)``.
+
+A chip value ``v`` is ``c[k]`` XOR the secondary bit ``sec_code[j]`` of its code
+period when ``sec_en`` is set, where ``j`` counts code periods from 0 at the
+start of tracking or at the epoch where a commit applied, modulo
+``sec_len_m1 + 1``. Bit value 0 stands for +1 and 1 for -1.
+
+The code generator keeps three chips around the prompt chip ``n``: ``n-1``, ``n``
+and ``n+1``, each tagged with the bank it came from. For sample ``r`` with
+fraction ``f = code_frac[31:24]`` and tap offset ``o_k`` (signed, clamped to
+-256 to +256), let ``x = f + o_k`` as a signed integer. The tap reads chip
+``n + floor(x / 256)`` (so -1, 0 or +1), and with BOC(1,1) its sign is inverted
+when bit 7 of ``x`` is set (the second half of the chip). The tap is 0 when
+that chip is not known (chip ``n-1`` at the first sample of tracking) or when
+its bank differs from the bank of chip ``n``. The tap offsets are those of the
+bank of chip ``n``.
+
+At the epoch that ends pre-roll, and at an epoch where a commit applies, the
+three chips are replaced by chip ``L-1`` of the old sequence (unknown at a
+start), chip 0 and chip 1 of the active bank. At every other epoch chip 0 of
+the next period comes from the same bank, because the lookahead chip was
+generated from it. Memory codes are not built, and a bank with ``code.src = 1``
+is run as an LFSR code.
+
 Code epochs and dumps
 ~~~~~~~~~~~~~~~~~~~~~
 
