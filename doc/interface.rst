@@ -110,6 +110,13 @@ for the value ``(s ? -1 : 1) * (2 * m + 1)``, so the levels are ±1, ±3, ±5 an
 a band fault, and ``blanked`` is high for a sample removed by pulse blanking.
 Neither kind of sample contributes to a correlation.
 
+Each band interface has a read-only 48-bit register ``START_INDEX`` that holds
+the index of the round that carried the first valid sample after the band last
+started or re-centred. A testbench or a software receiver that starts its
+samples after both resets are released uses it to tie every input sample to
+its sample index: the ``k``-th sample written after that point is carried by
+round ``START_INDEX + k`` until the next fault.
+
 A measurement epoch is a round whose index is ``EPOCH_FIRST + k * EPOCH_PERIOD``
 for ``k >= 0`` while epochs are enabled. Every lane latches every channel in
 that round.
