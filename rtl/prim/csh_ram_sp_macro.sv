@@ -1,0 +1,113 @@
+`include "csh_assert.svh"
+
+module csh_ram_sp_macro #(
+    parameter int unsigned Kind  = 0,
+    parameter int unsigned AddrW = 8,
+    parameter int unsigned Width = 256
+) (
+    input  logic             clk_i,
+    input  logic             ce_i,
+    input  logic             we_i,
+    input  logic [AddrW-1:0] addr_i,
+    input  logic [Width-1:0] wdata_i,
+    output logic [Width-1:0] rdata_o
+);
+
+  case (Kind)
+    0: begin : g_256x256
+      fakeram7_256x256 u_ram (
+          .clk    (clk_i),
+          .ce_in  (ce_i),
+          .we_in  (we_i),
+          .addr_in(addr_i),
+          .wd_in  (wdata_i),
+          .rd_out (rdata_o)
+      );
+    end
+    1: begin : g_2048x39
+      fakeram7_2048x39 u_ram (
+          .clk    (clk_i),
+          .ce_in  (ce_i),
+          .we_in  (we_i),
+          .addr_in(addr_i),
+          .wd_in  (wdata_i),
+          .rd_out (rdata_o)
+      );
+    end
+    2: begin : g_256x32
+      fakeram7_256x32 u_ram (
+          .clk    (clk_i),
+          .ce_in  (ce_i),
+          .we_in  (we_i),
+          .addr_in(addr_i),
+          .wd_in  (wdata_i),
+          .rd_out (rdata_o)
+      );
+    end
+    3: begin : g_64x256
+      fakeram7_64x256 u_ram (
+          .clk    (clk_i),
+          .ce_in  (ce_i),
+          .we_in  (we_i),
+          .addr_in(addr_i),
+          .wd_in  (wdata_i),
+          .rd_out (rdata_o)
+      );
+    end
+    4: begin : g_128x64
+      fakeram7_128x64 u_ram (
+          .clk    (clk_i),
+          .ce_in  (ce_i),
+          .we_in  (we_i),
+          .addr_in(addr_i),
+          .wd_in  (wdata_i),
+          .rd_out (rdata_o)
+      );
+    end
+    5: begin : g_256x34
+      fakeram7_256x34 u_ram (
+          .clk    (clk_i),
+          .ce_in  (ce_i),
+          .we_in  (we_i),
+          .addr_in(addr_i),
+          .wd_in  (wdata_i),
+          .rd_out (rdata_o)
+      );
+    end
+    6: begin : g_64x21
+      fakeram7_64x21 u_ram (
+          .clk    (clk_i),
+          .ce_in  (ce_i),
+          .we_in  (we_i),
+          .addr_in(addr_i),
+          .wd_in  (wdata_i),
+          .rd_out (rdata_o)
+      );
+    end
+    7: begin : g_64x25
+      fakeram7_64x25 u_ram (
+          .clk    (clk_i),
+          .ce_in  (ce_i),
+          .we_in  (we_i),
+          .addr_in(addr_i),
+          .wd_in  (wdata_i),
+          .rd_out (rdata_o)
+      );
+    end
+    default:
+    begin : g_64x28
+      fakeram7_64x28 u_ram (
+          .clk    (clk_i),
+          .ce_in  (ce_i),
+          .we_in  (we_i),
+          .addr_in(addr_i),
+          .wd_in  (wdata_i),
+          .rd_out (rdata_o)
+      );
+    end
+  endcase
+
+  `CSH_ASSERT_STATIC(KindKnown, Kind <= 8)
+  `CSH_ASSERT(WriteAddrKnown, ce_i && we_i |-> !$isunknown(addr_i), clk_i, 1'b1)
+
+endmodule
