@@ -1,0 +1,18 @@
+# Team tools, reached from the Makefile only through these variables.
+
+# simulator: one run compiles and simulates; fields in braces are filled per test
+SIM := poppy
+SIM_TEMPLATE := $(SIM) sim --timescale 1ns/1ps -I {incdir} -f {files} --top {top} --seed {seed} {random_init}
+# random start state of the design under test, in two states
+SIM_RANDOM_INIT := --two-state=random:{seed}
+SIM_RANDOM_MODULE := --two-state-module {module}
+# files whose modules are never tops
+SIM_LIBRARY_FILE := -v {file}
+# lines of the log that mark a failed check, an assertion or a fatal stop
+SIM_ERROR_RE := ^(ERROR|FATAL)\b|^%?[Ee]rror\b
+
+# synthesis, reading the design for latches, loops and bad drivers
+SYNTH := gatesyn
+ELAB := $(ROOT)/tools/elab.sh
+
+export SIM_TEMPLATE SIM_RANDOM_INIT SIM_RANDOM_MODULE SIM_LIBRARY_FILE SIM_ERROR_RE SYNTH
