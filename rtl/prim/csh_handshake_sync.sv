@@ -1,7 +1,8 @@
 `include "csh_assert.svh"
 
 module csh_handshake_sync #(
-    parameter int unsigned Width = 1
+    parameter int unsigned      Width      = 1,
+    parameter logic [Width-1:0] ResetValue = '0
 ) (
     input  logic             src_clk_i,
     input  logic             src_rst_ni,
@@ -15,10 +16,12 @@ module csh_handshake_sync #(
     output logic [Width-1:0] dst_data_o
 );
 
-  // either reset holds both sides, so request and acknowledge restart equal
+  // either reset holds both sides of the protocol, so request and acknowledge restart
+  // equal, while the output word follows only its own reset
   logic both_rst_n;
   logic src_rst_n;
   logic dst_rst_n;
+  logic dst_data_rst_n;
 
   assign both_rst_n = src_rst_ni & dst_rst_ni;
 
@@ -32,6 +35,12 @@ module csh_handshake_sync #(
       .clk_i (dst_clk_i),
       .rst_ni(both_rst_n),
       .rst_no(dst_rst_n)
+  );
+
+  csh_rst_sync u_dst_data_rst_sync (
+      .clk_i (dst_clk_i),
+      .rst_ni(dst_rst_ni),
+      .rst_no(dst_data_rst_n)
   );
 
   logic             src_live_q;
@@ -89,13 +98,17 @@ module csh_handshake_sync #(
     if (!dst_rst_n) begin
       ack_q       <= 1'b0;
       dst_valid_q <= 1'b0;
-      dst_data_q  <= '0;
     end else begin
       ack_q       <= req_sync;
       dst_valid_q <= dst_take;
-      if (dst_take) begin
-        dst_data_q <= src_data_q;
-      end
+    end
+  end
+
+  always_ff @(posedge dst_clk_i or negedge dst_data_rst_n) begin
+    if (!dst_data_rst_n) begin
+      dst_data_q <= ResetValue;
+    end else if (dst_take) begin
+      dst_data_q <= src_data_q;
     end
   end
 
