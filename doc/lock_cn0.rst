@@ -1,0 +1,240 @@
+Lock and C/N0 unit
+==================
+
+``csh_lock_cn0`` estimates the carrier-to-noise density ratio of every channel
+and sets its lock flags. It sees every dump that the loop engine takes, one per
+cycle, and keeps the state of each channel's current window in a RAM. A window
+is a programmable number of used dumps. When a window completes, the unit sends
+one update record with the new C/N0 and lock flags to the lanes, where they
+appear in the measurement entries, and the same values can be read from its
+registers.
+
+The estimator works on the prompt correlator only. It assumes that the carrier
+phase is tracked, so the signal lies in the in-phase arm and the quadrature arm
+holds noise. Data bit transitions do not matter, because only squares and sign
+corrected products of the prompt are summed.
+
+Ports
+-----
+
+=====================  =====  ==============  ==================================================
+Port                   Dir    Type            Description
+=====================  =====  ==============  ==================================================
+clk_i                  in     logic           Core clock
+rst_ni                 in     logic           Core reset, active low
+round_i                in     round_t         Round broadcast (not used)
+reg_req_i              in     reg_req_t       Register request, window 0x06000
+reg_rsp_o              out    reg_rsp_t       Register response
+dump_valid_i           in     logic           A dump is taken by the loop engine in this cycle
+dump_i                 in     dump_t          The dump
+dump_ready_o           out    logic           Always 1
+upd_valid_o            out    logic           An update record is offered
+upd_o                  out    update_t        The update record
+upd_ready_i            in     logic           The update arbiter takes the record
+irq_lock_change_o      out    logic           One-cycle pulse when a channel's lock flags change
+=====================  =====  ==============  ==================================================
+
+``dump_ready_o`` is tied to 1 and the unit never stalls. Two dumps of one
+channel must be at least 28 cycles apart (two rounds), which holds because a
+code period is at least two samples long. An assertion checks that a channel
+is never in the pipeline twice.
+
+Dump classes
+------------
+
+Every dump is first classified.
+
+* A dump with ``flags.first`` or ``flags.reseed`` set, or the first dump that
+  the unit sees for a channel after reset, is a restart. A restart clears the
+  channel's window, its lock counters, its lock flags and its C/N0.
+* A dump with ``flags.truncated`` or ``flags.invalid`` set is skipped. It adds
+  nothing to the window and the next used dump has no previous prompt.
+  A skipped dump does not restart the window unless it is also a restart.
+* Every other dump is used.
+
+A restart that is also skipped leaves an empty window. A restart that is used
+becomes the first dump of the new window.
+
+Prompt normalization
+--------------------
+
+The first used dump of a window fixes the window's shift and length:
+
+* ``sh = floor(msb(samples) / 2)``, where ``msb(x)`` is the bit position of
+  the leading one of ``x``. ``samples`` is at least 1, so ``sh`` is 0 to 9.
+* ``k`` is ``WINDOW_LOG2`` at that moment, and the window holds ``K = 2^k``
+  used dumps. A later change of ``WINDOW_LOG2`` applies from the next window.
+
+For every used dump of the window, the prompt sums are scaled and saturated to
+16 bits::
+
+    i = sat(P.i >>> sh)        q = sat(P.q >>> sh)
+    sat(x) = min(max(x, -32767), 32767)
+
+``>>>`` is an arithmetic shift (rounding toward minus infinity). The shift
+depends on the integration length, so the noise in ``i`` and ``q`` has about
+the same size (70 to 90 at the front end's AGC level) for 1 to 20 ms dumps.
+
+Window sums
+-----------
+
+The channel's RAM entry holds the sums of the current window. Every used dump
+adds to them as follows, all in exact integer arithmetic.
+
+============  ===========  =====================================================
+Sum           Width        Added per used dump
+============  ===========  =====================================================
+``n``         7 bits       1 (used dumps in the window so far)
+``SI``        37 bits      ``i * i``
+``SQ``        37 bits      ``q * q``
+``NS``        27 bits      ``samples``
+``FC``        39 bits      ``dot >= 0 ? cross : -cross``, signed
+``FD``        38 bits      ``|dot|``
+============  ===========  =====================================================
+
+``dot`` and ``cross`` are formed with the previous used dump's ``i`` and
+``q`` (``ip`` and ``qp``), as 32-bit signed values::
+
+    dot   = ip * i + qp * q
+    cross = ip * q - qp * i
+
+They are added only when a previous prompt exists. It does not exist after a
+restart or a skipped dump. It does exist across the boundary between two
+windows, even when the two windows have different shifts. Every used dump
+stores its own ``i`` and ``q`` as the previous prompt for the next one.
+
+The window completes with the used dump that makes ``n`` equal to ``K``. Its
+sums are evaluated as below, and the sums are then cleared for the next window.
+The previous prompt is kept.
+
+Logarithm
+---------
+
+``L(x)`` is the base-2 logarithm of an unsigned integer ``x >= 1`` in unsigned
+fixed point with 16 fractional bits. It is formed without division from the
+position of the leading one and a 256-entry table::
+
+    e    = msb(x)
+    j    = the 8 bits of x below its leading one, zero-filled on the right
+           when e < 8 (j = floor(x * 2^(8-e)) - 256 for every e)
+    L(x) = e * 65536 + TBL[j]
+    TBL[j] = round(65536 * log2(1 + (j + 0.5) / 256))
+
+The table is computed at each midpoint, so the largest error of ``L`` is about
+0.0028 (0.008 dB). No entry lies within 0.0002 of a rounding tie. The entries
+run from ``TBL[0] = 184`` to ``TBL[255] = 65444``. The table is generated by
+the script named in the RTL file that holds it.
+
+C/N0
+----
+
+The estimate is the ratio of signal power to noise power in one dump, divided
+by the mean integration time::
+
+    C/N0 = (SI - SQ) / (2 * SQ) / (NS / (K * fs))
+
+with ``fs = 40.92 MHz``. In the log domain, with ``SS = SI - SQ``::
+
+    D   = L(SS) - L(SQ) - L(NS) + (k - 1) * 65536 + LFS
+    cn0 = min(max(floor((D * G + 2^19) / 2^20), 0), 65535)
+
+``D`` is a signed value in units of 2^-16 of log2 and fits in 24 bits.
+The constants are:
+
+=========  ===========  ==========================================================
+Constant   Value        Definition
+=========  ===========  ==========================================================
+``LFS``    1,657,163    ``round(65536 * log2(40.92e6))``
+``G``      12,330       ``round(2^12 * 10 * log10(2))``, the scale from 2^-16 log2
+                        units to 2^-8 dB
+=========  ===========  ==========================================================
+
+``D * G`` is a signed product and the floor rounds toward minus infinity.
+``cn0`` is C/N0 in dB-Hz in unsigned 8.8 fixed point. Two cases bypass the
+formula:
+
+* ``SI <= SQ`` (no signal above the noise): ``cn0 = 0``.
+* ``SQ = 0`` and ``SI > 0``: ``cn0 = 65535``.
+
+The estimate reads low when the carrier phase is not tracked, because signal
+power then leaks into ``SQ``. It is not meant for a channel that runs on its
+frequency loop alone.
+
+Lock detectors
+--------------
+
+Each completed window gives three detector results, with thresholds read from
+the registers at that moment:
+
+=========  ======================================================================
+Detector   Passes when
+=========  ======================================================================
+code       ``cn0 >= CN0_THRESH``
+carrier    ``256 * (SI - SQ) >= CARR_THRESH * (SI + SQ)`` and the code detector passes
+frequency  ``FD > 0`` and ``256 * |FC| <= FREQ_THRESH * FD`` and the code detector passes
+=========  ======================================================================
+
+The carrier detector compares the narrowband power difference ``SI - SQ``
+with a fraction ``CARR_THRESH / 256`` of the wideband power. At a phase error
+``phi`` and a dump signal-to-noise ratio ``s`` its ratio tends to
+``s * cos(2 * phi) / (s + 1)``. The frequency detector compares the mean phase
+change per dump, corrected for data signs, with ``atan(FREQ_THRESH / 256)``.
+Both are scale-free, so they would also pass on noise alone. They only count
+when the C/N0 is above the code threshold.
+
+Each of the three flags has a 3-bit counter per channel. With
+``N = LOCK_COUNT`` (1 to 7), a completed window updates every counter ``c``
+and flag ``f``::
+
+    c0 = min(c, N)
+    c' = pass ? min(c0 + 1, N) : max(c0 - 1, 0)
+    f' = (c' == N) ? 1 : (c' == 0) ? 0 : f
+
+A flag is therefore set after ``N`` more passing than failing windows and
+cleared after ``N`` more failing ones. ``sync`` is always 0, because secondary
+code and bit synchronization are not built.
+
+A restart sets every counter, every flag and ``cn0`` to 0 before the dump is
+used. A restart with ``K = 1`` that is used completes its window at once.
+
+Update records
+--------------
+
+Each restart and each completed window sends one update record, in dump order.
+A used restart that completes its window sends one record, with the window's
+results. The record is:
+
+=================  =============================================================
+Field              Value
+=================  =============================================================
+chan, gen          Channel and generation of the dump
+apply_index        Dump index plus T_apply (256), modulo 2^48
+host               0
+cn0_vld, lock_vld  1
+cn0                ``cn0`` after the window, or 0 after a restart
+lock               ``{sync, code_lock, freq_lock, carr_lock}`` after the window, or 0
+other valid bits   0
+=================  =============================================================
+
+The same values are written into the channel's ``LOCK_STATUS`` register.
+``irq_lock_change_o`` pulses once for every record whose lock flags differ
+from the channel's previous flags.
+
+The records wait in a 128-entry FIFO for the update arbiter. A burst of 84
+dumps adds at most 84 records, so the FIFO cannot overflow while the arbiter
+drains more records between bursts than the unit makes. An assertion fails if
+a record ever meets a full FIFO. Such a record is lost and counted in
+``LOCK_LOST``.
+
+Pipeline
+--------
+
+A dump enters a register stage and reads its channel's RAM entry. The
+following stages scale the prompt, form the six products, add the sums and
+write the entry back five cycles after the read. Completed windows go on
+through the leading-one detectors, the table lookups, the sum for ``D``, the
+constant multiply and the flag logic, and reach the FIFO eleven cycles after
+the dump. The counters, flags and C/N0 of every channel sit in a flop register
+file that the last stage reads and writes. A register write takes effect for
+dumps that reach the stage that uses it after the write, so a testbench that
+compares with a model changes registers only while no dump is in flight.
