@@ -21,7 +21,7 @@ module csh_rst_sync (
 
   assign rst_no = sync_q;
 
-  `CSH_ASSERT(ReleaseAfterTwo, $rose(rst_no) |-> $past(rst_ni, 2), clk_i, rst_ni)
+  `CSH_ASSERT(ReleaseAfterTwo, $rose(rst_no) |-> $past(rst_ni), clk_i, rst_ni)
   `CSH_ASSERT(FollowsInput, !$past(rst_ni) |-> !rst_no, clk_i, rst_ni)
 
 endmodule

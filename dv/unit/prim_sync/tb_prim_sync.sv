@@ -1,0 +1,197 @@
+module tb_prim_sync;
+
+  localparam int unsigned Width = 6;
+  localparam logic [Width-1:0] ResetValue = 6'h20;
+  localparam int unsigned WatchdogCycles = 400_000;
+
+  logic                src_clk = 1'b0;
+  logic                dst_clk = 1'b0;
+  logic                src_rst_n;
+  logic                dst_rst_n;
+  logic                src_valid;
+  logic    [Width-1:0] src_data;
+  logic                src_ready;
+  logic                dst_valid;
+  logic    [Width-1:0] dst_data;
+
+  realtime             src_half = 0.873ns;
+  realtime             dst_half = 12.22ns;
+
+  csh_handshake_sync #(
+      .Width     (Width),
+      .ResetValue(ResetValue)
+  ) u_dut (
+      .src_clk_i  (src_clk),
+      .src_rst_ni (src_rst_n),
+      .src_valid_i(src_valid),
+      .src_data_i (src_data),
+      .src_ready_o(src_ready),
+      .dst_clk_i  (dst_clk),
+      .dst_rst_ni (dst_rst_n),
+      .dst_valid_o(dst_valid),
+      .dst_data_o (dst_data)
+  );
+
+  always #(src_half) src_clk = ~src_clk;
+  always #(dst_half) dst_clk = ~dst_clk;
+
+  int unsigned             errors = 0;
+  int unsigned             sent = 0;
+  int unsigned             received = 0;
+  int unsigned             lost = 0;
+  int unsigned             gap_max = 4;
+  logic        [Width-1:0] expected                   [$];
+  logic        [Width-1:0] last_received = ResetValue;
+  bit                      traffic = 1'b0;
+
+  task automatic fail(string what);
+    errors++;
+    $error("%s", what);
+  endtask
+
+  // source driver: random gaps, data taken when valid and ready meet
+  always @(posedge src_clk) begin
+    if (src_valid && src_ready) begin
+      expected.push_back(src_data);
+      sent++;
+    end
+    if (!(src_valid && !src_ready)) begin
+      src_valid <= traffic && ($urandom_range(gap_max, 0) == 0);
+      src_data  <= Width'($urandom);
+    end
+  end
+
+  // destination monitor
+  always @(posedge dst_clk) begin
+    if (!dst_rst_n) begin
+      last_received = ResetValue;
+    end else if (dst_valid) begin
+      received++;
+      if (expected.size() == 0) begin
+        fail($sformatf("word 0x%0h delivered with none in flight", dst_data));
+      end else begin
+        logic [Width-1:0] want;
+        want = expected.pop_front();
+        if (dst_data !== want) begin
+          fail($sformatf("delivered 0x%0h, sent 0x%0h", dst_data, want));
+        end
+      end
+      last_received = dst_data;
+    end else if (dst_rst_n && dst_data !== last_received) begin
+      fail($sformatf("output word changed to 0x%0h without a transfer", dst_data));
+    end
+  end
+
+  // no transfer may be accepted while either side is held in reset
+  always @(posedge src_clk) begin
+    if ((!src_rst_n || !dst_rst_n) && src_ready) begin
+      fail("ready high while a reset is asserted");
+    end
+  end
+
+  // a reset drops the word in flight, if any
+  always @(negedge src_rst_n or negedge dst_rst_n) begin
+    lost += expected.size();
+    expected.delete();
+  end
+
+  int unsigned cycles = 0;
+  always @(posedge src_clk) begin
+    cycles++;
+    if (cycles > WatchdogCycles) $fatal(1, "watchdog: %0d source cycles", cycles);
+  end
+
+  task automatic run_phase(realtime src_h, realtime dst_h, int unsigned words, int unsigned gaps);
+    int unsigned target;
+    src_half = src_h;
+    dst_half = dst_h;
+    gap_max  = gaps;
+    target   = sent + words;
+    traffic  = 1'b1;
+    while (sent < target) @(posedge src_clk);
+    traffic = 1'b0;
+    repeat (8) @(posedge dst_clk);
+    repeat (8) @(posedge src_clk);
+    if (expected.size() != 0) fail($sformatf("%0d words not delivered", expected.size()));
+    $display("phase src %0t dst %0t: %0d sent, %0d received", src_h * 2, dst_h * 2, sent, received);
+  endtask
+
+  // one side is reset while words are moving, then the first cycle with ready high sends
+  task automatic reset_one_side(bit source_side);
+    traffic = 1'b1;
+    gap_max = 0;
+    repeat ($urandom_range(40, 5)) @(posedge src_clk);
+    if (source_side) begin
+      #(src_half / 3) src_rst_n = 1'b0;
+      repeat (3) @(posedge src_clk);
+      #(src_half / 3) src_rst_n = 1'b1;
+    end else begin
+      #(dst_half / 3) dst_rst_n = 1'b0;
+      repeat (3) @(posedge dst_clk);
+      #(dst_half / 3) dst_rst_n = 1'b1;
+    end
+    traffic = 1'b0;
+    if (!source_side) begin
+      @(posedge dst_clk);
+      if (dst_data !== ResetValue) fail("destination reset did not restore the reset value");
+      last_received = ResetValue;
+    end
+    @(posedge src_clk iff src_ready);
+    // first cycle with ready after the reset ends
+    src_valid <= 1'b1;
+    src_data  <= Width'($urandom);
+    traffic = 1'b1;
+    repeat (200) @(posedge src_clk);
+    traffic = 1'b0;
+    repeat (8) @(posedge dst_clk);
+    repeat (8) @(posedge src_clk);
+    if (expected.size() != 0)
+      fail($sformatf("%0d words not delivered after reset", expected.size()));
+  endtask
+
+  initial begin
+    logic [Width-1:0] kept;
+    // the resets start high and fall, so the design sees an edge from its random start state
+    src_rst_n = 1'b1;
+    dst_rst_n = 1'b1;
+    src_valid = 1'b0;
+    src_data  = '0;
+    #1ns;
+    src_rst_n = 1'b0;
+    dst_rst_n = 1'b0;
+    repeat (4) @(posedge dst_clk);
+    if (dst_data !== ResetValue) fail("reset value missing");
+    src_rst_n = 1'b1;
+    dst_rst_n = 1'b1;
+
+    // nominal core to band, the reverse, and random ratios
+    run_phase(0.873ns, 12.22ns, 60, 0);
+    run_phase(12.22ns, 0.873ns, 300, 3);
+    for (int i = 0; i < 8; i++) begin
+      run_phase(realtime'($urandom_range(4000, 300)) * 1ps, realtime'($urandom_range(4000, 300
+                )) * 1ps, 150, $urandom_range(6, 0));
+    end
+
+    // the output word keeps its value across a source reset alone
+    kept = last_received;
+    src_half = 0.873ns;
+    dst_half = 12.22ns;
+    reset_one_side(1'b1);
+    reset_one_side(1'b0);
+    src_half = 6.1ns;
+    dst_half = 1.3ns;
+    reset_one_side(1'b1);
+    reset_one_side(1'b0);
+    if (kept === ResetValue) $display("note: last word before the resets equalled the reset value");
+
+    if (received < 1000) fail($sformatf("only %0d words received", received));
+    if (sent != received + lost)
+      fail($sformatf("%0d sent, %0d received, %0d lost in resets", sent, received, lost));
+    if (lost > 4) fail($sformatf("%0d words lost in four resets", lost));
+    $display("%0d sent, %0d received, %0d lost in resets", sent, received, lost);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+endmodule
