@@ -1,0 +1,349 @@
+Tracking-loop engine
+====================
+
+The loop engine (``csh_loop_engine``) closes the carrier and code loops of every
+channel. It takes each dump from the dump manager, computes the discriminators
+and loop filters of the dump's channel and sends one update record to the lanes
+with the new carrier and code frequency words. One pipelined datapath serves all
+channels. Each channel keeps its loop state (integrators, previous prompt and
+bump-jump counter) in a state RAM and its settings and four coefficient sets in
+registers.
+
+The arithmetic below is exact. Every value is an integer, every product and sum
+is formed at full width unless a width is given, ``>>>`` is an arithmetic right
+shift (rounding toward minus infinity), ``<<`` a left shift, and ``sat_n(x)``
+clamps ``x`` to the range of an ``n``-bit two's complement number. A reference
+model written from this chapter must match the update records bit for bit.
+
+Datapath
+--------
+
+=====================  ==============================================================
+Step                   Cycles
+=====================  ==============================================================
+Input normalization    2, one dump per cycle, before the input queue
+Input queue            64 entries
+Issue                  at most one dump every 2 cycles
+Discriminators         37 cycles after the state RAM read (CORDIC, reciprocal)
+Loop filters           15 cycles
+Output queue           16 entries
+=====================  ==============================================================
+
+Dumps are normalized as they arrive (one per cycle, without stalls) and written
+to the input queue. The burst of up to 84 dumps in one round is absorbed by the
+queue, because the engine drains it at one dump every 2 cycles while the burst
+fills it at one a cycle, so at most 42 entries are used. ``dump_ready_o`` is low
+only while the queue and the two normalization stages together hold 64 dumps,
+and during reset.
+
+The engine issues one dump on every second cycle (the issue phase). The other
+cycle belongs to host accesses of the coefficient RAM. A dump is issued when the
+queue is not empty, its channel has no dump in the pipeline and the output queue
+has room for every dump in flight. Issue reads the channel's state row, its
+control, aiding and nominal code registers and the active coefficient set. The
+state row is written back 52 cycles after issue. Because a channel's next dump
+comes at least one code period later, a channel never has two dumps in flight,
+and the issue check is a guard that is not expected to act. The initiation
+interval is therefore 2 cycles, and updates leave in the order in which their
+dumps were accepted.
+
+Host writes to per-channel registers take effect for every dump issued after
+the write has been answered. A dump already in the pipeline uses the values it
+read at issue.
+
+Dump handling
+-------------
+
+Every dump is consumed. Its handling depends on the channel's ``enable`` bit, on
+its flags and on the channel's seeded bit. The seeded bit is a per-channel flag,
+cleared by reset and by every dump of a disabled channel, and set when the
+channel's integrators are seeded.
+
+==============================  ================================================================
+Dump                            Handling
+==============================  ================================================================
+Channel disabled                No update, state RAM not written, seeded bit cleared
+``truncated``                   No update, integrators and bump-jump counter unchanged,
+                                previous prompt marked invalid
+``invalid``, not truncated      No update. When the dump re-seeds (below) the integrators and
+                                counter are seeded. The previous prompt is marked invalid
+Otherwise                       Processed: discriminators, loop filters, one update record
+==============================  ================================================================
+
+A dump that is not truncated re-seeds when its ``reseed`` flag is set or the
+channel's seeded bit is clear. Re-seeding happens before the dump is processed
+and sets
+
+* ``A = 0``, ``F = sext48(dump.carr_freq) << 16``,
+* ``C = sat_32(dump.code_freq - NOM - aid(dump.carr_freq)) << 16`` (``code_freq``
+  and ``NOM`` taken as unsigned 32-bit values),
+* the bump-jump counter to 0 and the previous prompt to invalid.
+
+A truncated dump never re-seeds, even with ``reseed`` set. The lane keeps the
+flag set on every dump until one that is not truncated has been produced, so the
+re-seed happens on the first dump that is not truncated.
+
+Normalization
+-------------
+
+The ten sums of a dump are scaled to 16 bits with one shift for all ten. With
+``v`` ranging over the ten 32-bit sums,
+
+* ``mask = OR over v of (v XOR (v >>> 31))`` (32 bits),
+* ``n`` is the bit length of ``mask`` (0 for zero, else one more than the
+  position of its highest set bit),
+* ``s = n - 15`` when ``n > 15``, else 0,
+* each normalized sum is ``v >>> s``, which lies in -32768 to 32767.
+
+The same rule, applied to two 33-bit values, normalizes the FLL products below.
+The shift itself is not kept, since every discriminator is a ratio or an angle.
+The stored previous prompt is the normalized prompt of its own dump.
+
+CORDIC
+------
+
+Every magnitude and angle comes from one CORDIC in vectoring mode, given two
+16-bit inputs ``(x0, y0)`` and a mode (four-quadrant or two-quadrant). It works
+on 20-bit two's complement ``x`` and ``y`` and a 20-bit angle ``z`` in units of
+2^-20 cycle.
+
+1. Pre-rotation. ``x = x0 << 2``, ``y = y0 << 2``, ``z = 0``. When ``x0 < 0``,
+   ``x = -x`` and ``y = -y``, and in four-quadrant mode ``z = 2^19`` (half a
+   cycle).
+2. Iterations ``i = 0`` to ``15``. When ``y >= 0``: ``x' = x + (y >>> i)``,
+   ``y' = y - (x >>> i)``, ``z' = z + a[i]``. Otherwise ``x' = x - (y >>> i)``,
+   ``y' = y + (x >>> i)``, ``z' = z - a[i]``. The sum for ``z`` wraps modulo 2^20.
+3. The angle is ``z`` (two's complement, -2^19 to 2^19 - 1) and the magnitude is
+   the final ``x``, which is the input magnitude times 4 times the CORDIC gain
+   (about 1.6468).
+
+The angle table is ``a[i] = round(2^20 * atan(2^-i) / (2*pi))``.
+
+=====  ========  =====  ========  =====  ========  =====  ========
+i      a[i]      i      a[i]      i      a[i]      i      a[i]
+=====  ========  =====  ========  =====  ========  =====  ========
+0      131072    4      10417     8      652       12     41
+1      77376     5      5213      9      326       13     20
+2      40884     6      2607      10     163       14     10
+3      20753     7      1304      11     81        15     5
+=====  ========  =====  ========  =====  ========  =====  ========
+
+Every magnitude carries the same gain and guard bits, so they compare and divide
+directly. A zero input gives the angle ``a[0] + ... + a[15]`` (290924) and a
+magnitude of 0.
+
+Discriminators
+--------------
+
+The taps are VE, E, P, L and VL in ``acc[0]`` to ``acc[4]`` of the dump. The
+engine takes the early taps (VE and E) to be ahead of the prompt, which is the
+case for positive tap offsets, and the late taps behind it. The normalized sums
+are written ``VEi, VEq, ..., VLi, VLq``.
+
+Carrier phase
+~~~~~~~~~~~~~
+
+The phase error is ``ep = z >>> 4`` (16 bits, units of 2^-16 cycle), where ``z``
+is the CORDIC angle of ``(Pi, Pq)``. With ``costas = 0`` the CORDIC is
+four-quadrant (atan2, range ±0.5 cycle). With ``costas = 1`` it is two-quadrant
+(atan of Q/I, range ±0.25 cycle), which is insensitive to data bits.
+
+Frequency
+~~~~~~~~~
+
+The FLL compares the prompt of this dump (``Ic, Qc``) with the stored prompt of
+the channel's previous processed dump (``Ip, Qp``):
+
+* ``cross = Ip * Qc - Qp * Ic`` and ``dot = Ip * Ic + Qp * Qc`` (33 bits),
+* both are normalized together to 16 bits (see Normalization),
+* ``ef = z >>> 4``, where ``z`` is the CORDIC angle of ``(dot, cross)`` in the same
+  mode as the phase discriminator.
+
+``ef`` is the phase advance over one dump in units of 2^-16 cycle. It is 0 when
+the previous prompt is invalid. After every processed dump the stored prompt is
+replaced by the current one and marked valid.
+
+Code
+~~~~
+
+With ``mE`` and ``mL`` the CORDIC magnitudes of E and L (each below 2^19),
+``S = mE + mL`` and ``D = mE - mL``, the code error is ``ec = 2^15 * D / S`` in
+Q1.15, computed without a divider as follows. When ``S = 0``, ``ec = 0``.
+
+1. ``p`` is the position of the highest set bit of ``S`` (0 to 19),
+   ``Sn = S << (19 - p)`` and ``Dn = D << (19 - p)``.
+2. ``m = Sn >> 4`` (16 bits, 2^15 to 2^16 - 1) and ``d16 = Dn >>> 5`` (16 bits,
+   signed).
+3. Seed ``y0 = R[(m >> 9) & 63]`` with ``R[k] = round(2^16 / (1 + (2k + 1) / 128))``.
+4. One Newton-Raphson step: ``t = m * y0`` (32 bits),
+   ``e16 = ((2^32 - t) mod 2^32) >> 16`` and ``y1 = (y0 * e16) >> 15``. ``y1``
+   approximates ``2^31 / m`` to within 1.1 x 10^-4 and is below 2^16 for every
+   ``m``.
+5. ``ec = sat_16((d16 * y1) >>> 15)``.
+
+``ec`` is forced to 0 when the dump's ``slew`` flag is set or the code loop is
+off. A positive ``ec`` means the received code is ahead of the prompt.
+
+=====  ======  ======  ======  ======  ======  ======  ======  ======
+k      +0      +1      +2      +3      +4      +5      +6      +7
+=====  ======  ======  ======  ======  ======  ======  ======  ======
+0      65028   64035   63072   62138   61231   60350   59494   58662
+8      57852   57065   56299   55554   54828   54120   53431   52759
+16     52103   51464   50840   50231   49637   49056   48489   47935
+24     47393   46864   46346   45839   45344   44859   44384   43919
+32     43464   43019   42582   42154   41734   41323   40920   40525
+40     40137   39756   39383   39017   38657   38304   37958   37617
+48     37283   36954   36631   36314   36003   35696   35395   35099
+56     34808   34521   34239   33962   33689   33421   33157   32897
+=====  ======  ======  ======  ======  ======  ======  ======  ======
+
+Bump-jump
+~~~~~~~~~
+
+With the CORDIC magnitudes ``mVE``, ``mP`` and ``mVL`` and the signed counter
+``b`` of the channel, a processed dump moves the counter:
+
+* up by one when ``mVE > mP`` and ``mVE >= mVL``,
+* otherwise down by one when ``mVL > mP``,
+* otherwise one step toward 0.
+
+When the counter then reaches ``+N`` or more, a code slew of +2^23 (half a chip
+forward, in units of 2^-24 chip) is sent and the counter is cleared. When it
+reaches ``-N`` or less, a slew of -2^23 is sent and the counter is cleared.
+``N`` is the channel's ``BUMP_COUNT``. With ``N = 0`` the counter is held at 0
+and no slew is sent, and a dump with the ``slew`` flag leaves the counter
+unchanged and sends no slew.
+
+Loop filters
+------------
+
+Coefficients
+~~~~~~~~~~~~
+
+A coefficient is a 16-bit unsigned mantissa ``k`` and a 5-bit shift ``s``. Its
+term for an error ``e`` is ``T(k, s, e) = (k * e) >>> s`` (32 bits). The
+integrators are 48-bit two's complement values in units of 2^-16 of a
+frequency word, so a coefficient's gain is ``k * 2^-s`` words per cycle of
+phase error (carrier) or per unit of ``ec / 2^15`` (code).
+
+====  ==========  =========================================================
+Set   Name        Term
+====  ==========  =========================================================
+0     ``K1``      PLL proportional, into the output
+1     ``K2``      PLL, into the frequency integrator ``F``
+2     ``K3``      PLL, into the frequency-rate integrator ``A``
+3     ``KF1``     FLL, into ``F``
+4     ``KF2``     FLL, into ``A``
+5     ``KC1``     DLL proportional, into the output
+6     ``KC2``     DLL, into the code integrator ``C``
+====  ==========  =========================================================
+
+Each channel holds four coefficient sets. ``SET`` in ``CTRL`` selects the active
+one. Changing it changes only the coefficients, and every integrator carries
+over.
+
+Carrier loop
+~~~~~~~~~~~~
+
+The carrier mode selects the terms. With ``ep'`` equal to ``ep`` in the PLL and
+FLL-assisted PLL modes and 0 otherwise, and ``ef'`` equal to ``ef`` in the
+FLL-assisted PLL and FLL modes when the previous prompt is valid and 0
+otherwise, a processed dump computes, from the integrators ``A`` and ``F``
+(after any re-seed):
+
+* ``A' = sat_48(A + T(K3, ep') + T(KF2, ef'))``
+* ``G = sat_48(F + T(K2, ep') + T(KF1, ef'))``
+* ``F' = sat_48(G + A')``
+* ``W = sat_48(F' + T(K1, ep'))``
+* ``carr_freq = W >>> 16`` (32 bits, the new carrier word).
+
+The sums inside each ``sat_48`` are exact. In the open mode ``A`` and ``F`` are
+kept and no carrier word is sent. The third-order PLL is the PLL mode. The
+FLL-assisted PLL adds a second-order FLL whose terms enter one integrator below
+the PLL's. The FLL mode is that FLL alone.
+
+Code loop
+~~~~~~~~~
+
+The code loop is carrier-aided. The aiding term of a carrier word ``f`` is
+``aid(f) = (f * AID) >>> 22`` with the channel's 16-bit unsigned ``AID`` scale
+(the ratio of code rate to carrier frequency, times 2^22). With ``fc`` the new
+carrier word, or ``dump.carr_freq`` in the open carrier mode:
+
+* ``C' = sat_48(C + T(KC2, ec))``
+* ``Z = sat_48(C' + T(KC1, ec))``
+* ``code_freq = min(max(NOM + aid(fc) + (Z >>> 16), 0), 2^31 - 1)``, where ``NOM``
+  is the channel's nominal code rate word (unsigned) and the sum is exact.
+
+With the code loop off, ``C`` is kept and no code word is sent. ``KC2 = 0`` makes
+a first-order DLL.
+
+Stored state
+~~~~~~~~~~~~
+
+The state row of a processed dump receives ``A'``, ``F'``, ``C'``, the counter and
+the current prompt. A skipped dump writes back what it read, with the changes
+given under Dump handling.
+
+Updates
+-------
+
+A processed dump sends one update record when at least one of its three valid
+bits is set.
+
+==================  =================================================================
+Field               Value
+==================  =================================================================
+chan, gen           From the dump
+apply_index         ``dump.index + 256`` (T_apply) modulo 2^48
+host                0
+carr_freq_vld       1 when the carrier mode is not open
+carr_freq           The new carrier word, else 0
+code_freq_vld       1 when the code loop is on
+code_freq           The new code word, else 0
+code_slew_vld       1 when bump-jump sends a slew
+code_slew           +2^23 or -2^23, else 0
+other fields        0
+==================  =================================================================
+
+The update must reach the lanes early enough for the update arbiter and the lane
+to apply it in round ``apply_index``. The engine reserves 16 rounds for them. An
+update is late when, in the cycle it is taken (``upd_valid_o`` and
+``upd_ready_i``), ``round_i.index`` is greater than ``apply_index - 16``. A late
+update is still sent. It sets ``ERROR.LATE``, increments ``LATE_COUNT``, pulses
+``irq_loop_late_o`` for one cycle and fails an assertion in simulation.
+
+The engine meets T_apply when every channel of the large build dumps in the
+same round: 84 dumps are issued in 168 cycles, which, with the 52-cycle pipeline
+and output queue, is under 20 rounds of the 240 available. The measured margins
+are in the results table below.
+
+Ports
+-----
+
+=================  =====  ==========  =============================================
+Port               Dir    Type        Description
+=================  =====  ==========  =============================================
+clk_i              in     logic       Core clock
+rst_ni             in     logic       Core reset, active low
+round_i            in     round_t     Round index, for the late check
+reg_req_i          in     reg_req_t   Register requests in the window 0x20000
+reg_rsp_o          out    reg_rsp_t   Register responses
+dump_valid_i       in     logic       A dump is offered
+dump_i             in     dump_t      The dump
+dump_ready_o       out    logic       The dump is taken when valid and ready
+upd_valid_o        out    logic       An update is offered
+upd_o              out    update_t    The update
+upd_ready_i        in     logic       The update is taken when valid and ready
+irq_loop_late_o    out    logic       One-cycle pulse for each late update
+=================  =====  ==========  =============================================
+
+``NumLanes`` sets the number of channels (``NumLanes * 14``).
+
+Registers
+---------
+
+The registers are listed in the interface specification under Registers. The
+control register is reset to 0, so every channel starts disabled. The aiding,
+nominal code and coefficient registers are RAM and have no reset value, and
+software must write those that a channel uses before it enables the channel.
