@@ -87,7 +87,7 @@ module csh_async_fifo #(
 
   // write side
   assign full = wr_gray_q == {~rd_gray_sync[PtrW-1-:2], rd_gray_sync[PtrW-3:0]};
-  assign push = wr_valid_i & ~full;
+  assign push = wr_valid_i & ~full & wr_live_q;
   assign drop = wr_valid_i & full & wr_live_q;
   assign wr_bin_next = wr_bin_q + PtrW'(1);
 
@@ -139,7 +139,7 @@ module csh_async_fifo #(
 
   // read side
   assign empty         = rd_gray_q == wr_gray_sync;
-  assign pop           = rd_pop_i & ~empty;
+  assign pop           = rd_pop_i & ~empty & rd_live_q;
   assign rd_bin_next   = rd_bin_q + PtrW'(1);
 
   always_ff @(posedge rd_clk_i or negedge rd_rst_n) begin
