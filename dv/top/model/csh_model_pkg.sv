@@ -1,0 +1,923 @@
+package csh_model_pkg;
+  import csh_pkg::*;
+
+  localparam longint unsigned INDEX_MASK = (64'd1 << INDEX_W) - 1;
+  localparam int ROUND_CYCLES = SLOTS;
+
+  // a commit is taken somewhere between its write handshake and its response,
+  // and the lane decides at a pipeline stage near the slot cycle, so passes
+  // closer than this to either end are treated as undecided
+  localparam longint TAKE_MARGIN = 32;
+
+  function automatic int parity25(logic [LFSR_W-1:0] value);
+    return int'(^value);
+  endfunction
+
+  function automatic int msb_index(longint unsigned value);
+    for (int b = 63; b >= 0; b--) begin
+      if (value[b]) return b;
+    end
+    return -1;
+  endfunction
+
+  function automatic longint floor_div_pow2(longint value, int shift);
+    return value >>> shift;
+  endfunction
+
+  // 3-bit round sample value
+  function automatic int level3(logic [2:0] code);
+    int magnitude;
+    magnitude = 2 * int'(code[1:0]) + 1;
+    return code[2] ? -magnitude : magnitude;
+  endfunction
+
+  typedef struct {
+    logic       valid;
+    logic       blanked;
+    logic [2:0] i;
+    logic [2:0] q;
+    bit         known;
+  } round_sample_t;
+
+  // chip sequence of one bank
+  class csh_code_seq;
+    int          length;
+    bit          chips[];
+    code_cfg_t   cfg;
+
+    static function logic [LFSR_W-1:0] step(lfsr_cfg_t reg_cfg, logic [LFSR_W-1:0] state);
+      int n;
+      logic [LFSR_W-1:0] mask;
+      logic [LFSR_W-1:0] next;
+      n = int'(reg_cfg.len_m1) + 1;
+      mask = (n >= LFSR_W) ? '1 : ((LFSR_W'(1) << n) - 1);
+      state &= mask;
+      if (!reg_cfg.galois) begin
+        next = ((state << 1) | LFSR_W'(parity25(state & reg_cfg.taps))) & mask;
+      end else begin
+        next = ((state << 1) & mask) ^ (state[n-1] ? (reg_cfg.taps & mask) : '0);
+      end
+      return next;
+    endfunction
+
+    function new(code_cfg_t code);
+      logic [LFSR_W-1:0] state[2];
+      cfg = code;
+      length = int'(code.len_m1) + 1;
+      chips = new[length];
+      for (int r = 0; r < 2; r++) state[r] = code.lfsr[r].init0;
+      for (int k = 0; k < length; k++) begin
+        if (code.seg_en && k == int'(code.seg_chip) && k != 0) begin
+          for (int r = 0; r < 2; r++) state[r] = code.lfsr[r].init1;
+        end
+        chips[k] = bit'(parity25(state[0] & code.lfsr[0].out_mask)
+                        ^ parity25(state[1] & code.lfsr[1].out_mask));
+        for (int r = 0; r < 2; r++) state[r] = step(code.lfsr[r], state[r]);
+      end
+    endfunction
+
+    function bit sec_bit(int period);
+      int span;
+      if (!cfg.sec_en) return 1'b0;
+      span = int'(cfg.sec_len_m1) + 1;
+      return cfg.sec_code[((period % span) + span) % span];
+    endfunction
+  endclass
+
+  // lock and C/N0 arithmetic of one channel
+  class csh_lock_state;
+    bit     seen;
+    int     n;
+    longint si;
+    longint sq;
+    longint ns;
+    longint fc;
+    longint fd;
+    int     sh;
+    int     k;
+    bit     have_prev;
+    longint ip;
+    longint qp;
+    int     counter[3];
+    bit     flag[3];
+    int     cn0;
+
+    function csh_lock_state clone();
+      csh_lock_state c = new();
+      c.seen = seen; c.n = n; c.si = si; c.sq = sq; c.ns = ns; c.fc = fc; c.fd = fd;
+      c.sh = sh; c.k = k; c.have_prev = have_prev; c.ip = ip; c.qp = qp;
+      c.counter = counter; c.flag = flag; c.cn0 = cn0;
+      return c;
+    endfunction
+  endclass
+
+  class csh_lock_cfg;
+    int window_log2 = 5;
+    int lock_count = 3;
+    int cn0_thresh = 'h1C00;
+    int carr_thresh = 64;
+    int freq_thresh = 64;
+    int table_lookup[256];
+
+    function new();
+      for (int j = 0; j < 256; j++) begin
+        table_lookup[j] = int'($floor(65536.0 * $ln(1.0 + (j + 0.5) / 256.0) / $ln(2.0) + 0.5));
+      end
+    endfunction
+
+    function longint log2_fixed(longint unsigned x);
+      int e;
+      longint unsigned j;
+      e = msb_index(x);
+      if (e >= 8) j = (x >> (e - 8)) - 256;
+      else j = (x << (8 - e)) - 256;
+      return longint'(e) * 65536 + table_lookup[j];
+    endfunction
+  endclass
+
+  typedef struct {
+    bit     valid;
+    update_t upd;
+  } pending_update_t;
+
+  typedef struct {
+    longint      index;
+    meas_entry_t entry;
+    meas_entry_t alt;
+    bit          has_alt;
+  } meas_expect_t;
+
+  // one channel, one hypothesis of its history
+  class csh_chan_model;
+    int          chan;
+    int          slot;
+    string       tag;
+
+    chan_state_e state;
+    logic [7:0]  gen;
+    logic [7:0]  reseed_gen;
+    bit          reseed_flag;
+    chan_cfg_t   active;
+    csh_code_seq seq;
+
+    // pending commit
+    bit          commit_valid;
+    commit_cmd_e commit_cmd;
+    chan_cfg_t   commit_cfg;
+    longint      commit_hs;
+    longint      commit_bresp;
+    longint      take_round;
+
+    // live state
+    longint unsigned carr_phase;
+    int          chip;
+    logic [31:0] code_frac;
+    logic [31:0] carr_freq;
+    logic [31:0] code_freq;
+    longint      slew_rem;
+    bit          epoch_next;
+    logic [31:0] period_count;
+    int          sec_period;
+    logic [31:0] first_chip_period;
+    int          int_periods;
+    int          periods_in_int;
+    int          pending_int_periods;
+    bit          pending_int_valid;
+    longint      pending_int_index;
+
+    // integration
+    int          acc_i[TAPS];
+    int          acc_q[TAPS];
+    int          dump_samples;
+    bit          dump_invalid;
+    bit          dump_first;
+    bit          dump_slew;
+    bit          integrating;
+
+    // measurement
+    logic [15:0] cn0;
+    lock_t       lock;
+    logic [7:0]  slew_count;
+    longint      blanked;
+    meas_flags_t flags_seen;
+
+    pending_update_t upd_lock;
+
+    // expectations
+    prompt_rec_t prompt_q[$];
+    dump_t       dump_q[$];
+    meas_expect_t meas_q[$];
+    int          forks;
+    bit          pass_is_epoch;
+
+    csh_lock_state lock_state;
+
+    function new(int c);
+      chan = c;
+      slot = c % SLOTS;
+      tag = "";
+      state = ChIdle;
+      gen = '0;
+      reseed_gen = '0;
+      reseed_flag = 1'b0;
+      active = '0;
+      seq = null;
+      commit_valid = 1'b0;
+      carr_phase = 0;
+      chip = 0;
+      code_frac = '0;
+      carr_freq = '0;
+      code_freq = '0;
+      slew_rem = 0;
+      epoch_next = 1'b0;
+      period_count = '0;
+      sec_period = 0;
+      int_periods = 1;
+      periods_in_int = 0;
+      pending_int_valid = 1'b0;
+      integrating = 1'b0;
+      cn0 = '0;
+      lock = '0;
+      slew_count = '0;
+      blanked = 0;
+      flags_seen = '0;
+      upd_lock.valid = 1'b0;
+      lock_state = new();
+      clear_acc();
+    endfunction
+
+    function void clear_acc();
+      for (int k = 0; k < TAPS; k++) begin
+        acc_i[k] = 0;
+        acc_q[k] = 0;
+      end
+      dump_samples = 0;
+      dump_invalid = 1'b0;
+      dump_first = 1'b0;
+      dump_slew = 1'b0;
+    endfunction
+
+    function csh_chan_model clone(string suffix);
+      csh_chan_model c = new(chan);
+      c.tag = {tag, suffix};
+      c.state = state; c.gen = gen; c.reseed_gen = reseed_gen; c.reseed_flag = reseed_flag;
+      c.active = active; c.seq = seq;
+      c.commit_valid = commit_valid; c.commit_cmd = commit_cmd; c.commit_cfg = commit_cfg;
+      c.commit_hs = commit_hs; c.commit_bresp = commit_bresp; c.take_round = take_round;
+      c.carr_phase = carr_phase; c.chip = chip; c.code_frac = code_frac;
+      c.carr_freq = carr_freq; c.code_freq = code_freq; c.slew_rem = slew_rem;
+      c.epoch_next = epoch_next; c.period_count = period_count; c.sec_period = sec_period;
+      c.first_chip_period = first_chip_period;
+      c.int_periods = int_periods; c.periods_in_int = periods_in_int;
+      c.pending_int_periods = pending_int_periods; c.pending_int_valid = pending_int_valid;
+      c.pending_int_index = pending_int_index;
+      c.acc_i = acc_i; c.acc_q = acc_q; c.dump_samples = dump_samples;
+      c.dump_invalid = dump_invalid; c.dump_first = dump_first; c.dump_slew = dump_slew;
+      c.integrating = integrating;
+      c.cn0 = cn0; c.lock = lock; c.slew_count = slew_count; c.blanked = blanked;
+      c.flags_seen = flags_seen; c.upd_lock = upd_lock;
+      c.prompt_q = prompt_q; c.dump_q = dump_q; c.meas_q = meas_q;
+      c.lock_state = lock_state.clone();
+      return c;
+    endfunction
+
+    // tap value in {-1, 0, +1} for tap k at the current code phase
+    function int tap_value(int k);
+      int offset;
+      int x;
+      int d;
+      int idx;
+      int length;
+      bit chip_bit;
+      bit boc_neg;
+      offset = int'($signed(active.code.tap_off[k]));
+      if (offset > 256) offset = 256;
+      if (offset < -256) offset = -256;
+      x = int'(code_frac[31:24]) + offset;
+      d = (x < 0) ? -1 : (x >= 256 ? 1 : 0);
+      idx = chip + d;
+      length = seq.length;
+      if (idx < 0) begin
+        // chip n-1 is unknown at a start and from the other bank after a commit
+        if (period_count == first_chip_period) return 0;
+        chip_bit = seq.chips[length - 1] ^ seq.sec_bit(sec_period - 1);
+      end else if (idx >= length) begin
+        chip_bit = seq.chips[0] ^ seq.sec_bit(sec_period + 1);
+      end else begin
+        chip_bit = seq.chips[idx] ^ seq.sec_bit(sec_period);
+      end
+      boc_neg = active.code.boc && x[7];
+      return (chip_bit ^ boc_neg) ? -1 : 1;
+    endfunction
+
+    function meas_entry_t entry_now(longint index);
+      meas_entry_t e;
+      e = '0;
+      e.carr_frac = carr_phase[31:0];
+      e.carr_cycles = carr_phase[63:32];
+      e.chip_frac = code_frac;
+      e.period_count = period_count;
+      e.code_freq = code_freq;
+      e.carr_freq = carr_freq;
+      e.blanked = blanked[31:0];
+      e.cn0 = cn0;
+      e.chip = CHIP_W'(chip);
+      e.chan = CHAN_W'(chan);
+      e.state = state;
+      e.lock = lock;
+      e.flags = flags_seen;
+      e.flags.slew_active = flags_seen.slew_active;
+      e.slew_count = slew_count;
+      e.gen = gen;
+      return e;
+    endfunction
+  endclass
+
+  // per-band mapping from round index to the sample files
+  class csh_band_map;
+    int     band;
+    byte    data[];
+    longint seg_round[$];
+    longint seg_file[$];
+    longint known_until;
+    longint invalid_from[$];
+    longint invalid_to[$];
+    longint fuzzy_from[$];
+    longint fuzzy_to[$];
+
+    function new(int b);
+      band = b;
+      known_until = -1;
+    endfunction
+
+    function void load(string path);
+      int fd;
+      int size;
+      fd = $fopen(path, "rb");
+      if (fd == 0) $fatal(1, "cannot open sample file %s", path);
+      void'($fseek(fd, 0, 2));
+      size = $ftell(fd);
+      void'($fseek(fd, 0, 0));
+      data = new[size];
+      if ($fread(data, fd) != size) $fatal(1, "short read of %s", path);
+      $fclose(fd);
+    endfunction
+
+    function longint samples();
+      return data.size() / 2;
+    endfunction
+
+    // samples written from file position file_pos are carried from round start_round on
+    function void add_segment(longint start_round, longint file_pos);
+      seg_round.push_back(start_round);
+      seg_file.push_back(file_pos);
+    endfunction
+
+    // rounds whose validity the testbench cannot predict (around a band reset)
+    function void add_fuzzy(longint from_round, longint to_round);
+      fuzzy_from.push_back(from_round);
+      fuzzy_to.push_back(to_round);
+    endfunction
+
+    function bit is_fuzzy(longint r);
+      foreach (fuzzy_from[i]) if (r >= fuzzy_from[i] && r <= fuzzy_to[i]) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    function void raw(longint r, output bit valid, output byte i, output byte q);
+      int s;
+      longint pos;
+      valid = 1'b0;
+      i = 0;
+      q = 0;
+      s = -1;
+      foreach (seg_round[k]) if (r >= seg_round[k]) s = k;
+      if (s < 0) return;
+      // a later fuzzy region ends the segment
+      foreach (fuzzy_from[f]) if (fuzzy_from[f] > seg_round[s] && r >= fuzzy_from[f]) return;
+      pos = seg_file[s] + (r - seg_round[s]);
+      if (pos < 0 || pos >= samples()) return;
+      valid = 1'b1;
+      i = data[2*pos];
+      q = data[2*pos+1];
+    endfunction
+  endclass
+
+  // requantizer of the band interface, 8-bit to the 3-bit round code
+  class csh_requant;
+    int threshold = 16;
+
+    function logic [2:0] code(byte value);
+      int v;
+      int m;
+      v = int'(value);
+      m = (v < 0 ? -v - 1 : v) / threshold;
+      if (m > 3) m = 3;
+      return {logic'(v < 0), 2'(m)};
+    endfunction
+  endclass
+
+  class csh_model;
+    int              num_chan;
+    int              num_bands;
+    csh_band_map     bands[];
+    csh_requant      requant[];
+    csh_lock_cfg     lock_cfg;
+    csh_chan_model   cand[][$];
+    int              cos_table[64];
+    int              sin_table[64];
+    longint          next_round;
+    bit              epochs_on;
+    longint          epoch_first;
+    longint          epoch_period;
+    int              errors;
+    int              compared_prompt;
+    int              compared_meas;
+    int              compared_dump;
+    longint          meas_epochs[$];
+    bit              loop_engine_on;
+    bit              verbose;
+
+    function new(int channels, int band_count);
+      real angle;
+      num_chan = channels;
+      num_bands = band_count;
+      bands = new[band_count];
+      requant = new[band_count];
+      foreach (bands[b]) begin
+        bands[b] = new(b);
+        requant[b] = new();
+      end
+      lock_cfg = new();
+      cand = new[channels];
+      foreach (cand[c]) begin
+        csh_chan_model m = new(c);
+        cand[c].push_back(m);
+      end
+      for (int p = 0; p < 64; p++) begin
+        angle = 2.0 * 3.14159265358979323846 * (p + 0.5) / 64.0;
+        cos_table[p] = round_away(15.0 * $cos(angle));
+        sin_table[p] = round_away(15.0 * $sin(angle));
+      end
+      next_round = 0;
+      epochs_on = 1'b0;
+      loop_engine_on = 1'b0;
+    endfunction
+
+    static function int round_away(real x);
+      return (x >= 0.0) ? int'($floor(x + 0.5)) : -int'($floor(-x + 0.5));
+    endfunction
+
+    function void set_epochs(bit on, longint first, longint period);
+      epochs_on = on;
+      epoch_first = first;
+      epoch_period = period;
+    endfunction
+
+    function bit is_meas_epoch(longint r);
+      if (!epochs_on || r < epoch_first || epoch_period <= 0) return 1'b0;
+      return ((r - epoch_first) % epoch_period) == 0;
+    endfunction
+
+    // host commit, with its write handshake and response cycles
+    function void commit(int c, commit_cmd_e cmd, chan_cfg_t cfg, longint hs_cycle,
+                         longint bresp_cycle);
+      for (int h = 0; h < cand[c].size(); h++) begin
+        csh_chan_model m = cand[c][h];
+        m.commit_valid = 1'b1;
+        m.commit_cmd = cmd;
+        m.commit_cfg = cfg;
+        m.commit_hs = hs_cycle;
+        m.commit_bresp = bresp_cycle;
+        m.take_round = -1;
+      end
+    endfunction
+
+    // 0 not yet taken, 1 taken, 2 undecided at the pass in round r
+    function int taken(csh_chan_model m, longint r);
+      longint pass_cycle;
+      if (m.take_round >= 0) return (r >= m.take_round) ? 1 : 0;
+      pass_cycle = r * ROUND_CYCLES + m.slot;
+      if (pass_cycle < m.commit_hs - TAKE_MARGIN) return 0;
+      if (pass_cycle > m.commit_bresp + TAKE_MARGIN) return 1;
+      return 2;
+    endfunction
+
+    function bit band_known(longint r);
+      for (int b = 0; b < num_bands; b++) begin
+        if (bands[b].known_until < r) return 1'b0;
+      end
+      return 1'b1;
+    endfunction
+
+    function void sample_of(int b, longint r, output round_sample_t s);
+      bit   valid;
+      byte  i;
+      byte  q;
+      s.known = !bands[b].is_fuzzy(r);
+      bands[b].raw(r, valid, i, q);
+      s.valid = valid;
+      s.blanked = 1'b0;
+      s.i = requant[b].code(i);
+      s.q = requant[b].code(q);
+    endfunction
+
+    // runs every round up to and including last
+    function void run_until(longint last);
+      round_sample_t samples[MAX_BANDS];
+      while (next_round <= last && band_known(next_round)) begin
+        for (int b = 0; b < num_bands; b++) sample_of(b, next_round, samples[b]);
+        for (int c = 0; c < num_chan; c++) begin
+          csh_chan_model next_set[$];
+          for (int h = 0; h < cand[c].size(); h++) pass(cand[c][h], next_round, samples, next_set);
+          cand[c] = next_set;
+        end
+        next_round++;
+      end
+    endfunction
+
+    function void start_channel(csh_chan_model m, longint r);
+      m.state = ChPreroll;
+      m.active = m.commit_cfg;
+      m.seq = new(m.active.code);
+      m.gen = m.gen + 8'd1;
+      m.chip = int'(m.active.start_chip);
+      m.code_frac = m.active.start_frac;
+      m.carr_freq = m.active.carr_freq;
+      m.code_freq = m.active.code_freq;
+      m.reseed_gen = m.gen;
+      m.reseed_flag = 1'b1;
+      m.slew_rem = 0;
+      if (r != longint'(m.active.start_index)) m.flags_seen.late_start = 1'b1;
+      m.commit_valid = 1'b0;
+      m.integrating = 1'b0;
+      m.clear_acc();
+    endfunction
+
+    function void close_dump(csh_chan_model m, longint index, bit truncated);
+      dump_t d;
+      prompt_rec_t p;
+      d = '0;
+      d.chan = CHAN_W'(m.chan);
+      d.gen = m.gen;
+      d.index = INDEX_W'(index);
+      d.samples = DUMP_LEN_W'(m.dump_samples);
+      d.flags.truncated = truncated;
+      d.flags.invalid = m.dump_invalid;
+      d.flags.first = m.dump_first;
+      d.flags.slew = m.dump_slew;
+      d.flags.reseed = m.reseed_flag;
+      d.carr_freq = m.carr_freq;
+      d.code_freq = m.code_freq;
+      for (int k = 0; k < TAPS; k++) begin
+        d.acc[k].i = m.acc_i[k];
+        d.acc[k].q = m.acc_q[k];
+      end
+      if (!truncated) m.reseed_flag = 1'b0;
+      d.period_count = m.period_count;
+      p = '0;
+      p.index = d.index;
+      p.gen = d.gen;
+      p.rtype = RecPrompt;
+      p.samples = d.samples;
+      p.flags = d.flags;
+      p.chan = d.chan;
+      p.p_i = d.acc[TapP].i;
+      p.p_q = d.acc[TapP].q;
+      p.period_count = d.period_count;
+      m.prompt_q.push_back(p);
+      m.dump_q.push_back(d);
+      lock_dump(m, d);
+      m.clear_acc();
+      m.periods_in_int = 0;
+    endfunction
+
+    // lock and C/N0 unit on one dump; its record applies T_APPLY rounds later
+    function void lock_dump(csh_chan_model m, dump_t d);
+      csh_lock_state s;
+      bit restart;
+      bit skipped;
+      bit send;
+      longint i;
+      longint q;
+      update_t u;
+      s = m.lock_state;
+      restart = d.flags.first || d.flags.reseed || !s.seen;
+      skipped = d.flags.truncated || d.flags.invalid;
+      s.seen = 1'b1;
+      send = 1'b0;
+      if (restart) begin
+        s.n = 0; s.si = 0; s.sq = 0; s.ns = 0; s.fc = 0; s.fd = 0;
+        s.have_prev = 1'b0;
+        foreach (s.counter[j]) begin
+          s.counter[j] = 0;
+          s.flag[j] = 1'b0;
+        end
+        s.cn0 = 0;
+        send = 1'b1;
+      end
+      if (skipped) begin
+        s.have_prev = 1'b0;
+      end else begin
+        longint dot;
+        longint crossp;
+        if (s.n == 0) begin
+          s.sh = msb_index(longint'(d.samples)) / 2;
+          s.k = lock_cfg.window_log2;
+        end
+        i = longint'(d.acc[TapP].i) >>> s.sh;
+        q = longint'(d.acc[TapP].q) >>> s.sh;
+        if (i > 32767) i = 32767;
+        if (i < -32767) i = -32767;
+        if (q > 32767) q = 32767;
+        if (q < -32767) q = -32767;
+        s.n++;
+        s.si += i * i;
+        s.sq += q * q;
+        s.ns += longint'(d.samples);
+        if (s.have_prev) begin
+          dot = longint'(int'(s.ip * i + s.qp * q));
+          crossp = longint'(int'(s.ip * q - s.qp * i));
+          s.fc += (dot >= 0) ? crossp : -crossp;
+          s.fd += (dot >= 0) ? dot : -dot;
+        end
+        s.ip = i;
+        s.qp = q;
+        s.have_prev = 1'b1;
+        if (s.n == (1 << s.k)) begin
+          window_done(s);
+          send = 1'b1;
+          s.n = 0; s.si = 0; s.sq = 0; s.ns = 0; s.fc = 0; s.fd = 0;
+        end
+      end
+      if (send) begin
+        u = '0;
+        u.chan = d.chan;
+        u.gen = d.gen;
+        u.apply_index = INDEX_W'(longint'(d.index) + T_APPLY);
+        u.cn0_vld = 1'b1;
+        u.lock_vld = 1'b1;
+        u.cn0 = CN0_W'(s.cn0);
+        u.lock.carr_lock = s.flag[0];
+        u.lock.freq_lock = s.flag[1];
+        u.lock.code_lock = s.flag[2];
+        u.lock.sync = 1'b0;
+        m.upd_lock.valid = 1'b1;
+        m.upd_lock.upd = u;
+      end
+    endfunction
+
+    function void window_done(csh_lock_state s);
+      longint ss;
+      longint dval;
+      longint prod;
+      longint fc_abs;
+      bit pass_code;
+      bit pass_carr;
+      bit pass_freq;
+      bit pass[3];
+      int n_lock;
+      ss = s.si - s.sq;
+      if (s.si <= s.sq) begin
+        s.cn0 = 0;
+      end else if (s.sq == 0) begin
+        s.cn0 = 65535;
+      end else begin
+        dval = lock_cfg.log2_fixed(ss) - lock_cfg.log2_fixed(s.sq) - lock_cfg.log2_fixed(s.ns)
+             + longint'(s.k - 1) * 65536 + 1657163;
+        prod = dval * 12330 + (64'sd1 << 19);
+        prod = prod >>> 20;
+        if (prod < 0) prod = 0;
+        if (prod > 65535) prod = 65535;
+        s.cn0 = int'(prod);
+      end
+      pass_code = s.cn0 >= lock_cfg.cn0_thresh;
+      pass_carr = (256 * (s.si - s.sq) >= longint'(lock_cfg.carr_thresh) * (s.si + s.sq))
+                  && pass_code;
+      fc_abs = (s.fc < 0) ? -s.fc : s.fc;
+      pass_freq = (s.fd > 0) && (256 * fc_abs <= longint'(lock_cfg.freq_thresh) * s.fd)
+                  && pass_code;
+      pass[0] = pass_carr;
+      pass[1] = pass_freq;
+      pass[2] = pass_code;
+      n_lock = lock_cfg.lock_count;
+      for (int j = 0; j < 3; j++) begin
+        int c0;
+        c0 = (s.counter[j] < n_lock) ? s.counter[j] : n_lock;
+        s.counter[j] = pass[j] ? ((c0 + 1 < n_lock) ? c0 + 1 : n_lock) : ((c0 > 0) ? c0 - 1 : 0);
+        if (s.counter[j] == n_lock) s.flag[j] = 1'b1;
+        else if (s.counter[j] == 0) s.flag[j] = 1'b0;
+      end
+    endfunction
+
+    // update records at the pass of their apply index (step 4)
+    function void apply_updates(csh_chan_model m, longint r);
+      if (m.upd_lock.valid && longint'(m.upd_lock.upd.apply_index) == (r & INDEX_MASK)) begin
+        update_t u;
+        byte age;
+        u = m.upd_lock.upd;
+        m.upd_lock.valid = 1'b0;
+        age = byte'(u.gen - m.reseed_gen);
+        if (m.state == ChIdle || m.state == ChArmed || (!u.host && age < 0)) begin
+          m.flags_seen.discarded = 1'b1;
+        end else begin
+          if (u.cn0_vld) m.cn0 = u.cn0;
+          if (u.lock_vld) m.lock = u.lock;
+        end
+      end
+    endfunction
+
+    // code epoch at the start of the pass in round r
+    function void code_epoch(csh_chan_model m, longint r, bit apply_commit);
+      bit disable_now;
+      if (m.state == ChPreroll) begin
+        m.state = ChTracking;
+        m.period_count = '0;
+        m.sec_period = 0;
+        m.first_chip_period = '0;
+        m.integrating = 1'b1;
+        m.int_periods = 1;
+        m.periods_in_int = 0;
+        m.clear_acc();
+        m.dump_first = 1'b1;
+        return;
+      end
+      m.period_count = m.period_count + 32'd1;
+      m.sec_period = m.sec_period + 1;
+      m.periods_in_int++;
+      disable_now = apply_commit && m.commit_cfg.disable_ch;
+      if (m.periods_in_int >= m.int_periods || apply_commit) begin
+        close_dump(m, r, m.periods_in_int < m.int_periods);
+      end
+      if (apply_commit) begin
+        m.gen = m.gen + 8'd1;
+        m.commit_valid = 1'b0;
+        if (disable_now) begin
+          m.state = ChIdle;
+          m.integrating = 1'b0;
+          m.clear_acc();
+          return;
+        end
+          m.active = m.commit_cfg;
+        m.seq = new(m.active.code);
+        m.sec_period = 0;
+        m.first_chip_period = m.period_count;
+        if (m.active.load_freq) begin
+          m.carr_freq = m.active.carr_freq;
+          m.code_freq = m.active.code_freq;
+        end
+        if (m.active.load_freq || m.active.loop_reset) begin
+          m.reseed_gen = m.gen;
+          m.reseed_flag = 1'b1;
+        end
+      end
+    endfunction
+
+    function void pass(csh_chan_model m, longint r, round_sample_t samples[MAX_BANDS],
+                       ref csh_chan_model out[$]);
+      int t;
+      round_sample_t s;
+      bit epoch;
+      longint code_sum;
+      longint step;
+      longint extra;
+      longint reduce;
+
+      // commit decisions that depend on when the lane took the commit
+      if (m.commit_valid) begin
+        bit decision_point;
+        t = taken(m, r);
+        if (m.commit_cmd == CmdDisableNow) decision_point = 1'b1;
+        else if (m.state == ChIdle || m.state == ChArmed)
+          decision_point = ((r - longint'(m.commit_cfg.start_index)) >= 0);
+        else decision_point = m.epoch_next;
+        if (t == 2 && decision_point) begin
+          csh_chan_model later;
+          later = m.clone("n");
+          later.forks++;
+          m.tag = {m.tag, "y"};
+          m.take_round = r;
+          later.take_round = r + 1;
+          pass(later, r, samples, out);
+        end else if (t == 1 && (m.state == ChIdle) && m.commit_cmd == CmdCommit) begin
+          m.state = ChArmed;
+        end
+      end
+
+      // measurement latch shows the state at the start of the pass
+      if (is_meas_epoch(r)) latch_entry(m, r);
+
+      if (m.commit_valid && taken(m, r) == 1 && m.commit_cmd == CmdDisableNow) begin
+        if (m.state == ChTracking && m.integrating) begin
+          close_dump(m, r, 1'b1);
+        end
+        m.state = ChIdle;
+        m.integrating = 1'b0;
+        m.commit_valid = 1'b0;
+        m.epoch_next = 1'b0;
+        m.clear_acc();
+      end
+
+      if (m.commit_valid && taken(m, r) == 1 && m.commit_cmd == CmdCommit &&
+          (m.state == ChIdle || m.state == ChArmed)) begin
+        m.state = ChArmed;
+        if ((r - longint'(m.commit_cfg.start_index)) >= 0) start_channel(m, r);
+      end
+
+      if (m.state == ChIdle || m.state == ChArmed) begin
+        apply_updates(m, r);
+        out.push_back(m);
+        return;
+      end
+
+      epoch = m.epoch_next;
+      m.epoch_next = 1'b0;
+      if (epoch) begin
+        code_epoch(m, r, m.commit_valid && taken(m, r) == 1 && m.state == ChTracking);
+        if (m.state == ChIdle) begin
+          apply_updates(m, r);
+          out.push_back(m);
+          return;
+        end
+      end
+
+      s = samples[int'(m.active.band) < num_bands ? int'(m.active.band) : 0];
+
+      // wipeoff, taps and accumulation
+      if (m.state == ChTracking) begin
+        int p;
+        int iv;
+        int qv;
+        int iw;
+        int qw;
+        p = int'(m.carr_phase[31:26]);
+        iv = level3(s.i);
+        qv = level3(s.q);
+        if (!s.valid || s.blanked) begin
+          iw = 0;
+          qw = 0;
+        end else begin
+          iw = iv * cos_table[p] + qv * sin_table[p];
+          qw = qv * cos_table[p] - iv * sin_table[p];
+        end
+        for (int k = 0; k < TAPS; k++) begin
+          int tv;
+          tv = m.tap_value(k);
+          m.acc_i[k] = m.acc_i[k] + tv * iw;
+          m.acc_q[k] = m.acc_q[k] + tv * qw;
+        end
+        m.dump_samples++;
+        if (!s.valid || !s.known) m.dump_invalid = 1'b1;
+        if (m.slew_rem != 0) m.dump_slew = 1'b1;
+      end
+      if (s.blanked) m.blanked++;
+      if (!s.valid) m.flags_seen.band_fault = 1'b1;
+      if (m.slew_rem != 0) m.flags_seen.slew_active = 1'b1;
+
+      apply_updates(m, r);
+
+      // carrier and code advance
+      m.carr_phase = m.carr_phase + longint'($signed(m.carr_freq));
+      extra = 0;
+      reduce = 0;
+      if (m.slew_rem > 0) extra = (m.slew_rem < (64'd1 << 30)) ? m.slew_rem : (64'd1 << 30);
+      if (m.slew_rem < 0) reduce = (-m.slew_rem < longint'(m.code_freq)) ? -m.slew_rem
+                                                                        : longint'(m.code_freq);
+      m.slew_rem = m.slew_rem - extra + reduce;
+      step = longint'(m.code_freq) + extra - reduce;
+      code_sum = longint'(m.code_frac) + step;
+      m.code_frac = code_sum[31:0];
+      if (code_sum[32]) begin
+        m.chip++;
+        if (m.chip > int'(m.active.code.len_m1)) begin
+          m.chip = 0;
+          m.epoch_next = 1'b1;
+        end
+      end
+      out.push_back(m);
+    endfunction
+
+    function void latch_entry(csh_chan_model m, longint r);
+      meas_expect_t x;
+      x.index = r;
+      x.entry = m.entry_now(r);
+      x.has_alt = 1'b0;
+      // a code epoch on the same sample leaves open whether the entry shows
+      // the state before or after the epoch, so both are accepted
+      if (m.epoch_next && (m.state == ChTracking || m.state == ChPreroll)) begin
+        csh_chan_model probe;
+        csh_chan_model sink[$];
+        probe = m.clone("");
+        probe.epoch_next = 1'b0;
+        code_epoch(probe, r, probe.commit_valid && taken(probe, r) == 1
+                             && probe.state == ChTracking);
+        x.alt = probe.entry_now(r);
+        x.has_alt = 1'b1;
+      end
+      m.meas_q.push_back(x);
+      m.blanked = 0;
+      m.flags_seen = '0;
+    endfunction
+  endclass
+
+endpackage

@@ -1,0 +1,2 @@
+rtl/csh_pkg.sv
+dv/top/model/csh_model_pkg.sv
