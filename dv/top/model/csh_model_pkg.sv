@@ -135,6 +135,145 @@ package csh_model_pkg;
     endfunction
   endclass
 
+  // loop engine settings of one channel, as written through its registers
+  class csh_loop_cfg;
+    bit          enable;
+    int          carr_mode;
+    bit          code_en;
+    bit          costas;
+    int          set;
+    int          bump_count;
+    int          aid;
+    logic [31:0] nom;
+    int          coef_k[4][7];
+    int          coef_s[4][7];
+
+    function logic [31:0] ctrl_word();
+      return {16'd0, 8'(bump_count), 1'b0, 2'(set), costas, code_en, 2'(carr_mode), enable};
+    endfunction
+  endclass
+
+  class csh_loop_state;
+    bit     seeded;
+    longint acc_a;
+    longint acc_f;
+    longint acc_c;
+    int     bump;
+    bit     prev_valid;
+    longint prev_i;
+    longint prev_q;
+
+    function csh_loop_state clone();
+      csh_loop_state c = new();
+      c.seeded = seeded; c.acc_a = acc_a; c.acc_f = acc_f; c.acc_c = acc_c; c.bump = bump;
+      c.prev_valid = prev_valid; c.prev_i = prev_i; c.prev_q = prev_q;
+      return c;
+    endfunction
+  endclass
+
+  // loop engine arithmetic, shared by every channel
+  class csh_loop_math;
+    static int angle_table[16] = '{131072, 77376, 40884, 20753, 10417, 5213, 2607, 1304,
+                                   652, 326, 163, 81, 41, 20, 10, 5};
+
+    static function longint sat(longint x, int bits);
+      longint hi;
+      longint lo;
+      hi = (64'sd1 <<< (bits - 1)) - 1;
+      lo = -(64'sd1 <<< (bits - 1));
+      if (x > hi) return hi;
+      if (x < lo) return lo;
+      return x;
+    endfunction
+
+    static function int bit_length(longint unsigned x);
+      for (int b = 63; b >= 0; b--) if (x[b]) return b + 1;
+      return 0;
+    endfunction
+
+    // shift that brings every value of width bits into 16 bits
+    static function int norm_shift(longint values[], int width);
+      longint unsigned mask;
+      longint unsigned field;
+      int n;
+      field = (width >= 64) ? '1 : ((64'd1 << width) - 1);
+      mask = 0;
+      foreach (values[k]) mask |= (longint'(values[k]) ^ (values[k] >>> (width - 1))) & field;
+      n = bit_length(mask);
+      return (n > 15) ? n - 15 : 0;
+    endfunction
+
+    static function void cordic(longint x0, longint y0, bit four_quadrant, output longint angle,
+                                output longint magnitude);
+      longint x;
+      longint y;
+      longint z;
+      longint xn;
+      x = x0 <<< 2;
+      y = y0 <<< 2;
+      z = 0;
+      if (x0 < 0) begin
+        x = -x;
+        y = -y;
+        if (four_quadrant) z = 64'sd1 <<< 19;
+      end
+      for (int i = 0; i < 16; i++) begin
+        if (y >= 0) begin
+          xn = x + (y >>> i);
+          y = y - (x >>> i);
+          z = z + angle_table[i];
+        end else begin
+          xn = x - (y >>> i);
+          y = y + (x >>> i);
+          z = z - angle_table[i];
+        end
+        x = xn;
+        z = z & 64'hF_FFFF;
+      end
+      angle = (z >= (64'sd1 <<< 19)) ? z - (64'sd1 <<< 20) : z;
+      magnitude = x;
+    endfunction
+
+    static function longint term(int k, int s, longint e);
+      return (longint'(k) * e) >>> s;
+    endfunction
+
+    static function longint recip_seed(int k);
+      return longint'($floor(65536.0 / (1.0 + (2.0 * k + 1.0) / 128.0) + 0.5));
+    endfunction
+
+    static function longint code_error(longint me, longint ml);
+      longint s;
+      longint d;
+      int p;
+      longint sn;
+      longint dn;
+      longint m;
+      longint d16;
+      longint y0;
+      longint t;
+      longint e16;
+      longint y1;
+      s = me + ml;
+      d = me - ml;
+      if (s == 0) return 0;
+      p = bit_length(s) - 1;
+      sn = s <<< (19 - p);
+      dn = d <<< (19 - p);
+      m = sn >>> 4;
+      d16 = dn >>> 5;
+      y0 = recip_seed(int'((m >> 9) & 63));
+      t = (m * y0) & 64'hFFFF_FFFF;
+      e16 = (((64'd1 << 32) - t) & 64'hFFFF_FFFF) >> 16;
+      y1 = (y0 * e16) >>> 15;
+      return sat((d16 * y1) >>> 15, 16);
+    endfunction
+
+    static function longint aid(longint f, int scale);
+      return (f * longint'(scale)) >>> 22;
+    endfunction
+  endclass
+
   typedef struct {
     bit     valid;
     update_t upd;
@@ -202,6 +341,8 @@ package csh_model_pkg;
     meas_flags_t flags_seen;
 
     pending_update_t upd_lock;
+    pending_update_t upd_loop;
+    csh_loop_state   loop_state;
 
     // expectations
     prompt_rec_t prompt_q[$];
@@ -243,6 +384,8 @@ package csh_model_pkg;
       flags_seen = '0;
       upd_lock.valid = 1'b0;
       lock_state = new();
+      loop_state = new();
+      upd_loop.valid = 1'b0;
       clear_acc();
     endfunction
 
@@ -275,7 +418,8 @@ package csh_model_pkg;
       c.dump_invalid = dump_invalid; c.dump_first = dump_first; c.dump_slew = dump_slew;
       c.integrating = integrating;
       c.cn0 = cn0; c.lock = lock; c.slew_count = slew_count; c.blanked = blanked;
-      c.flags_seen = flags_seen; c.upd_lock = upd_lock;
+      c.flags_seen = flags_seen; c.upd_lock = upd_lock; c.upd_loop = upd_loop;
+      c.loop_state = loop_state.clone();
       c.prompt_q = prompt_q; c.dump_q = dump_q; c.meas_q = meas_q;
       c.lock_state = lock_state.clone();
       return c;
@@ -423,6 +567,7 @@ package csh_model_pkg;
     csh_band_map     bands[];
     csh_requant      requant[];
     csh_lock_cfg     lock_cfg;
+    csh_loop_cfg     loop_cfg[];
     csh_chan_model   cand[][$];
     int              cos_table[64];
     int              sin_table[64];
@@ -449,6 +594,8 @@ package csh_model_pkg;
         requant[b] = new();
       end
       lock_cfg = new();
+      loop_cfg = new[channels];
+      foreach (loop_cfg[c]) loop_cfg[c] = new();
       cand = new[channels];
       foreach (cand[c]) begin
         csh_chan_model m = new(c);
@@ -588,6 +735,7 @@ package csh_model_pkg;
       m.prompt_q.push_back(p);
       m.dump_q.push_back(d);
       lock_dump(m, d);
+      loop_dump(m, d);
       m.clear_acc();
       m.periods_in_int = 0;
     endfunction
@@ -712,18 +860,190 @@ package csh_model_pkg;
 
     // update records at the pass of their apply index (step 4)
     function void apply_updates(csh_chan_model m, longint r);
-      if (m.upd_lock.valid && longint'(m.upd_lock.upd.apply_index) == (r & INDEX_MASK)) begin
-        update_t u;
-        byte age;
-        u = m.upd_lock.upd;
-        m.upd_lock.valid = 1'b0;
-        age = byte'(u.gen - m.reseed_gen);
-        if (m.state == ChIdle || m.state == ChArmed || (!u.host && age < 0)) begin
-          m.flags_seen.discarded = 1'b1;
-        end else begin
-          if (u.cn0_vld) m.cn0 = u.cn0;
-          if (u.lock_vld) m.lock = u.lock;
+      apply_one(m, r, m.upd_lock);
+      apply_one(m, r, m.upd_loop);
+    endfunction
+
+    function void apply_one(csh_chan_model m, longint r, ref pending_update_t pending);
+      update_t u;
+      byte age;
+      if (!pending.valid || longint'(pending.upd.apply_index) != (r & INDEX_MASK)) return;
+      u = pending.upd;
+      pending.valid = 1'b0;
+      age = byte'(u.gen - m.reseed_gen);
+      if (m.state == ChIdle || m.state == ChArmed || (!u.host && age < 0)) begin
+        m.flags_seen.discarded = 1'b1;
+        return;
+      end
+      if (u.cn0_vld) m.cn0 = u.cn0;
+      if (u.lock_vld) m.lock = u.lock;
+      if (u.carr_freq_vld) m.carr_freq = u.carr_freq;
+      if (u.code_freq_vld) m.code_freq = u.code_freq;
+      if (u.code_slew_vld) begin
+        // slews arrive in 2^-24 chip and the remainder counts 2^-32 chip
+        m.slew_rem = m.slew_rem + (longint'($signed(u.code_slew)) <<< 8);
+        m.slew_count = m.slew_count + 8'd1;
+      end
+      if (u.carr_slew_vld) begin
+        m.carr_phase = m.carr_phase + longint'($signed(u.carr_slew));
+        m.slew_count = m.slew_count + 8'd1;
+      end
+    endfunction
+
+    // loop engine on one dump; its record applies T_APPLY rounds later
+    function void loop_dump(csh_chan_model m, dump_t d);
+      csh_loop_cfg    cfg;
+      csh_loop_state  st;
+      longint         v[];
+      longint         sums_i[TAPS];
+      longint         sums_q[TAPS];
+      int             shift;
+      longint         angle;
+      longint         mag;
+      longint         ep;
+      longint         ef;
+      longint         ec;
+      longint         mag_tap[TAPS];
+      bit             four;
+      longint         slew;
+      longint         a_next;
+      longint         g;
+      longint         f_next;
+      longint         w;
+      longint         fc;
+      longint         c_next;
+      longint         z;
+      longint         code_word;
+      int             k[7];
+      int             s[7];
+      update_t        u;
+      bit             reseed;
+
+      cfg = loop_cfg[m.chan];
+      st = m.loop_state;
+      if (!cfg.enable) begin
+        st.seeded = 1'b0;
+        return;
+      end
+      if (d.flags.truncated) begin
+        st.prev_valid = 1'b0;
+        return;
+      end
+      reseed = d.flags.reseed || !st.seeded;
+      if (reseed) begin
+        st.acc_a = 0;
+        st.acc_f = longint'($signed(d.carr_freq)) <<< 16;
+        st.acc_c = csh_loop_math::sat(longint'(d.code_freq) - longint'(cfg.nom)
+                   - csh_loop_math::aid(longint'($signed(d.carr_freq)), cfg.aid), 32) <<< 16;
+        st.bump = 0;
+        st.prev_valid = 1'b0;
+        st.seeded = 1'b1;
+      end
+      if (d.flags.invalid) begin
+        st.prev_valid = 1'b0;
+        return;
+      end
+
+      // normalization of the ten sums
+      v = new[2 * TAPS];
+      for (int t = 0; t < TAPS; t++) begin
+        v[2*t] = longint'(d.acc[t].i);
+        v[2*t+1] = longint'(d.acc[t].q);
+      end
+      shift = csh_loop_math::norm_shift(v, 32);
+      for (int t = 0; t < TAPS; t++) begin
+        sums_i[t] = v[2*t] >>> shift;
+        sums_q[t] = v[2*t+1] >>> shift;
+      end
+      four = !cfg.costas;
+
+      // discriminators
+      csh_loop_math::cordic(sums_i[TapP], sums_q[TapP], four, angle, mag_tap[TapP]);
+      ep = angle >>> 4;
+      ef = 0;
+      if (st.prev_valid) begin
+        longint fll[];
+        int fll_shift;
+        fll = new[2];
+        fll[0] = st.prev_i * sums_i[TapP] + st.prev_q * sums_q[TapP];
+        fll[1] = st.prev_i * sums_q[TapP] - st.prev_q * sums_i[TapP];
+        fll_shift = csh_loop_math::norm_shift(fll, 33);
+        csh_loop_math::cordic(fll[0] >>> fll_shift, fll[1] >>> fll_shift, four, angle, mag);
+        ef = angle >>> 4;
+      end
+      for (int t = 0; t < TAPS; t++) begin
+        if (t != TapP) csh_loop_math::cordic(sums_i[t], sums_q[t], four, angle, mag_tap[t]);
+      end
+      ec = csh_loop_math::code_error(mag_tap[TapE], mag_tap[TapL]);
+      if (d.flags.slew || !cfg.code_en) ec = 0;
+
+      // bump-jump
+      slew = 0;
+      if (cfg.bump_count == 0) begin
+        st.bump = 0;
+      end else if (!d.flags.slew) begin
+        if (mag_tap[TapVe] > mag_tap[TapP] && mag_tap[TapVe] >= mag_tap[TapVl]) st.bump++;
+        else if (mag_tap[TapVl] > mag_tap[TapP]) st.bump--;
+        else if (st.bump > 0) st.bump--;
+        else if (st.bump < 0) st.bump++;
+        if (st.bump >= cfg.bump_count) begin
+          slew = 64'sd1 <<< 23;
+          st.bump = 0;
+        end else if (st.bump <= -cfg.bump_count) begin
+          slew = -(64'sd1 <<< 23);
+          st.bump = 0;
         end
+      end
+
+      // loop filters
+      for (int j = 0; j < 7; j++) begin
+        k[j] = cfg.coef_k[cfg.set][j];
+        s[j] = cfg.coef_s[cfg.set][j];
+      end
+      begin
+        longint ep_used;
+        longint ef_used;
+        ep_used = (cfg.carr_mode == 1 || cfg.carr_mode == 2) ? ep : 0;
+        ef_used = ((cfg.carr_mode == 2 || cfg.carr_mode == 3) && st.prev_valid) ? ef : 0;
+        fc = longint'($signed(d.carr_freq));
+        if (cfg.carr_mode != 0) begin
+          a_next = csh_loop_math::sat(st.acc_a + csh_loop_math::term(k[2], s[2], ep_used)
+                                      + csh_loop_math::term(k[4], s[4], ef_used), 48);
+          g = csh_loop_math::sat(st.acc_f + csh_loop_math::term(k[1], s[1], ep_used)
+                                 + csh_loop_math::term(k[3], s[3], ef_used), 48);
+          f_next = csh_loop_math::sat(g + a_next, 48);
+          w = csh_loop_math::sat(f_next + csh_loop_math::term(k[0], s[0], ep_used), 48);
+          fc = w >>> 16;
+          st.acc_a = a_next;
+          st.acc_f = f_next;
+        end
+        code_word = 0;
+        if (cfg.code_en) begin
+          c_next = csh_loop_math::sat(st.acc_c + csh_loop_math::term(k[6], s[6], ec), 48);
+          z = csh_loop_math::sat(c_next + csh_loop_math::term(k[5], s[5], ec), 48);
+          code_word = longint'(cfg.nom) + csh_loop_math::aid(fc, cfg.aid) + (z >>> 16);
+          if (code_word < 0) code_word = 0;
+          if (code_word > 64'h7FFF_FFFF) code_word = 64'h7FFF_FFFF;
+          st.acc_c = c_next;
+        end
+      end
+      st.prev_i = sums_i[TapP];
+      st.prev_q = sums_q[TapP];
+      st.prev_valid = 1'b1;
+
+      u = '0;
+      u.chan = d.chan;
+      u.gen = d.gen;
+      u.apply_index = INDEX_W'(longint'(d.index) + T_APPLY);
+      u.carr_freq_vld = (cfg.carr_mode != 0);
+      u.carr_freq = u.carr_freq_vld ? 32'(fc) : '0;
+      u.code_freq_vld = cfg.code_en;
+      u.code_freq = cfg.code_en ? 32'(code_word) : '0;
+      u.code_slew_vld = (slew != 0);
+      u.code_slew = 32'(slew);
+      if (u.carr_freq_vld || u.code_freq_vld || u.code_slew_vld) begin
+        m.upd_loop.valid = 1'b1;
+        m.upd_loop.upd = u;
       end
     endfunction
 

@@ -85,6 +85,42 @@ module tb_model_codes;
       errors++;
     end
 
+    // loop engine tables against the formulas of the loop engine chapter
+    for (int i = 0; i < 16; i++) begin
+      int expect_angle;
+      expect_angle = int'($floor(1048576.0 * $atan(2.0 ** (-i)) / (2.0 * 3.14159265358979) + 0.5));
+      if (csh_loop_math::angle_table[i] != expect_angle) begin
+        $error("angle a[%0d] = %0d, formula gives %0d", i, csh_loop_math::angle_table[i],
+               expect_angle);
+        errors++;
+      end
+    end
+    if (csh_loop_math::recip_seed(0) != 65028 || csh_loop_math::recip_seed(63) != 32897 ||
+        csh_loop_math::recip_seed(27) != 45839) begin
+      $error("reciprocal seeds differ from the table");
+      errors++;
+    end
+    begin
+      longint angle;
+      longint magnitude;
+      csh_loop_math::cordic(0, 0, 1'b1, angle, magnitude);
+      if (angle != 290924 || magnitude != 0) begin
+        $error("cordic of zero gives %0d, %0d", angle, magnitude);
+        errors++;
+      end
+      // 45 degrees: angle 2^17 in units of 2^-20 cycle, within the CORDIC resolution
+      csh_loop_math::cordic(30000, 30000, 1'b1, angle, magnitude);
+      if (angle < 131072 - 12 || angle > 131072 + 12) begin
+        $error("cordic of (30000, 30000) gives angle %0d", angle);
+        errors++;
+      end
+      csh_loop_math::cordic(-30000, 0, 1'b1, angle, magnitude);
+      if (angle > -524276 && angle < 524276) begin
+        $error("cordic of (-30000, 0) gives angle %0d", angle);
+        errors++;
+      end
+    end
+
     $display("%0d codes, %0d chips compared", codes, compared);
     $display("%0d passed, %0d failed", (errors == 0) ? 1 : 0, errors);
     if (errors == 0 && compared > 0) $display("TEST PASSED");
