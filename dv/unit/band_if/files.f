@@ -1,0 +1,8 @@
++incdir+rtl
+rtl/csh_pkg.sv
+rtl/prim/csh_sync2.sv
+rtl/prim/csh_rst_sync.sv
+rtl/prim/csh_async_fifo.sv
+rtl/prim/csh_handshake_sync.sv
+rtl/csh_band_if.sv
+dv/unit/band_if/tb_band_if.sv

@@ -1,0 +1,604 @@
+`include "csh_assert.svh"
+
+module csh_band_if
+  import csh_pkg::*;
+#(
+    parameter int unsigned BandIndex = 0
+) (
+    input  logic           clk_i,
+    input  logic           rst_ni,
+    input  logic           band_clk_i,
+    input  logic           band_rst_ni,
+    input  logic           band_valid_i,
+    input  logic     [7:0] band_i_i,
+    input  logic     [7:0] band_q_i,
+    output logic     [5:0] band_agc_o,
+    input  round_t         round_i,
+    input  reg_req_t       reg_req_i,
+    output reg_rsp_t       reg_rsp_o,
+    output sample3_t       sample_o,
+    output logic           fault_o
+);
+
+  localparam int unsigned Depth = 16;
+  localparam int unsigned PtrW = $clog2(Depth) + 1;
+  localparam int unsigned TagW = 5;
+  localparam int unsigned DropW = 4;
+  localparam int unsigned AgcW = 6;
+  localparam int unsigned EntryW = TagW + 16;
+  localparam logic [PtrW-1:0] HalfLevel = PtrW'(Depth / 2);
+  localparam logic [AgcW-1:0] AgcReset = 6'h20;
+  localparam slot_t LastSlot = slot_t'(SLOTS - 1);
+  localparam int unsigned MagSumW = 25;
+  localparam int unsigned PowSumW = 32;
+  localparam int unsigned FullSumW = 17;
+  localparam int unsigned WindowW = 16;
+
+  // register offsets
+  localparam logic [7:0] OffStatus = 8'h00;
+  localparam logic [7:0] OffFaultCount = 8'h04;
+  localparam logic [7:0] OffFaultCause = 8'h08;
+  localparam logic [7:0] OffDropCount = 8'h0C;
+  localparam logic [7:0] OffAgc = 8'h10;
+  localparam logic [7:0] OffRequant = 8'h14;
+  localparam logic [7:0] OffStatWindow = 8'h18;
+  localparam logic [7:0] OffStatSeq = 8'h1C;
+  localparam logic [7:0] OffStatMag = 8'h20;
+  localparam logic [7:0] OffStatPow = 8'h24;
+  localparam logic [7:0] OffStatFull = 8'h28;
+
+  localparam logic [23:0] RequantReset = 24'h30_20_10;
+  localparam logic [WindowW-1:0] WindowReset = WindowW'(4092 - 1);
+
+  typedef enum logic {
+    StWait = 1'b0,
+    StRun  = 1'b1
+  } read_state_e;
+
+  typedef struct packed {
+    logic reset;
+    logic missing;
+    logic overflow;
+    logic underflow;
+  } fault_cause_t;
+
+  typedef struct packed {
+    logic [TagW-1:0] tag;
+    logic [7:0]      i;
+    logic [7:0]      q;
+  } entry_t;
+
+  function automatic logic [31:0] merge_bytes(logic [31:0] old, logic [31:0] data,
+                                              logic [3:0] strobe);
+    logic [31:0] merged;
+    for (int i = 0; i < 4; i++) begin
+      merged[8*i+:8] = strobe[i] ? data[8*i+:8] : old[8*i+:8];
+    end
+    return merged;
+  endfunction
+
+  function automatic logic [7:0] magnitude(logic [7:0] x);
+    return x[7] ? 8'(-x) : x;
+  endfunction
+
+  // {sign, count of thresholds at or below |x|}
+  function automatic logic [2:0] requantize(logic [7:0] x, logic [23:0] thresholds);
+    logic [7:0] mag;
+    logic [1:0] level;
+    mag = magnitude(x);
+    level = 2'(mag >= thresholds[7:0]) + 2'(mag >= thresholds[15:8]) + 2'(mag >= thresholds[23:16]);
+    return {x[7], level};
+  endfunction
+
+  function automatic logic full_scale(logic [7:0] x);
+    return x == 8'h80 || x == 8'h7F;
+  endfunction
+
+  // band domain: tag counts every band clock edge
+  logic            band_rst_n;
+  logic [TagW-1:0] tag_q;
+  logic            agc_dst_valid;
+
+  csh_rst_sync u_band_rst_sync (
+      .clk_i (band_clk_i),
+      .rst_ni(band_rst_ni),
+      .rst_no(band_rst_n)
+  );
+
+  always_ff @(posedge band_clk_i or negedge band_rst_n) begin
+    if (!band_rst_n) begin
+      tag_q <= '0;
+    end else begin
+      tag_q <= tag_q + TagW'(1);
+    end
+  end
+
+  // sample fifo
+  entry_t             wr_entry;
+  logic               wr_full;
+  logic               wr_drop;
+  logic               wr_in_reset;
+  logic               rd_pop;
+  entry_t             rd_entry;
+  logic               rd_gap;
+  logic   [DropW-1:0] rd_drop_count;
+  logic               rd_empty;
+  logic   [ PtrW-1:0] rd_level;
+  logic               rd_in_reset;
+
+  assign wr_entry = '{tag: tag_q, i: band_i_i, q: band_q_i};
+
+  csh_async_fifo #(
+      .Width(EntryW),
+      .Depth(Depth),
+      .DropW(DropW)
+  ) u_fifo (
+      .wr_clk_i       (band_clk_i),
+      .wr_rst_ni      (band_rst_ni),
+      .wr_valid_i     (band_valid_i),
+      .wr_data_i      (wr_entry),
+      .wr_full_o      (wr_full),
+      .wr_drop_o      (wr_drop),
+      .wr_in_reset_o  (wr_in_reset),
+      .rd_clk_i       (clk_i),
+      .rd_rst_ni      (rst_ni),
+      .rd_pop_i       (rd_pop),
+      .rd_data_o      (rd_entry),
+      .rd_gap_o       (rd_gap),
+      .rd_drop_count_o(rd_drop_count),
+      .rd_empty_o     (rd_empty),
+      .rd_level_o     (rd_level),
+      .rd_in_reset_o  (rd_in_reset)
+  );
+
+  // write-side flags are only observed by assertions
+  logic unused_wr_flags;
+  assign unused_wr_flags = wr_full ^ wr_drop ^ wr_in_reset;
+
+  // register access
+  logic        req_new;
+  logic        req_write;
+  logic        req_read;
+  logic [ 7:0] req_off;
+  logic [31:0] wdata;
+  logic [ 3:0] wstrb;
+
+  assign req_new   = reg_req_i.valid & ~reg_rsp_o.ready;
+  assign req_write = req_new & reg_req_i.write;
+  assign req_read  = req_new & ~reg_req_i.write;
+  assign req_off   = reg_req_i.addr[7:0];
+  assign wdata     = reg_req_i.wdata;
+  assign wstrb     = reg_req_i.wstrb;
+
+  logic               wr_agc;
+  logic               wr_requant;
+  logic               wr_window;
+  logic               rd_stat_seq;
+  logic [   AgcW-1:0] agc_q;
+  logic               agc_pending_q;
+  logic               agc_src_ready;
+  logic [       23:0] requant_q;
+  logic [WindowW-1:0] window_m1_q;
+
+  assign wr_agc      = req_write && req_off == OffAgc;
+  assign wr_requant  = req_write && req_off == OffRequant;
+  assign wr_window   = req_write && req_off == OffStatWindow;
+  assign rd_stat_seq = req_read && req_off == OffStatSeq;
+
+  // read side: one pop per round, recentring after a fault
+  read_state_e             state_q;
+  logic                    round_start;
+  logic                    last_slot;
+  logic                    live_q;
+  logic                    in_reset_q;
+  logic                    reset_event;
+  logic                    reset_pending_q;
+  logic         [TagW-1:0] expect_tag_q;
+  logic                    discard;
+  logic                    take;
+  fault_cause_t            cause;
+  logic                    deliver;
+
+  // the index and epoch flag are not needed here
+  logic                    unused_round;
+  assign unused_round = ^{round_i.index, round_i.meas_epoch};
+
+  assign round_start = round_i.start;
+  assign last_slot = round_i.slot == LastSlot;
+  assign reset_event = live_q & rd_in_reset & ~in_reset_q;
+
+  always_comb begin
+    cause   = '0;
+    take    = 1'b0;
+    discard = 1'b0;
+    deliver = 1'b0;
+    if (round_start) begin
+      if (reset_pending_q || reset_event) begin
+        cause.reset = 1'b1;
+      end else if (state_q == StRun) begin
+        if (rd_empty) begin
+          cause.underflow = 1'b1;
+        end else begin
+          take = 1'b1;
+          if (rd_gap) begin
+            cause.overflow = 1'b1;
+          end else if (rd_entry.tag != expect_tag_q) begin
+            cause.missing = 1'b1;
+          end else begin
+            deliver = 1'b1;
+          end
+        end
+      end else if (!rd_empty && rd_level >= HalfLevel) begin
+        take    = 1'b1;
+        deliver = 1'b1;
+      end
+    end else if (state_q == StWait && !rd_empty && rd_level > HalfLevel) begin
+      discard = 1'b1;
+    end
+  end
+
+  assign rd_pop = take | discard;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q         <= StWait;
+      live_q          <= 1'b0;
+      in_reset_q      <= 1'b1;
+      reset_pending_q <= 1'b0;
+      expect_tag_q    <= '0;
+    end else begin
+      in_reset_q <= rd_in_reset;
+      if (!rd_in_reset) begin
+        live_q <= 1'b1;
+      end
+
+      if (round_start) begin
+        reset_pending_q <= 1'b0;
+      end else if (reset_event) begin
+        reset_pending_q <= 1'b1;
+      end
+
+      if (round_start) begin
+        state_q <= deliver ? StRun : StWait;
+      end
+      if (take) begin
+        expect_tag_q <= rd_entry.tag + TagW'(1);
+      end
+    end
+  end
+
+  // stage a, captured at the round start
+  typedef struct packed {
+    logic [7:0] i;
+    logic [7:0] q;
+  } iq_t;
+
+  iq_t                      ent_q;
+  logic                     ent_valid_q;
+  fault_cause_t             ent_cause_q;
+  logic                     ent_gap_q;
+  logic         [DropW-1:0] ent_drop_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ent_q       <= '0;
+      ent_valid_q <= 1'b0;
+      ent_cause_q <= '0;
+      ent_gap_q   <= 1'b0;
+      ent_drop_q  <= '0;
+    end else begin
+      if (round_start) begin
+        ent_q       <= deliver ? '{i: rd_entry.i, q: rd_entry.q} : '0;
+        ent_valid_q <= deliver;
+        ent_cause_q <= cause;
+      end
+      ent_gap_q  <= rd_pop & rd_gap;
+      ent_drop_q <= rd_pop ? rd_drop_count : '0;
+    end
+  end
+
+  // stage b: requantize, magnitudes, squares
+  logic [ 2:0] code_i_q;
+  logic [ 2:0] code_q_q;
+  logic [ 8:0] mag_q;
+  logic [15:0] square_i_q;
+  logic [15:0] square_q_q;
+  logic        full_q;
+  logic        stat_valid_b_q;
+  logic [16:0] power_q;
+  logic        stat_valid_c_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      code_i_q       <= '0;
+      code_q_q       <= '0;
+      mag_q          <= '0;
+      square_i_q     <= '0;
+      square_q_q     <= '0;
+      full_q         <= 1'b0;
+      stat_valid_b_q <= 1'b0;
+      power_q        <= '0;
+      stat_valid_c_q <= 1'b0;
+    end else begin
+      stat_valid_b_q <= 1'b0;
+      stat_valid_c_q <= stat_valid_b_q;
+      if (round_i.slot == slot_t'(1)) begin
+        code_i_q       <= requantize(ent_q.i, requant_q);
+        code_q_q       <= requantize(ent_q.q, requant_q);
+        mag_q          <= 9'(magnitude(ent_q.i)) + 9'(magnitude(ent_q.q));
+        square_i_q     <= 16'($signed(ent_q.i) * $signed(ent_q.i));
+        square_q_q     <= 16'($signed(ent_q.q) * $signed(ent_q.q));
+        full_q         <= full_scale(ent_q.i) | full_scale(ent_q.q);
+        stat_valid_b_q <= ent_valid_q;
+      end
+      if (stat_valid_b_q) begin
+        power_q <= 17'(square_i_q) + 17'(square_q_q);
+      end
+    end
+  end
+
+  // round output, changes only into slot 0
+  sample3_t sample_q;
+  logic     fault_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sample_q <= '0;
+      fault_q  <= 1'b0;
+    end else begin
+      fault_q <= last_slot && ent_cause_q != '0;
+      if (last_slot) begin
+        sample_q.valid   <= ent_valid_q;
+        sample_q.blanked <= 1'b0;
+        sample_q.i       <= ent_valid_q ? code_i_q : '0;
+        sample_q.q       <= ent_valid_q ? code_q_q : '0;
+      end
+    end
+  end
+
+  assign sample_o = sample_q;
+  assign fault_o  = fault_q;
+
+  // fault and drop counters
+  logic [31:0] fault_count_q;
+  logic [ 7:0] underflow_count_q;
+  logic [ 7:0] overflow_count_q;
+  logic [ 7:0] missing_count_q;
+  logic [ 7:0] reset_count_q;
+  logic [31:0] drop_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fault_count_q     <= '0;
+      underflow_count_q <= '0;
+      overflow_count_q  <= '0;
+      missing_count_q   <= '0;
+      reset_count_q     <= '0;
+      drop_count_q      <= '0;
+    end else begin
+      if (round_start && cause != '0) begin
+        fault_count_q     <= fault_count_q + 32'd1;
+        underflow_count_q <= underflow_count_q + 8'(cause.underflow);
+        overflow_count_q  <= overflow_count_q + 8'(cause.overflow);
+        missing_count_q   <= missing_count_q + 8'(cause.missing);
+        reset_count_q     <= reset_count_q + 8'(cause.reset);
+      end
+      if (ent_gap_q) begin
+        drop_count_q <= drop_count_q + 32'(ent_drop_q);
+      end
+    end
+  end
+
+  // power statistics over a window of valid samples
+  logic [ MagSumW-1:0] mag_acc_q;
+  logic [ PowSumW-1:0] pow_acc_q;
+  logic [FullSumW-1:0] full_acc_q;
+  logic [ WindowW-1:0] window_pos_q;
+  logic [ MagSumW-1:0] mag_done_q;
+  logic [ PowSumW-1:0] pow_done_q;
+  logic [FullSumW-1:0] full_done_q;
+  logic [        31:0] stat_seq_q;
+  logic [ MagSumW-1:0] mag_read_q;
+  logic [ PowSumW-1:0] pow_read_q;
+  logic [FullSumW-1:0] full_read_q;
+  logic [ MagSumW-1:0] mag_next;
+  logic [ PowSumW-1:0] pow_next;
+  logic [FullSumW-1:0] full_next;
+  logic                window_end;
+
+  // the magnitude is one cycle ahead of the power, so hold it for the add
+  logic [         8:0] mag_c_q;
+  logic                full_c_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mag_c_q  <= '0;
+      full_c_q <= 1'b0;
+    end else if (stat_valid_b_q) begin
+      mag_c_q  <= mag_q;
+      full_c_q <= full_q;
+    end
+  end
+
+  assign mag_next   = mag_acc_q + MagSumW'(mag_c_q);
+  assign pow_next   = pow_acc_q + PowSumW'(power_q);
+  assign full_next  = full_acc_q + FullSumW'(full_c_q);
+  assign window_end = stat_valid_c_q && window_pos_q == window_m1_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mag_acc_q    <= '0;
+      pow_acc_q    <= '0;
+      full_acc_q   <= '0;
+      window_pos_q <= '0;
+      mag_done_q   <= '0;
+      pow_done_q   <= '0;
+      full_done_q  <= '0;
+      stat_seq_q   <= '0;
+      mag_read_q   <= '0;
+      pow_read_q   <= '0;
+      full_read_q  <= '0;
+    end else begin
+      if (wr_window) begin
+        mag_acc_q    <= '0;
+        pow_acc_q    <= '0;
+        full_acc_q   <= '0;
+        window_pos_q <= '0;
+      end else if (window_end) begin
+        mag_done_q   <= mag_next;
+        pow_done_q   <= pow_next;
+        full_done_q  <= full_next;
+        stat_seq_q   <= stat_seq_q + 32'd1;
+        mag_acc_q    <= '0;
+        pow_acc_q    <= '0;
+        full_acc_q   <= '0;
+        window_pos_q <= '0;
+      end else if (stat_valid_c_q) begin
+        mag_acc_q    <= mag_next;
+        pow_acc_q    <= pow_next;
+        full_acc_q   <= full_next;
+        window_pos_q <= window_pos_q + WindowW'(1);
+      end
+
+      if (rd_stat_seq) begin
+        mag_read_q  <= mag_done_q;
+        pow_read_q  <= pow_done_q;
+        full_read_q <= full_done_q;
+      end
+    end
+  end
+
+  // host registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      agc_q       <= AgcReset;
+      requant_q   <= RequantReset;
+      window_m1_q <= WindowReset;
+    end else begin
+      if (wr_agc && wstrb[0]) begin
+        agc_q <= wdata[AgcW-1:0];
+      end
+      if (wr_requant) begin
+        requant_q <= 24'(merge_bytes({8'h0, requant_q}, wdata, wstrb));
+      end
+      if (wr_window) begin
+        window_m1_q <= WindowW'(merge_bytes({16'h0, window_m1_q}, wdata, wstrb));
+      end
+    end
+  end
+
+  // agc word into the band domain, sent again after either reset
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      agc_pending_q <= 1'b1;
+    end else if ((wr_agc && wstrb[0]) || rd_in_reset) begin
+      agc_pending_q <= 1'b1;
+    end else if (agc_src_ready) begin
+      agc_pending_q <= 1'b0;
+    end
+  end
+
+  // the output word keeps its value through a core reset
+  csh_handshake_sync #(
+      .Width     (AgcW),
+      .ResetValue(AgcReset)
+  ) u_agc_sync (
+      .src_clk_i  (clk_i),
+      .src_rst_ni (rst_ni),
+      .src_valid_i(agc_pending_q),
+      .src_data_i (agc_q),
+      .src_ready_o(agc_src_ready),
+      .dst_clk_i  (band_clk_i),
+      .dst_rst_ni (band_rst_ni),
+      .dst_valid_o(agc_dst_valid),
+      .dst_data_o (band_agc_o)
+  );
+
+  logic unused_agc_valid;
+  assign unused_agc_valid = agc_dst_valid;
+
+  // register reads
+  logic        rsp_ready_q;
+  logic        rsp_err_q;
+  logic [31:0] rsp_rdata_q;
+  logic        rsp_err_d;
+  logic [31:0] rsp_rdata_d;
+  logic        read_only;
+
+  always_comb begin
+    rsp_rdata_d = '0;
+    read_only   = 1'b1;
+    rsp_err_d   = 1'b0;
+    unique case (req_off)
+      OffStatus:
+      rsp_rdata_d = {2'(BandIndex), 17'h0, rd_level, 6'h0, rd_in_reset, state_q == StRun};
+      OffFaultCount: rsp_rdata_d = fault_count_q;
+      OffFaultCause:
+      rsp_rdata_d = {reset_count_q, missing_count_q, overflow_count_q, underflow_count_q};
+      OffDropCount: rsp_rdata_d = drop_count_q;
+      OffAgc: begin
+        rsp_rdata_d = {26'h0, agc_q};
+        read_only   = 1'b0;
+      end
+      OffRequant: begin
+        rsp_rdata_d = {8'h0, requant_q};
+        read_only   = 1'b0;
+      end
+      OffStatWindow: begin
+        rsp_rdata_d = {16'h0, window_m1_q};
+        read_only   = 1'b0;
+      end
+      OffStatSeq: rsp_rdata_d = stat_seq_q;
+      OffStatMag: rsp_rdata_d = 32'(mag_read_q);
+      OffStatPow: rsp_rdata_d = pow_read_q;
+      OffStatFull: rsp_rdata_d = 32'(full_read_q);
+      default: rsp_err_d = 1'b1;
+    endcase
+    if (reg_req_i.write && read_only) begin
+      rsp_err_d = 1'b1;
+    end
+    if (reg_req_i.addr[1:0] != 2'b00) begin
+      rsp_err_d = 1'b1;
+    end
+    if (rsp_err_d || reg_req_i.write) begin
+      rsp_rdata_d = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_ready_q <= 1'b0;
+      rsp_err_q   <= 1'b0;
+      rsp_rdata_q <= '0;
+    end else begin
+      rsp_ready_q <= req_new;
+      rsp_err_q   <= req_new & rsp_err_d;
+      rsp_rdata_q <= req_new ? rsp_rdata_d : '0;
+    end
+  end
+
+  assign reg_rsp_o.ready = rsp_ready_q;
+  assign reg_rsp_o.err   = rsp_err_q;
+  assign reg_rsp_o.rdata = rsp_rdata_q;
+
+  `CSH_ASSERT_STATIC(BandInRange, BandIndex < MAX_BANDS)
+  `CSH_ASSERT_STATIC(TagOutlastsFifo, (1 << TagW) >= 2 * Depth)
+  `CSH_ASSERT(OnePopPerRoundInRun, state_q == StRun && !round_start |-> !rd_pop, clk_i, rst_ni)
+  `CSH_ASSERT(NoPopWhenEmpty, rd_pop |-> !rd_empty, clk_i, rst_ni)
+  `CSH_ASSERT(SampleChangesAtStart, !round_i.start |-> $stable(sample_o), clk_i, rst_ni)
+  `CSH_ASSERT(FaultAtStart, fault_o |-> round_i.start, clk_i, rst_ni)
+  `CSH_ASSERT(FaultGivesInvalid, fault_o |-> !sample_o.valid, clk_i, rst_ni)
+  `CSH_ASSERT(OneCausePerEvent, $onehot0(cause), clk_i, rst_ni)
+  `CSH_ASSERT(CauseOnlyAtStart, cause != '0 |-> round_start, clk_i, rst_ni)
+  `CSH_ASSERT(DiscardOnlyAboveHalf, discard |-> rd_level > HalfLevel, clk_i, rst_ni)
+  `CSH_ASSERT(RspOnlyOnRequest, reg_rsp_o.ready |-> reg_req_i.valid, clk_i, rst_ni)
+  `CSH_ASSERT(RspPulse, reg_rsp_o.ready |=> !reg_rsp_o.ready, clk_i, rst_ni)
+  `CSH_ASSERT_KNOWN(SampleKnown, sample_o, clk_i, rst_ni)
+  `CSH_ASSERT_KNOWN(FaultKnown, fault_o, clk_i, rst_ni)
+  `CSH_ASSERT_KNOWN(AgcKnown, band_agc_o, band_clk_i, band_rst_n)
+  `CSH_COVER(SeenOverflow, cause.overflow, clk_i, rst_ni)
+  `CSH_COVER(SeenMissing, cause.missing, clk_i, rst_ni)
+  `CSH_COVER(SeenUnderflow, cause.underflow, clk_i, rst_ni)
+  `CSH_COVER(SeenDiscard, discard, clk_i, rst_ni)
+
+endmodule
