@@ -46,6 +46,8 @@ module csh_band_if
   localparam logic [7:0] OffStatMag = 8'h20;
   localparam logic [7:0] OffStatPow = 8'h24;
   localparam logic [7:0] OffStatFull = 8'h28;
+  localparam logic [7:0] OffStartLo = 8'h2C;
+  localparam logic [7:0] OffStartHi = 8'h30;
 
   localparam logic [23:0] RequantReset = 24'h30_20_10;
   localparam logic [WindowW-1:0] WindowReset = WindowW'(4092 - 1);
@@ -263,6 +265,29 @@ module csh_band_if
       end
       if (take) begin
         expect_tag_q <= rd_entry.tag + TagW'(1);
+      end
+    end
+  end
+
+  // index of the round that carries the first sample after a start or recentring
+  logic seed_q;
+  index_t start_index_q;
+  logic [15:0] start_hi_latch_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seed_q           <= 1'b0;
+      start_index_q    <= '0;
+      start_hi_latch_q <= '0;
+    end else begin
+      if (round_start) begin
+        seed_q <= deliver && state_q == StWait;
+        if (seed_q) begin
+          start_index_q <= round_i.index;
+        end
+      end
+      if (req_read && req_off == OffStartLo) begin
+        start_hi_latch_q <= start_index_q[47:32];
       end
     end
   end
@@ -552,6 +577,8 @@ module csh_band_if
       OffStatMag: rsp_rdata_d = 32'(mag_read_q);
       OffStatPow: rsp_rdata_d = pow_read_q;
       OffStatFull: rsp_rdata_d = 32'(full_read_q);
+      OffStartLo: rsp_rdata_d = start_index_q[31:0];
+      OffStartHi: rsp_rdata_d = {16'h0, start_hi_latch_q};
       default: rsp_err_d = 1'b1;
     endcase
     if (reg_req_i.write && read_only) begin

@@ -19,6 +19,8 @@ module tb_band_if;
   localparam logic [19:0] StatMag = Base + 20'h20;
   localparam logic [19:0] StatPow = Base + 20'h24;
   localparam logic [19:0] StatFull = Base + 20'h28;
+  localparam logic [19:0] StartLo = Base + 20'h2C;
+  localparam logic [19:0] StartHi = Base + 20'h30;
 
   // samples lost in the write-side reset synchronizer after a release
   localparam int unsigned ReleaseEdges = 3;
@@ -199,6 +201,7 @@ module tb_band_if;
   bit          fault_since_valid;
   longint      last_valid_round;
   longint      last_n;
+  longint      last_align_round;
   int unsigned fault_pulses;
   int unsigned valid_rounds;
   int unsigned invalid_rounds;
@@ -274,6 +277,7 @@ module tb_band_if;
           end
           offset  = r - n;
           aligned = 1'b1;
+          last_align_round = r;
         end else begin
           n = r - offset;
           if (!fault_since_valid && n - last_n != r - last_valid_round) begin
@@ -391,9 +395,16 @@ module tb_band_if;
 
   task automatic expect_running(string what);
     logic [31:0] status;
+    logic [31:0] low;
+    logic [31:0] high;
     read_reg(Status, status);
     check(status[0] == 1'b1 && aligned, $sformatf("%s: band not delivering (status %08h)", what,
                                                   status));
+    read_reg(StartLo, low);
+    read_reg(StartHi, high);
+    check({high[15:0], low} == 48'(last_align_round), $sformatf(
+          "%s: START_INDEX %0d, first sample of the run in round %0d", what, {high[15:0], low},
+          last_align_round));
   endtask
 
   // drop exactly count samples in one run. With the reads held the fifo fills and every band
@@ -477,8 +488,9 @@ module tb_band_if;
     expect_reg(FaultCount, 32'h0, "FAULT_COUNT reset");
     write_reg(FaultCount, 32'h1, 1'b1);
     write_reg(Status, 32'h1, 1'b1);
-    write_reg(Base + 20'h2C, 32'h1, 1'b1);
-    read_reg(Base + 20'h30, value, 1'b1);
+    write_reg(StartLo, 32'h1, 1'b1);
+    write_reg(Base + 20'h34, 32'h1, 1'b1);
+    read_reg(Base + 20'h34, value, 1'b1);
     read_reg(Base + 20'h11, value, 1'b1);
     check(band_agc == 6'h20, "band_agc_o reset value");
 
