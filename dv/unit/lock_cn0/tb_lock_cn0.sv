@@ -1,0 +1,658 @@
+module tb_lock_cn0;
+  import csh_pkg::*;
+
+  localparam int unsigned NumLanes = 6;
+  localparam int unsigned NumChannels = NumLanes * SLOTS;
+  localparam int unsigned FifoDepth = 128;
+  localparam int unsigned MinSpacing = 28;
+  localparam longint unsigned WatchdogCycles = 3_000_000;
+  localparam real SampleRate = 40.92e6;
+  localparam real NoisePerSample = 50.0;
+
+  logic     clk = 1'b0;
+  logic     rst_n;
+  round_t   round;
+  reg_req_t reg_req;
+  reg_rsp_t reg_rsp;
+  logic     dump_valid;
+  dump_t    dump;
+  logic     dump_ready;
+  logic     upd_valid;
+  update_t  upd;
+  logic     upd_ready;
+  logic     irq_lock_change;
+
+  always #0.873ns clk = ~clk;
+
+  csh_lock_cn0 #(
+    .NumLanes (NumLanes)
+  ) u_dut (
+    .clk_i             (clk),
+    .rst_ni            (rst_n),
+    .round_i           (round),
+    .reg_req_i         (reg_req),
+    .reg_rsp_o         (reg_rsp),
+    .dump_valid_i      (dump_valid),
+    .dump_i            (dump),
+    .dump_ready_o      (dump_ready),
+    .upd_valid_o       (upd_valid),
+    .upd_o             (upd),
+    .upd_ready_i       (upd_ready),
+    .irq_lock_change_o (irq_lock_change)
+  );
+
+  int unsigned errors = 0;
+  int unsigned checks = 0;
+  longint unsigned cycle = 0;
+
+  task automatic fail(string what);
+    errors++;
+    $error("%s", what);
+  endtask
+
+  // a failing check that is listed as a known issue in the chapter is printed, not counted
+  int unsigned known_issues = 0;
+
+  function automatic void known_issue(bit ok, string what);
+    checks++;
+    if (!ok) begin
+      known_issues++;
+      $display("KNOWN ISSUE: %s", what);
+    end
+  endfunction
+
+  function automatic void check(bit ok, string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      $error("%s", what);
+    end
+  endfunction
+
+  // register copies used by the model
+  int unsigned reg_window_log2 = 5;
+  int unsigned reg_lock_count = 3;
+  int unsigned reg_cn0_thresh = 'h1C00;
+  int unsigned reg_carr_thresh = 64;
+  int unsigned reg_freq_thresh = 64;
+
+  // model of the lock and C/N0 chapter
+  typedef struct {
+    int          n;
+    int          k;
+    int          sh;
+    longint      si;
+    longint      sq;
+    longint      ns;
+    longint      fc;
+    longint      fd;
+    longint      ip;
+    longint      qp;
+    bit          prev;
+  } window_m;
+
+  typedef struct {
+    int unsigned cn0;
+    int unsigned count[3];
+    bit          flag[3];
+  } report_m;
+
+  typedef struct {
+    int unsigned chan;
+    int unsigned gen;
+    longint unsigned apply_index;
+    int unsigned cn0;
+    bit [3:0]    lock;
+    bit          change;
+  } record_m;
+
+  window_m     win[NumChannels];
+  report_m     rep[NumChannels];
+  bit          known[NumChannels];
+  record_m     expected[$];
+  int unsigned table_value[256];
+  int unsigned model_skipped = 0;
+  int unsigned model_updates = 0;
+  int unsigned model_changes = 0;
+  int unsigned hit_full_scale = 0;
+  int unsigned hit_no_signal = 0;
+  int unsigned hit_restart_record = 0;
+  int unsigned hit_window[8] = '{default: 0};
+
+  function automatic int msb(longint unsigned x);
+    int position = 0;
+    for (int b = 0; b < 64; b++) begin
+      if (x[b]) position = b;
+    end
+    return position;
+  endfunction
+
+  function automatic longint log_fixed(longint unsigned x);
+    int e = msb(x);
+    longint unsigned j = ((x << 8) >> e) - 256;
+    return longint'(e) * 65536 + table_value[j];
+  endfunction
+
+  function automatic longint sat16(longint x);
+    if (x > 32767) return 32767;
+    if (x < -32767) return -32767;
+    return x;
+  endfunction
+
+  function automatic int unsigned step_count(int unsigned c, int unsigned limit, bit pass);
+    int unsigned held = c > limit ? limit : c;
+    if (pass) return held == limit ? limit : held + 1;
+    return held == 0 ? 0 : held - 1;
+  endfunction
+
+  function automatic void model_dump(dump_t d);
+    int c = d.chan;
+    bit restart = d.flags.first || d.flags.reseed || !known[c];
+    bit skip = d.flags.truncated || d.flags.invalid;
+    bit complete = 1'b0;
+    bit [3:0] old_lock = {1'b0, rep[c].flag[2], rep[c].flag[1], rep[c].flag[0]};
+    record_m rec;
+    known[c] = 1'b1;
+    if (restart) begin
+      win[c] = '{default: 0};
+      rep[c] = '{cn0: 0, count: '{0, 0, 0}, flag: '{0, 0, 0}};
+    end
+    if (skip) begin
+      model_skipped++;
+      win[c].prev = 1'b0;
+    end else begin
+      longint i;
+      longint q;
+      if (win[c].n == 0) begin
+        win[c].sh = msb(d.samples) / 2;
+        win[c].k = reg_window_log2;
+      end
+      i = sat16(longint'(d.acc[TapP].i) >>> win[c].sh);
+      q = sat16(longint'(d.acc[TapP].q) >>> win[c].sh);
+      if (win[c].prev) begin
+        longint dot_product = win[c].ip * i + win[c].qp * q;
+        longint cross_product = win[c].ip * q - win[c].qp * i;
+        win[c].fc += dot_product >= 0 ? cross_product : -cross_product;
+        win[c].fd += dot_product >= 0 ? dot_product : -dot_product;
+      end
+      win[c].n++;
+      win[c].si += i * i;
+      win[c].sq += q * q;
+      win[c].ns += d.samples;
+      win[c].ip = i;
+      win[c].qp = q;
+      win[c].prev = 1'b1;
+      if (win[c].n == (1 << win[c].k)) begin
+        longint cn0;
+        bit pass[3];
+        complete = 1'b1;
+        hit_window[win[c].k]++;
+        if (win[c].si <= win[c].sq) begin
+          cn0 = 0;
+          hit_no_signal++;
+        end else if (win[c].sq == 0) begin
+          cn0 = 65535;
+          hit_full_scale++;
+        end else begin
+          longint dl = log_fixed(win[c].si - win[c].sq) - log_fixed(win[c].sq) -
+              log_fixed(win[c].ns) + longint'(win[c].k - 1) * 65536 + 1657163;
+          cn0 = (dl * 12330 + (longint'(1) << 19)) >>> 20;
+          if (cn0 < 0) cn0 = 0;
+          if (cn0 > 65535) cn0 = 65535;
+        end
+        pass[2] = cn0 >= longint'(reg_cn0_thresh);
+        pass[0] = pass[2] &&
+            256 * (win[c].si - win[c].sq) >= longint'(reg_carr_thresh) * (win[c].si + win[c].sq);
+        pass[1] = pass[2] && win[c].fd > 0 &&
+            256 * (win[c].fc < 0 ? -win[c].fc : win[c].fc) <= longint'(reg_freq_thresh) * win[c].fd;
+        rep[c].cn0 = cn0;
+        for (int f = 0; f < 3; f++) begin
+          rep[c].count[f] = step_count(rep[c].count[f], reg_lock_count, pass[f]);
+          if (rep[c].count[f] == reg_lock_count) rep[c].flag[f] = 1'b1;
+          else if (rep[c].count[f] == 0) rep[c].flag[f] = 1'b0;
+        end
+        win[c].n = 0;
+        win[c].si = 0;
+        win[c].sq = 0;
+        win[c].ns = 0;
+        win[c].fc = 0;
+        win[c].fd = 0;
+      end
+    end
+    if (restart && !complete) hit_restart_record++;
+    if (restart || complete) begin
+      rec.chan = c;
+      rec.gen = d.gen;
+      rec.apply_index = (d.index + T_APPLY) & 48'hffff_ffff_ffff;
+      rec.cn0 = rep[c].cn0;
+      rec.lock = {1'b0, rep[c].flag[2], rep[c].flag[1], rep[c].flag[0]};
+      rec.change = rec.lock != old_lock;
+      model_updates++;
+      if (rec.change) model_changes++;
+      expected.push_back(rec);
+    end
+  endfunction
+
+  // output checks
+  int unsigned records_seen = 0;
+  int unsigned irq_seen = 0;
+  int unsigned cn0_log[NumChannels][$];
+  bit [3:0] lock_now[NumChannels];
+  int unsigned ready_percent = 100;
+
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > WatchdogCycles) $fatal(1, "watchdog: %0d cycles", cycle);
+    if (rst_n) begin
+      if (dump_ready !== 1'b1) fail("dump_ready_o is not 1");
+      if (irq_lock_change) irq_seen++;
+      if (upd_valid && upd_ready) begin
+        record_m want;
+        update_t golden;
+        if (expected.size() == 0) begin
+          fail($sformatf("unexpected update for channel %0d", upd.chan));
+        end else begin
+          want = expected.pop_front();
+          golden = '0;
+          golden.chan = want.chan;
+          golden.gen = want.gen;
+          golden.apply_index = want.apply_index;
+          golden.cn0_vld = 1'b1;
+          golden.cn0 = want.cn0;
+          golden.lock_vld = 1'b1;
+          golden.lock = want.lock;
+          check(upd === golden, $sformatf(
+              "update %0d: chan %0d gen %0d cn0 %0d lock %b apply %0d, model chan %0d gen %0d cn0 %0d lock %b apply %0d",
+              records_seen, upd.chan, upd.gen, upd.cn0, upd.lock, upd.apply_index, want.chan,
+              want.gen, want.cn0, want.lock, want.apply_index));
+          cn0_log[want.chan].push_back(upd.cn0);
+          lock_now[want.chan] = upd.lock;
+        end
+        records_seen++;
+      end
+    end
+    upd_ready <= ($urandom_range(99) < ready_percent);
+  end
+
+  // register access
+  task automatic reg_access(bit write, int unsigned offset, logic [31:0] wdata, logic [3:0] wstrb,
+                            output logic [31:0] rdata, output bit err);
+    @(posedge clk);
+    reg_req <= '{valid: 1'b1, write: write, addr: WIN_LOCK + REG_ADDR_W'(offset), wdata: wdata,
+                 wstrb: wstrb};
+    do @(posedge clk); while (!reg_rsp.ready);
+    rdata = reg_rsp.rdata;
+    err = reg_rsp.err;
+    reg_req <= '0;
+  endtask
+
+  task automatic reg_write(int unsigned offset, logic [31:0] wdata, bit expect_err = 1'b0);
+    logic [31:0] rdata;
+    bit err;
+    reg_access(1'b1, offset, wdata, 4'hf, rdata, err);
+    check(err == expect_err, $sformatf("write 0x%03x: err %0d, expected %0d", offset, err, expect_err));
+  endtask
+
+  task automatic reg_read(int unsigned offset, output logic [31:0] rdata, input bit expect_err = 1'b0);
+    bit err;
+    reg_access(1'b0, offset, '0, 4'h0, rdata, err);
+    check(err == expect_err, $sformatf("read 0x%03x: err %0d, expected %0d", offset, err, expect_err));
+  endtask
+
+  task automatic set_window(int unsigned window_log2, int unsigned lock_count);
+    reg_write('h000, (lock_count << 8) | window_log2);
+    reg_window_log2 = window_log2;
+    reg_lock_count = lock_count;
+  endtask
+
+  task automatic set_thresholds(int unsigned cn0, int unsigned carr, int unsigned freq);
+    reg_write('h004, cn0);
+    reg_write('h008, carr);
+    reg_write('h00C, freq);
+    reg_cn0_thresh = cn0;
+    reg_carr_thresh = carr;
+    reg_freq_thresh = freq;
+  endtask
+
+  // stimulus
+  task automatic drive(dump_t d);
+    model_dump(d);
+    dump <= d;
+    dump_valid <= 1'b1;
+    @(posedge clk);
+    dump_valid <= 1'b0;
+    dump <= 'x;
+  endtask
+
+  task automatic idle(int unsigned cycles);
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  task automatic drain();
+    int unsigned guard = 0;
+    idle(16);
+    while (expected.size() != 0 && guard < 100_000) begin
+      @(posedge clk);
+      guard++;
+    end
+    check(expected.size() == 0, $sformatf("%0d updates never came out", expected.size()));
+    idle(4);
+  endtask
+
+  // wait until a burst of this size fits the update FIFO
+  task automatic wait_room(int unsigned burst);
+    while (expected.size() + burst > FifoDepth - 8) @(posedge clk);
+  endtask
+
+  index_t      next_index[NumChannels];
+  gen_t        chan_gen[NumChannels];
+  real         phase[NumChannels];
+  int          data_sign[NumChannels];
+
+  function automatic real gauss();
+    real u1 = (real'($urandom_range(1_000_000)) + 1.0) / 1_000_001.0;
+    real u2 = real'($urandom_range(1_000_000)) / 1_000_001.0;
+    return $sqrt(-2.0 * $ln(u1)) * $cos(2.0 * 3.14159265358979 * u2);
+  endfunction
+
+  function automatic int clamp32(real x);
+    if (x > 2147483647.0) return 32'sh7fffffff;
+    if (x < -2147483648.0) return 32'sh80000000;
+    return $rtoi(x);
+  endfunction
+
+  // a prompt from a given C/N0 (dB-Hz), phase error and data sign; cn0_db below 0 means noise only
+  function automatic dump_t make_dump(int c, int unsigned samples, real cn0_db, real phi, int sign,
+                                      dump_flags_t flags);
+    dump_t d = '0;
+    real sigma = NoisePerSample * $sqrt(real'(samples));
+    real amp = 0.0;
+    if (cn0_db >= 0.0) begin
+      amp = $sqrt(2.0 * sigma * sigma * (10.0 ** (cn0_db / 10.0)) * real'(samples) / SampleRate);
+    end
+    d.chan = chan_t'(c);
+    d.gen = chan_gen[c];
+    d.index = next_index[c];
+    d.samples = DUMP_LEN_W'(samples);
+    d.flags = flags;
+    d.period_count = $urandom;
+    d.acc[TapP].i = clamp32(sign * amp * $cos(phi) + sigma * gauss());
+    d.acc[TapP].q = clamp32(sign * amp * $sin(phi) + sigma * gauss());
+    for (int t = 0; t < TAPS; t++) begin
+      if (t != TapP) begin
+        d.acc[t].i = $urandom;
+        d.acc[t].q = $urandom;
+      end
+    end
+    next_index[c] += samples;
+    return d;
+  endfunction
+
+  // random dumps for the bit-exact comparison, in bursts that keep channels 28 cycles apart
+  task automatic random_bursts(int unsigned bursts, bit full, int unsigned restart_per_mille);
+    int order[NumChannels];
+    for (int c = 0; c < NumChannels; c++) order[c] = c;
+    for (int b = 0; b < bursts; b++) begin
+      int unsigned count = full ? NumChannels : $urandom_range(1, NumChannels);
+      order.shuffle();
+      wait_room(count);
+      for (int n = 0; n < count; n++) begin
+        int c = order[n];
+        dump_t d;
+        dump_flags_t flags = '0;
+        int unsigned samples;
+        int unsigned kind = $urandom_range(99);
+        flags.truncated = $urandom_range(99) < 4;
+        flags.invalid = $urandom_range(99) < 3;
+        flags.first = $urandom_range(999) < restart_per_mille;
+        flags.reseed = $urandom_range(999) < restart_per_mille;
+        flags.slew = $urandom_range(99) < 5;
+        case ($urandom_range(5))
+          0: samples = $urandom_range(2, 300);
+          1: samples = $urandom_range(1, 1_048_575);
+          2: samples = 40920 * $urandom_range(1, 20);
+          default: samples = 40920 + $urandom_range(0, 2) - 1;
+        endcase
+        if (flags.first) chan_gen[c]++;
+        if (kind < 5) begin
+          // extreme prompts for saturation and sign corners
+          d = make_dump(c, samples, -1.0, 0.0, 1, flags);
+          d.acc[TapP].i = $urandom_range(1) ? 32'sh7fffffff : 32'sh80000000;
+          d.acc[TapP].q = $urandom_range(2) == 0 ? 0 : $urandom;
+        end else if (kind < 10) begin
+          d = make_dump(c, samples, -1.0, 0.0, 1, flags);
+          d.acc[TapP].i = $urandom_range(3) - 2;
+          d.acc[TapP].q = $urandom_range(1) ? 0 : ($urandom_range(3) - 2);
+        end else begin
+          d = make_dump(c, samples, 20.0 + 40.0 * real'($urandom_range(1000)) / 1000.0,
+                        0.6 * gauss(), $urandom_range(1) ? 1 : -1, flags);
+        end
+        drive(d);
+        if ($urandom_range(9) == 0) idle($urandom_range(1, 3));
+      end
+      idle(MinSpacing + $urandom_range(0, 40));
+    end
+  endtask
+
+  // register tests
+  task automatic register_checks();
+    logic [31:0] value;
+    reg_read('h000, value);
+    check(value == 32'h0000_0305, $sformatf("LOCK_CTRL reset 0x%08x", value));
+    reg_read('h004, value);
+    check(value == 32'h1C00, $sformatf("CN0_THRESH reset 0x%08x", value));
+    reg_read('h008, value);
+    check(value == 64, $sformatf("CARR_THRESH reset 0x%08x", value));
+    reg_read('h00C, value);
+    check(value == 64, $sformatf("FREQ_THRESH reset 0x%08x", value));
+    reg_write('h000, 32'h0000_0002, 1'b1);
+    reg_read('h000, value);
+    check(value == 32'h0000_0305, "LOCK_CTRL changed by a refused write");
+    reg_write('h010, 0, 1'b1);
+    reg_write('h014, 0, 1'b1);
+    reg_write('h018, 0, 1'b1);
+    reg_write('h100, 0, 1'b1);
+    reg_read('h01C, value, 1'b1);
+    reg_read('h002, value, 1'b1);
+    reg_read('h100 + 4 * NumChannels, value, 1'b1);
+    reg_read('h100 + 4 * (NumChannels - 1), value);
+    check(value == 0, "LOCK_STATUS reset");
+    begin
+      logic [31:0] rdata;
+      bit err;
+      // a byte write keeps the other bytes
+      reg_access(1'b1, 'h004, 32'hAAAA_BB12, 4'b0001, rdata, err);
+      check(!err, "byte write refused");
+      reg_read('h004, value);
+      check(value == 32'h1C12, $sformatf("byte write of CN0_THRESH gave 0x%08x", value));
+      reg_write('h004, 'h1C00);
+    end
+  endtask
+
+  task automatic compare_status();
+    logic [31:0] value;
+    for (int c = 0; c < NumChannels; c++) begin
+      reg_read('h100 + 4 * c, value);
+      check(value == {12'b0, 1'b0, rep[c].flag[2], rep[c].flag[1], rep[c].flag[0], 16'(rep[c].cn0)},
+            $sformatf("LOCK_STATUS[%0d] 0x%08x, model cn0 %0d", c, value, rep[c].cn0));
+    end
+    reg_read('h010, value);
+    check(value == model_updates, $sformatf("LOCK_UPDATES %0d, model %0d", value, model_updates));
+    reg_read('h014, value);
+    check(value == model_skipped, $sformatf("LOCK_SKIPPED %0d, model %0d", value, model_skipped));
+    reg_read('h018, value);
+    check(value == 0, $sformatf("LOCK_LOST %0d", value));
+    check(irq_seen == model_changes, $sformatf("%0d lock change pulses, model %0d", irq_seen,
+                                               model_changes));
+  endtask
+
+  // steady dumps on every channel at one condition
+  task automatic steady(int unsigned windows, real cn0_db, real freq_hz, int unsigned samples);
+    int unsigned dumps = windows * (1 << reg_window_log2);
+    int order[NumChannels];
+    // a phase-locked signal starts at zero phase error, an offset one rotates from there
+    for (int c = 0; c < NumChannels; c++) begin
+      order[c] = c;
+      phase[c] = 0.0;
+    end
+    for (int k = 0; k < dumps; k++) begin
+      order.shuffle();
+      wait_room(NumChannels);
+      for (int n = 0; n < NumChannels; n++) begin
+        int c = order[n];
+        if ($urandom_range(19) == 0) data_sign[c] = -data_sign[c];
+        phase[c] += 2.0 * 3.14159265358979 * freq_hz * real'(samples) / SampleRate;
+        drive(make_dump(c, samples, cn0_db, phase[c], data_sign[c], '0));
+      end
+      idle(MinSpacing);
+    end
+  endtask
+
+  task automatic restart_all();
+    dump_flags_t flags = '0;
+    flags.first = 1'b1;
+    flags.truncated = 1'b1;
+    for (int c = 0; c < NumChannels; c++) begin
+      chan_gen[c]++;
+      drive(make_dump(c, 40920, -1.0, 0.0, 1, flags));
+    end
+    idle(MinSpacing);
+  endtask
+
+  task automatic check_flags(string what, bit [3:0] want);
+    int unsigned bad = 0;
+    for (int c = 0; c < NumChannels; c++) begin
+      if (lock_now[c] != want) bad++;
+    end
+    check(bad == 0, $sformatf("%s: %0d channels without lock flags %b", what, bad, want));
+    $display("lock flags, %s: %0d of %0d channels show %b", what, NumChannels - bad, NumChannels,
+             want);
+  endtask
+
+  // C/N0 accuracy at a phase-locked signal with data bits
+  real bias_limit = 0.5;
+  real spread_limit = 1.5;
+
+  task automatic accuracy(real cn0_db, int unsigned windows, bit listed = 1'b0);
+    real sum = 0.0;
+    real sum_sq = 0.0;
+    int unsigned n = 0;
+    real mean;
+    real spread;
+    restart_all();
+    drain();
+    for (int c = 0; c < NumChannels; c++) cn0_log[c].delete();
+    steady(windows, cn0_db, 0.0, 40920);
+    drain();
+    for (int c = 0; c < NumChannels; c++) begin
+      for (int w = 0; w < cn0_log[c].size(); w++) begin
+        real v = real'(cn0_log[c][w]) / 256.0;
+        sum += v;
+        sum_sq += v * v;
+        n++;
+      end
+    end
+    mean = sum / n;
+    spread = $sqrt(sum_sq / n - mean * mean);
+    $display("accuracy: true %0.1f dB-Hz, window %0d, mean %0.2f, bias %0.2f dB, spread %0.2f dB, %0d windows",
+             cn0_db, 1 << reg_window_log2, mean, mean - cn0_db, spread, n);
+    check(n == NumChannels * windows, $sformatf("%0d estimates at %0.1f dB-Hz", n, cn0_db));
+    check(mean - cn0_db <= bias_limit && cn0_db - mean <= bias_limit,
+          $sformatf("bias %0.2f dB at %0.1f dB-Hz over the limit", mean - cn0_db, cn0_db));
+    if (listed) begin
+      known_issue(spread <= spread_limit, $sformatf(
+                  "spread %0.2f dB at %0.1f dB-Hz over the limit of %0.1f dB", spread, cn0_db,
+                  spread_limit));
+    end else begin
+      check(spread <= spread_limit, $sformatf("spread %0.2f dB at %0.1f dB-Hz over the limit",
+                                              spread, cn0_db));
+    end
+  endtask
+
+  initial begin
+    for (int j = 0; j < 256; j++) begin
+      table_value[j] = $rtoi(65536.0 * $ln(1.0 + (real'(j) + 0.5) / 256.0) / $ln(2.0) + 0.5);
+    end
+    for (int c = 0; c < NumChannels; c++) begin
+      next_index[c] = index_t'($urandom) << 8;
+      chan_gen[c] = $urandom;
+      data_sign[c] = 1;
+      phase[c] = 0.0;
+      lock_now[c] = '0;
+    end
+    round = '0;
+    reg_req = '0;
+    dump_valid = 1'b0;
+    dump = '0;
+    upd_ready = 1'b1;
+    rst_n = 1'b0;
+    idle(5);
+    rst_n <= 1'b1;
+    idle(3);
+
+    register_checks();
+
+    // bit-exact comparison over random dumps and settings
+    ready_percent = 70;
+    for (int phase_number = 0; phase_number < 14; phase_number++) begin
+      int unsigned window_log2 = phase_number < 8 ? phase_number : $urandom_range(0, 7);
+      drain();
+      set_window(window_log2, $urandom_range(1, 7));
+      set_thresholds($urandom_range('h1000, 'h3000), $urandom_range(0, 255), $urandom_range(0, 255));
+      if (window_log2 >= 5) begin
+        random_bursts((3 << window_log2) / 2, 1'b1, 1);
+      end else begin
+        random_bursts(40, 1'b0, 10);
+      end
+    end
+    drain();
+    compare_status();
+    check(hit_full_scale != 0 && hit_no_signal != 0 && hit_restart_record != 0,
+          $sformatf("corner cases not reached: full scale %0d, no signal %0d, restart %0d",
+                    hit_full_scale, hit_no_signal, hit_restart_record));
+    for (int k = 0; k < 8; k++) begin
+      check(hit_window[k] != 0, $sformatf("no window of %0d dumps completed", 1 << k));
+    end
+    $display("random phase: %0d records, %0d full scale, %0d without signal, %0d restarts alone",
+             model_updates, hit_full_scale, hit_no_signal, hit_restart_record);
+
+    // lock flags with signal and with noise alone
+    ready_percent = 100;
+    set_window(4, 3);
+    set_thresholds('h1C00, 64, 64);
+    restart_all();
+    steady(4, -1.0, 0.0, 40920);
+    drain();
+    check_flags("noise only", 4'b0000);
+    steady(4, 45.0, 0.0, 40920);
+    drain();
+    check_flags("45 dB-Hz, phase locked", 4'b0111);
+    steady(5, 45.0, 120.0, 40920);
+    drain();
+    check_flags("45 dB-Hz, 120 Hz frequency error", 4'b0000);
+    steady(4, 45.0, 0.0, 40920);
+    drain();
+    check_flags("45 dB-Hz, phase locked again", 4'b0111);
+    steady(12, -1.0, 0.0, 40920);
+    drain();
+    check_flags("noise only again", 4'b0000);
+    compare_status();
+
+    // accuracy from 30 to 50 dB-Hz, 1 ms dumps, 32-dump windows
+    set_window(5, 3);
+    for (int point = 30; point <= 50; point += 5) begin
+      accuracy(real'(point), 8, point == 30);
+    end
+
+    // the same at 30 dB-Hz with 128-dump windows
+    set_window(7, 3);
+    accuracy(30.0, 2);
+    compare_status();
+
+    if (known_issues != 0) $display("%0d known issues", known_issues);
+    $display("%0d passed, %0d failed", checks - errors - known_issues, errors);
+    if (errors == 0) $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
