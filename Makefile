@@ -13,18 +13,21 @@ test_dir = $(filter %/$(1),$(TEST_DIRS))
 
 MUTANT_TABLE := dv/mutants.tsv
 
-.PHONY: all ci lint test elab mutants clean list-tests $(addprefix test-,$(TESTS))
+.PHONY: all ci lint test elab mutants venv clean list-tests $(addprefix test-,$(TESTS))
 
 all: ci
 
+# every step runs even after a failure, and the test count closes the output
 ci:
-	@status=0; \
-	$(MAKE) --no-print-directory lint || status=1; \
-	$(MAKE) --no-print-directory test || status=1; \
-	$(MAKE) --no-print-directory elab || status=1; \
-	if [ -f $(MUTANT_TABLE) ]; then $(MAKE) --no-print-directory mutants || status=1; \
-	else echo "mutants: no $(MUTANT_TABLE) yet, nothing to run"; fi; \
-	exit $$status
+	@lint=passed; test=passed; elab=passed; mutants=passed; \
+	$(MAKE) --no-print-directory lint || lint=FAILED; \
+	$(MAKE) --no-print-directory test || test=FAILED; \
+	$(MAKE) --no-print-directory elab || elab=FAILED; \
+	if [ -f $(MUTANT_TABLE) ]; then $(MAKE) --no-print-directory mutants || mutants=FAILED; \
+	else mutants="not run, no $(MUTANT_TABLE) yet"; fi; \
+	echo "ci: lint $$lint, test $$test, elab $$elab, mutants $$mutants"; \
+	$(PYTHON) scripts/test_summary.py --closing-only $(TESTS); \
+	[ $$lint$$test$$elab = passedpassedpassed ] && case "$$mutants" in FAILED) exit 1;; esac
 
 lint:
 	@$(PYTHON) scripts/rtl_check.py lint
@@ -47,6 +50,14 @@ list-tests:
 
 mutants:
 	@$(PYTHON) scripts/mutants.py run --table $(MUTANT_TABLE)
+
+# python packages for the test generators, pinned in scripts/requirements.txt
+venv: build/venv/.done
+
+build/venv/.done: scripts/requirements.txt
+	python3 -m venv build/venv
+	build/venv/bin/pip install --quiet -r scripts/requirements.txt
+	touch $@
 
 clean:
 	rm -rf build/test build/lint build/elab build/mutants

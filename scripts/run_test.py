@@ -15,6 +15,9 @@ import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
+# a mutant run points RTL_ROOT at a changed copy of rtl/ and TEST_OUT at its own folder
+RTL_ROOT = Path(os.environ.get("RTL_ROOT", ROOT / "rtl")).resolve()
+TEST_OUT = Path(os.environ.get("TEST_OUT", ROOT / "build/test")).resolve()
 DEFAULT_SEED = 1
 WALL_LIMIT_S = int(os.environ.get("TEST_WALL_LIMIT", "600"))
 
@@ -36,7 +39,7 @@ def expand(path, seen):
         elif line.startswith(("-", "+")):
             sys.exit(f"{path}: only files, -f lists and include folders may stand in a file list: {line}")
         else:
-            full = ROOT / line
+            full = RTL_ROOT / line[4:] if line.startswith("rtl/") else ROOT / line
             if not full.is_file():
                 raise FileNotFoundError(f"{path.relative_to(ROOT)} names a missing file: {line}")
             out.append(str(full))
@@ -55,7 +58,7 @@ def dut_modules(test_dir, tb):
 def main():
     test_dir = (ROOT / sys.argv[1]).resolve()
     name = test_dir.name
-    out = ROOT / "build/test" / name
+    out = TEST_OUT / name
     out.mkdir(parents=True, exist_ok=True)
     result = out / "result"
     log = out / "sim.log"
@@ -76,7 +79,7 @@ def main():
         finish("FAIL", str(err))
     if str(tb) not in files:
         files.append(str(tb))
-    models = sorted((ROOT / "rtl/prim/models").glob("*.sv"))
+    models = sorted((RTL_ROOT / "prim/models").glob("*.sv"))
     abs_list = out / "files.f"
     lines = files + [os.environ["SIM_LIBRARY_FILE"].format(file=m) for m in models]
     abs_list.write_text("\n".join(lines) + "\n")
@@ -98,7 +101,7 @@ def main():
     if duts:
         random_init = os.environ["SIM_RANDOM_INIT"].format(seed=seed)
         random_init += "".join(" " + os.environ["SIM_RANDOM_MODULE"].format(module=m) for m in duts)
-    cmd = os.environ["SIM_TEMPLATE"].format(incdir=ROOT / "rtl", files=abs_list, top=f"tb_{name}",
+    cmd = os.environ["SIM_TEMPLATE"].format(incdir=RTL_ROOT, files=abs_list, top=f"tb_{name}",
                                             seed=seed, random_init=random_init)
     (out / "command").write_text(cmd + "\n")
     start = time.time()
@@ -112,6 +115,9 @@ def main():
     text = log.read_text(errors="replace")
     errors = [l for l in text.splitlines() if re.search(os.environ["SIM_ERROR_RE"], l)]
     passed_line = re.search(r"^TEST PASSED\s*$", text, re.M)
+    build_errors = [l for l in text.splitlines() if re.search(os.environ["SIM_BUILD_ERROR_RE"], l)]
+    if code != 0 and build_errors and not errors:
+        finish("FAIL", f"build error: {build_errors[0]}")
     if code != 0:
         finish("FAIL", f"simulator exit {code}" + (f": {errors[0]}" if errors else ""))
     if errors:

@@ -22,9 +22,12 @@ def known_failures():
 
 
 def main():
+    closing_only = "--closing-only" in sys.argv
+    names = [a for a in sys.argv[1:] if a != "--closing-only"]
     known = known_failures()
     passed = failed = known_failed = 0
-    for name in sys.argv[1:]:
+    lines = []
+    for name in names:
         result = ROOT / "build/test" / name / "result"
         verdict, reason = "FAIL", "no result written"
         if result.is_file():
@@ -32,15 +35,17 @@ def main():
         if verdict == "PASS":
             passed += 1
             extra = "  (listed as a known failure, remove it from dv/known_failures.txt)" if name in known else ""
-            print(f"PASS        {name}: {reason}{extra}")
+            lines.append(f"PASS        {name}: {reason}{extra}")
         elif name in known:
             known_failed += 1
-            print(f"KNOWN FAIL  {name}: {reason} [known issue: {known[name]}]")
+            lines.append(f"KNOWN FAIL  {name}: {reason} [known issue: {known[name]}]")
         else:
             failed += 1
-            print(f"FAIL        {name}: {reason}  (log: build/test/{name}/sim.log)")
+            lines.append(f"FAIL        {name}: {reason}  (log: build/test/{name}/sim.log)")
     if known_failed:
-        print(f"{known_failed} known failures, listed in dv/known_failures.txt, do not fail the run")
+        lines.append(f"{known_failed} known failures, listed in dv/known_failures.txt, do not fail the run")
+    if not closing_only:
+        print("\n".join(lines))
     print(f"{passed} passed, {failed} failed")
     sys.exit(1 if failed else 0)
 
