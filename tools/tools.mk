@@ -10,9 +10,11 @@ SIM_RANDOM_MODULE := --two-state-module {module}
 SIM_LIBRARY_FILE := -v {file}
 # lines of the log that mark a failed check, an assertion or a fatal stop
 SIM_ERROR_RE := ^(ERROR|FATAL)\b|^%?[Ee]rror\b
+# lines of the log that mark a design that did not compile
+SIM_BUILD_ERROR_RE := ^\S+:[0-9]+: error:
 
 # synthesis, reading the design for latches, loops and bad drivers
 SYNTH := gatesyn
 ELAB := $(ROOT)/tools/elab.sh
 
-export SIM_TEMPLATE SIM_RANDOM_INIT SIM_RANDOM_MODULE SIM_LIBRARY_FILE SIM_ERROR_RE SYNTH
+export SIM_TEMPLATE SIM_RANDOM_INIT SIM_RANDOM_MODULE SIM_LIBRARY_FILE SIM_ERROR_RE SIM_BUILD_ERROR_RE SYNTH
