@@ -122,7 +122,6 @@ module csh_host_if
   logic     [REG_ADDR_W-1:0] op_addr_q;
   logic     [REG_DATA_W-1:0] op_wdata_q;
   logic     [           3:0] op_wstrb_q;
-  logic     [   TargetW-1:0] op_target_q;
 
   logic                      write_pending;
   logic                      read_pending;
@@ -257,7 +256,13 @@ module csh_host_if
   logic                       unit_done;
   logic                       unit_timeout;
 
-  assign unit_rsp = reg_rsp_i[op_target_q];
+  // the request valids are one-hot, so they select the answer
+  always_comb begin
+    unit_rsp = '0;
+    for (int t = 0; t < REG_TARGETS; t++) begin
+      unit_rsp = unit_rsp | (req_valid_q[t] ? reg_rsp_i[t] : '0);
+    end
+  end
   assign unit_done = (state_q == StUnit) && unit_rsp.ready;
   assign unit_timeout = (state_q == StUnit) && !unit_rsp.ready && (timer_q == TimerW'(REG_TIMEOUT - 1));
 
@@ -514,13 +519,11 @@ module csh_host_if
       state_q      <= StIdle;
       last_write_q <= 1'b0;
       op_write_q   <= 1'b0;
-      op_target_q  <= '0;
     end else begin
       state_q      <= state_d;
       last_write_q <= last_write_d;
       if (launch) begin
-        op_write_q  <= launch_write;
-        op_target_q <= launch_target;
+        op_write_q <= launch_write;
       end
     end
   end
