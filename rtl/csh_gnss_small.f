@@ -9,4 +9,11 @@ rtl/prim/csh_ram_sp.sv
 rtl/prim/csh_ram_1r1w_macro.sv
 rtl/prim/csh_ram_1r1w.sv
 rtl/prim/csh_clock_gate.sv
+rtl/csh_host_if.sv
+rtl/csh_timebase.sv
+rtl/csh_band_if.sv
+rtl/csh_update_arb.sv
+rtl/csh_lock_log2_rom.sv
+rtl/csh_rec_fifo.sv
+rtl/csh_lock_cn0.sv
 rtl/csh_gnss.sv
