@@ -1,0 +1,739 @@
+`include "csh_assert.svh"
+
+module csh_loop_engine
+  import csh_pkg::*;
+  import csh_loop_pkg::*;
+#(
+    parameter int unsigned  NumLanes    = 6,
+    localparam int unsigned NumChannels = NumLanes * SLOTS
+) (
+    input  logic     clk_i,
+    input  logic     rst_ni,
+    input  round_t   round_i,
+    input  reg_req_t reg_req_i,
+    output reg_rsp_t reg_rsp_o,
+    input  logic     dump_valid_i,
+    input  dump_t    dump_i,
+    output logic     dump_ready_o,
+    output logic     upd_valid_o,
+    output update_t  upd_o,
+    input  logic     upd_ready_i,
+    output logic     irq_loop_late_o
+);
+
+  localparam int unsigned QueueDepth = 64;
+  localparam int unsigned QueuePtrW = $clog2(QueueDepth);
+  localparam int unsigned OutDepth = 16;
+  localparam int unsigned OutPtrW = $clog2(OutDepth);
+  localparam int unsigned ChanAddrW = $clog2(NumChannels);
+  localparam int unsigned CoefAddrW = $clog2(NumChannels * SETS);
+  localparam int unsigned PipeDepth = ISSUE_TO_DONE;
+  localparam int unsigned ReadLate = ISSUE_TO_FILTER - 1;
+
+  // fields carried from the state read to the loop filter
+  typedef struct packed {
+    chan_t                    chan;
+    gen_t                     gen;
+    index_t                   index;
+    logic                     run;
+    logic                     reseed;
+    logic                     write_state;
+    logic                     slew;
+    carr_mode_e               carr_mode;
+    logic                     code_en;
+    logic [SET_W-1:0]         set;
+    logic [BUMP_COUNT_W-1:0]  bump_count;
+    logic                     prev_valid;
+    logic signed [BUMP_W-1:0] bump;
+    sum16_t                   prompt;
+    logic [NCO_W-1:0]         carr_freq;
+    logic [NCO_W-1:0]         nominal;
+    logic [AID_W-1:0]         aid;
+  } head_t;
+
+  // fields carried from the loop filter to the write-back
+  typedef struct packed {
+    chan_t                    chan;
+    gen_t                     gen;
+    logic                     run;
+    logic                     write_state;
+    logic                     carr_vld;
+    logic                     code_vld;
+    sum16_t                   prompt;
+    logic signed [BUMP_W-1:0] bump;
+    logic                     jump;
+    logic                     jump_neg;
+  } tail_t;
+
+  // reset release
+  logic running_q;
+  logic phase_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      running_q <= 1'b0;
+      phase_q   <= 1'b0;
+    end else begin
+      running_q <= 1'b1;
+      phase_q   <= !phase_q;
+    end
+  end
+
+  // input normalization, one dump per cycle
+  logic                                  dump_fire;
+  logic        [NORM_LAT-1:0]            in_valid_q;
+  loop_job_t                             in_side_q  [NORM_LAT];
+  logic signed [  2*TAPS-1:0][SUM_W-1:0] in_norm;
+  loop_job_t                             in_job;
+
+  assign dump_fire = dump_valid_i && dump_ready_o;
+
+  csh_loop_norm #(
+      .Count(2 * TAPS),
+      .InW  (ACC_W)
+  ) u_in_norm (
+      .clk_i (clk_i),
+      .data_i(dump_i.acc),
+      .data_o(in_norm)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_valid_q <= '0;
+    end else begin
+      in_valid_q <= {in_valid_q[NORM_LAT-2:0], dump_fire};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    in_side_q[0].chan      <= dump_i.chan;
+    in_side_q[0].gen       <= dump_i.gen;
+    in_side_q[0].index     <= dump_i.index;
+    in_side_q[0].flags     <= dump_i.flags;
+    in_side_q[0].carr_freq <= dump_i.carr_freq;
+    in_side_q[0].code_freq <= dump_i.code_freq;
+    in_side_q[0].sums      <= '0;
+    for (int i = 1; i < NORM_LAT; i++) begin
+      in_side_q[i] <= in_side_q[i-1];
+    end
+  end
+
+  always_comb begin
+    in_job      = in_side_q[NORM_LAT-1];
+    in_job.sums = sums_t'(in_norm);
+  end
+
+  // input queue
+  logic      [QueuePtrW-1:0] wr_ptr_q;
+  logic      [QueuePtrW-1:0] rd_ptr_q;
+  logic      [  QueuePtrW:0] count_q;
+  logic                      queue_push;
+  logic                      issue;
+  chan_t                     head_chan;
+  loop_job_t                 job_rdata;
+
+  assign queue_push = in_valid_q[NORM_LAT-1];
+  assign dump_ready_o = running_q &&
+      (32'(count_q) + 32'(in_valid_q[0]) + 32'(in_valid_q[1])) < QueueDepth;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_ptr_q <= '0;
+      rd_ptr_q <= '0;
+      count_q  <= '0;
+    end else begin
+      if (queue_push) begin
+        wr_ptr_q <= wr_ptr_q + 1'b1;
+      end
+      if (issue) begin
+        rd_ptr_q <= rd_ptr_q + 1'b1;
+      end
+      count_q <= count_q + (QueuePtrW + 1)'(queue_push) - (QueuePtrW + 1)'(issue);
+    end
+  end
+
+  csh_ram_1r1w #(
+      .Depth(QueueDepth),
+      .Width($bits(loop_job_t))
+  ) u_queue (
+      .clk_i  (clk_i),
+      .we_i   (queue_push),
+      .waddr_i(wr_ptr_q),
+      .wdata_i(in_job),
+      .re_i   (issue),
+      .raddr_i(rd_ptr_q),
+      .rdata_o(job_rdata)
+  );
+
+  csh_regfile #(
+      .Depth        (QueueDepth),
+      .Width        (CHAN_W),
+      .ReadPorts    (1),
+      .ResetContents(1'b0)
+  ) u_queue_chan (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (queue_push),
+      .waddr_i(wr_ptr_q),
+      .wdata_i(in_job.chan),
+      .raddr_i(rd_ptr_q),
+      .rdata_o(head_chan)
+  );
+
+  // issue, one dump every second cycle when its channel is idle and the output has room
+  logic  [NumChannels-1:0] busy_q;
+  logic  [NumChannels-1:0] seeded_q;
+  logic  [            4:0] inflight_q;
+  logic  [      OutPtrW:0] out_count_q;
+  logic                    issue_slot;
+  logic                    done_valid;
+  tail_t                   tail_done;
+
+  assign issue_slot = running_q && !phase_q;
+  assign issue = issue_slot && count_q != '0 && !busy_q[ChanAddrW'(head_chan)] &&
+      (32'(out_count_q) + 32'(inflight_q)) < OutDepth;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inflight_q <= '0;
+    end else begin
+      inflight_q <= inflight_q + 5'(issue) - 5'(done_valid);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q <= '0;
+    end else begin
+      for (int c = 0; c < NumChannels; c++) begin
+        if (issue && head_chan == chan_t'(c)) begin
+          busy_q[c] <= 1'b1;
+        end else if (done_valid && tail_done.chan == chan_t'(c)) begin
+          busy_q[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // pipeline valid bits, bit k is the cycle k + 1 after issue
+  logic  [PipeDepth-1:0] pipe_valid_q;
+  chan_t                 issue_chan_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pipe_valid_q <= '0;
+    end else begin
+      pipe_valid_q <= {pipe_valid_q[PipeDepth-2:0], issue};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    issue_chan_q <= head_chan;
+  end
+
+  assign done_valid = pipe_valid_q[PipeDepth-1];
+
+  // per-channel registers and the tracking state, read at issue
+  loop_ctrl_t                  ctrl;
+  logic        [    AID_W-1:0] aid_scale;
+  logic        [    NCO_W-1:0] nominal;
+  coef_set_t                   coef;
+  loop_track_t                 track_rdata;
+  logic                        track_we;
+  loop_track_t                 track_wdata;
+  logic                        coef_re;
+  logic        [CoefAddrW-1:0] coef_raddr;
+  logic                        ev_update;
+  logic                        ev_skip;
+  logic                        ev_late;
+  logic                        ev_jump;
+  logic                        ev_slack_valid;
+  logic signed [         15:0] ev_slack;
+
+  csh_loop_regs #(
+      .NumChannels(NumChannels)
+  ) u_regs (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .reg_req_i       (reg_req_i),
+      .reg_rsp_o       (reg_rsp_o),
+      .host_slot_i     (issue_slot),
+      .dp_chan_i       (issue_chan_q),
+      .dp_ctrl_o       (ctrl),
+      .dp_aid_o        (aid_scale),
+      .dp_nominal_o    (nominal),
+      .dp_coef_re_i    (coef_re),
+      .dp_coef_addr_i  (coef_raddr),
+      .dp_coef_o       (coef),
+      .queue_count_i   (7'(count_q)),
+      .pipe_count_i    (inflight_q),
+      .out_count_i     (5'(out_count_q)),
+      .ev_update_i     (ev_update),
+      .ev_skip_i       (ev_skip),
+      .ev_late_i       (ev_late),
+      .ev_jump_i       (ev_jump),
+      .ev_slack_valid_i(ev_slack_valid),
+      .ev_slack_i      (ev_slack)
+  );
+
+  csh_ram_1r1w #(
+      .Depth(NumChannels),
+      .Width($bits(loop_track_t))
+  ) u_track (
+      .clk_i  (clk_i),
+      .we_i   (track_we),
+      .waddr_i(ChanAddrW'(tail_done.chan)),
+      .wdata_i(track_wdata),
+      .re_i   (issue),
+      .raddr_i(ChanAddrW'(head_chan)),
+      .rdata_o(track_rdata)
+  );
+
+  // dump handling
+  logic  d0_valid;
+  logic  seeded;
+  logic  enabled;
+  logic  run;
+  logic  reseed;
+  head_t head_d0;
+  head_t head_e0_q;
+
+  assign d0_valid = pipe_valid_q[0];
+  assign seeded   = seeded_q[ChanAddrW'(issue_chan_q)];
+  assign enabled  = ctrl.enable;
+  assign run      = enabled && !job_rdata.flags.truncated && !job_rdata.flags.invalid;
+  assign reseed   = enabled && !job_rdata.flags.truncated && (job_rdata.flags.reseed || !seeded);
+
+  always_comb begin
+    head_d0.chan        = job_rdata.chan;
+    head_d0.gen         = job_rdata.gen;
+    head_d0.index       = job_rdata.index;
+    head_d0.run         = run;
+    head_d0.reseed      = reseed;
+    head_d0.write_state = enabled;
+    head_d0.slew        = job_rdata.flags.slew;
+    head_d0.carr_mode   = ctrl.carr_mode;
+    head_d0.code_en     = ctrl.code_en;
+    head_d0.set         = ctrl.set;
+    head_d0.bump_count  = ctrl.bump_count;
+    head_d0.prev_valid  = seeded && !reseed && track_rdata.prev_valid;
+    head_d0.bump        = reseed ? '0 : track_rdata.bump;
+    head_d0.prompt      = job_rdata.sums[TapP];
+    head_d0.carr_freq   = job_rdata.carr_freq;
+    head_d0.nominal     = nominal;
+    head_d0.aid         = aid_scale;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seeded_q <= '0;
+    end else if (d0_valid) begin
+      if (!enabled) begin
+        seeded_q[ChanAddrW'(issue_chan_q)] <= 1'b0;
+      end else if (reseed) begin
+        seeded_q[ChanAddrW'(issue_chan_q)] <= 1'b1;
+      end
+    end
+  end
+
+  sum16_t [ TAPS-1:0] sums_e0_q;
+  sum16_t             prev_e0_q;
+  logic               costas_e0_q;
+  logic   [NCO_W-1:0] code_freq_e0_q;
+
+  always_ff @(posedge clk_i) begin
+    head_e0_q      <= head_d0;
+    sums_e0_q      <= job_rdata.sums;
+    prev_e0_q      <= track_rdata.prev;
+    costas_e0_q    <= ctrl.costas;
+    code_freq_e0_q <= job_rdata.code_freq;
+  end
+
+  // discriminators
+  logic signed [ERR_W-1:0] phase_err;
+  logic signed [ERR_W-1:0] freq_err;
+  logic signed [ERR_W-1:0] code_err;
+  logic                    bump_up;
+  logic                    bump_down;
+
+  csh_loop_disc u_disc (
+      .clk_i      (clk_i),
+      .sums_i     (sums_e0_q),
+      .prev_i     (prev_e0_q),
+      .costas_i   (costas_e0_q),
+      .phase_err_o(phase_err),
+      .freq_err_o (freq_err),
+      .code_err_o (code_err),
+      .bump_up_o  (bump_up),
+      .bump_down_o(bump_down)
+  );
+
+  // code integrator seed, sat32(code_freq - nominal - aid(carr_freq))
+  logic signed [31:0] seed_aid;
+  logic signed [33:0] seed_diff_q[2];
+  logic signed [34:0] seed_sum_q;
+  logic signed [31:0] seed_q;
+  logic signed [31:0] code_seed;
+
+  csh_loop_aid u_seed_aid (
+      .clk_i  (clk_i),
+      .freq_i ($signed(head_e0_q.carr_freq)),
+      .scale_i(head_e0_q.aid),
+      .aid_o  (seed_aid)
+  );
+
+  always_ff @(posedge clk_i) begin
+    seed_diff_q[0] <= $signed({2'b00, code_freq_e0_q}) - $signed({2'b00, head_e0_q.nominal});
+    seed_diff_q[1] <= seed_diff_q[0];
+    seed_sum_q     <= 35'(seed_diff_q[1]) - 35'(seed_aid);
+    if (seed_sum_q > 35'sh7fff_ffff) begin
+      seed_q <= 32'sh7fff_ffff;
+    end else if (seed_sum_q < -35'sh8000_0000) begin
+      seed_q <= 32'sh8000_0000;
+    end else begin
+      seed_q <= 32'(seed_sum_q);
+    end
+  end
+
+  csh_loop_delay #(
+      .Width(32),
+      .Depth(DISC_LAT - 4)
+  ) u_seed_delay (
+      .clk_i (clk_i),
+      .data_i(seed_q),
+      .data_o(code_seed)
+  );
+
+  // fields to the loop filter; integrators and coefficients are read one cycle before it
+  head_t head_late;
+  head_t head_filter_q;
+
+  csh_loop_delay #(
+      .Width($bits(head_t)),
+      .Depth(DISC_LAT - 1)
+  ) u_head_delay (
+      .clk_i (clk_i),
+      .data_i(head_e0_q),
+      .data_o(head_late)
+  );
+
+  always_ff @(posedge clk_i) begin
+    head_filter_q <= head_late;
+  end
+
+  loop_int_t int_rdata;
+  logic      int_we;
+  loop_int_t int_wdata;
+
+  assign coef_re    = pipe_valid_q[ReadLate-1];
+  assign coef_raddr = CoefAddrW'({head_late.chan, head_late.set});
+
+  csh_ram_1r1w #(
+      .Depth(NumChannels),
+      .Width($bits(loop_int_t))
+  ) u_int (
+      .clk_i  (clk_i),
+      .we_i   (int_we),
+      .waddr_i(ChanAddrW'(tail_done.chan)),
+      .wdata_i(int_wdata),
+      .re_i   (coef_re),
+      .raddr_i(ChanAddrW'(head_late.chan)),
+      .rdata_o(int_rdata)
+  );
+
+  // loop filters
+  loop_int_t             int_new;
+  logic      [NCO_W-1:0] carr_new;
+  logic      [NCO_W-1:0] code_new;
+
+  csh_loop_filter u_filter (
+      .clk_i       (clk_i),
+      .phase_err_i (phase_err),
+      .freq_err_i  (freq_err),
+      .code_err_i  (code_err),
+      .run_i       (head_filter_q.run),
+      .carr_mode_i (head_filter_q.carr_mode),
+      .code_en_i   (head_filter_q.code_en),
+      .prev_valid_i(head_filter_q.prev_valid),
+      .slew_i      (head_filter_q.slew),
+      .reseed_i    (head_filter_q.reseed),
+      .coef_i      (coef),
+      .acc_a_i     (int_rdata.acc_a),
+      .acc_f_i     (int_rdata.acc_f),
+      .acc_c_i     (int_rdata.acc_c),
+      .carr_freq_i (head_filter_q.carr_freq),
+      .code_seed_i (code_seed),
+      .nominal_i   (head_filter_q.nominal),
+      .aid_scale_i (head_filter_q.aid),
+      .acc_a_o     (int_new.acc_a),
+      .acc_f_o     (int_new.acc_f),
+      .acc_c_o     (int_new.acc_c),
+      .carr_freq_o (carr_new),
+      .code_freq_o (code_new)
+  );
+
+  // bump-jump counter
+  logic signed [BUMP_W:0] bump_step;
+  logic signed [BUMP_W:0] bump_limit;
+  logic signed [BUMP_W:0] bump_next;
+  logic                   jump;
+  logic                   jump_neg;
+  tail_t                  tail_filter;
+  tail_t                  tail_q;
+
+  localparam logic signed [BUMP_W:0] BumpOne = 1;
+
+  assign bump_limit = $signed({2'b00, head_filter_q.bump_count});
+
+  always_comb begin
+    bump_step = (BUMP_W + 1)'(head_filter_q.bump);
+    if (bump_up) begin
+      bump_step = bump_step + BumpOne;
+    end else if (bump_down) begin
+      bump_step = bump_step - BumpOne;
+    end else if (bump_step > 0) begin
+      bump_step = bump_step - BumpOne;
+    end else if (bump_step < 0) begin
+      bump_step = bump_step + BumpOne;
+    end
+    jump      = 1'b0;
+    jump_neg  = 1'b0;
+    bump_next = (BUMP_W + 1)'(head_filter_q.bump);
+    if (head_filter_q.run && !head_filter_q.slew) begin
+      if (head_filter_q.bump_count == '0) begin
+        bump_next = '0;
+      end else if (bump_step >= bump_limit) begin
+        jump      = 1'b1;
+        bump_next = '0;
+      end else if (bump_step <= -bump_limit) begin
+        jump      = 1'b1;
+        jump_neg  = 1'b1;
+        bump_next = '0;
+      end else begin
+        bump_next = bump_step;
+      end
+    end
+  end
+
+  always_comb begin
+    tail_filter.chan        = head_filter_q.chan;
+    tail_filter.gen         = head_filter_q.gen;
+    tail_filter.run         = head_filter_q.run;
+    tail_filter.write_state = head_filter_q.write_state;
+    tail_filter.carr_vld    = head_filter_q.carr_mode != CarrOpen;
+    tail_filter.code_vld    = head_filter_q.code_en;
+    tail_filter.prompt      = head_filter_q.prompt;
+    tail_filter.bump        = BUMP_W'(bump_next);
+    tail_filter.jump        = jump;
+    tail_filter.jump_neg    = jump_neg;
+  end
+
+  always_ff @(posedge clk_i) begin
+    tail_q <= tail_filter;
+  end
+
+  csh_loop_delay #(
+      .Width($bits(tail_t)),
+      .Depth(FILTER_LAT - 1)
+  ) u_tail_delay (
+      .clk_i (clk_i),
+      .data_i(tail_q),
+      .data_o(tail_done)
+  );
+
+  // apply and late indexes
+  index_t apply_index;
+  index_t late_index;
+  index_t apply_done;
+  index_t late_done;
+
+  csh_loop_add48 #(
+      .Width   (INDEX_W),
+      .Saturate(1'b0)
+  ) u_apply_add (
+      .clk_i(clk_i),
+      .a_i  (head_filter_q.index),
+      .b_i  (INDEX_W'(T_APPLY)),
+      .sum_o(apply_index)
+  );
+
+  csh_loop_add48 #(
+      .Width   (INDEX_W),
+      .Saturate(1'b0)
+  ) u_late_add (
+      .clk_i(clk_i),
+      .a_i  (head_filter_q.index),
+      .b_i  (INDEX_W'(T_APPLY - LATE_MARGIN)),
+      .sum_o(late_index)
+  );
+
+  csh_loop_delay #(
+      .Width(2 * INDEX_W),
+      .Depth(FILTER_LAT - ADD_LAT)
+  ) u_index_delay (
+      .clk_i (clk_i),
+      .data_i({apply_index, late_index}),
+      .data_o({apply_done, late_done})
+  );
+
+  // write-back and the update record
+  logic      send;
+  loop_upd_t upd_entry;
+
+  assign send = done_valid && tail_done.run && (tail_done.carr_vld || tail_done.code_vld ||
+      tail_done.jump);
+  assign int_we = done_valid && tail_done.write_state;
+  assign int_wdata = int_new;
+  assign track_we = int_we;
+
+  always_comb begin
+    track_wdata.prev       = tail_done.prompt;
+    track_wdata.prev_valid = tail_done.run;
+    track_wdata.bump       = tail_done.bump;
+  end
+
+  always_comb begin
+    upd_entry.chan        = tail_done.chan;
+    upd_entry.gen         = tail_done.gen;
+    upd_entry.apply_index = apply_done;
+    upd_entry.late_index  = late_done;
+    upd_entry.carr_vld    = tail_done.carr_vld;
+    upd_entry.carr_freq   = tail_done.carr_vld ? carr_new : '0;
+    upd_entry.code_vld    = tail_done.code_vld;
+    upd_entry.code_freq   = tail_done.code_vld ? code_new : '0;
+    upd_entry.slew_vld    = tail_done.jump;
+    upd_entry.slew_neg    = tail_done.jump_neg;
+  end
+
+  // output queue
+  logic      [OutPtrW-1:0] out_wr_q;
+  logic      [OutPtrW-1:0] out_rd_q;
+  loop_upd_t               out_head;
+  logic                    upd_fire;
+
+  assign upd_valid_o = out_count_q != '0;
+  assign upd_fire    = upd_valid_o && upd_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_wr_q    <= '0;
+      out_rd_q    <= '0;
+      out_count_q <= '0;
+    end else begin
+      if (send) begin
+        out_wr_q <= out_wr_q + 1'b1;
+      end
+      if (upd_fire) begin
+        out_rd_q <= out_rd_q + 1'b1;
+      end
+      out_count_q <= out_count_q + (OutPtrW + 1)'(send) - (OutPtrW + 1)'(upd_fire);
+    end
+  end
+
+  csh_regfile #(
+      .Depth        (OutDepth),
+      .Width        ($bits(loop_upd_t)),
+      .ReadPorts    (1),
+      .ResetContents(1'b0)
+  ) u_out (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (send),
+      .waddr_i(out_wr_q),
+      .wdata_i(upd_entry),
+      .raddr_i(out_rd_q),
+      .rdata_o(out_head)
+  );
+
+  always_comb begin
+    upd_o               = '0;
+    upd_o.chan          = out_head.chan;
+    upd_o.gen           = out_head.gen;
+    upd_o.apply_index   = out_head.apply_index;
+    upd_o.host          = 1'b0;
+    upd_o.carr_freq_vld = out_head.carr_vld;
+    upd_o.carr_freq     = out_head.carr_freq;
+    upd_o.code_freq_vld = out_head.code_vld;
+    upd_o.code_freq     = out_head.code_freq;
+    upd_o.code_slew_vld = out_head.slew_vld;
+    if (out_head.slew_vld) begin
+      upd_o.code_slew = out_head.slew_neg ? -HALF_CHIP_SLEW : HALF_CHIP_SLEW;
+    end
+  end
+
+  // late check, round index past apply_index - 16 when the update is taken
+  localparam int unsigned HalfIndexW = INDEX_W / 2;
+
+  logic high_after;
+  logic high_equal;
+  logic low_after;
+  logic late_now;
+
+  assign high_after = round_i.index[INDEX_W-1-:HalfIndexW] > out_head.late_index[INDEX_W-1-:HalfIndexW];
+  assign high_equal = round_i.index[INDEX_W-1-:HalfIndexW] == out_head.late_index[INDEX_W-1-:HalfIndexW];
+  assign low_after = round_i.index[HalfIndexW-1:0] > out_head.late_index[HalfIndexW-1:0];
+  assign late_now = high_after || (high_equal && low_after);
+
+  logic               late_q;
+  logic               update_q;
+  logic               jump_q;
+  logic               skip_q;
+  logic signed [15:0] slack_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      late_q   <= 1'b0;
+      update_q <= 1'b0;
+      jump_q   <= 1'b0;
+      skip_q   <= 1'b0;
+    end else begin
+      late_q   <= upd_fire && late_now;
+      update_q <= upd_fire;
+      jump_q   <= upd_fire && out_head.slew_vld;
+      skip_q   <= done_valid && !send;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    slack_q <= $signed(out_head.apply_index[15:0] - round_i.index[15:0]);
+  end
+
+  assign ev_update       = update_q;
+  assign ev_skip         = skip_q;
+  assign ev_late         = late_q;
+  assign ev_jump         = jump_q;
+  assign ev_slack_valid  = update_q;
+  assign ev_slack        = slack_q;
+  assign irq_loop_late_o = late_q;
+
+  logic unused_fields;
+  assign unused_fields = ^{round_i.slot, round_i.start, round_i.meas_epoch, dump_i.samples,
+                           dump_i.period_count, ctrl.rsvd, head_filter_q.set, bump_next[BUMP_W]};
+
+  // queues and handshakes
+  `CSH_ASSERT_NEVER(QueueOverflow, queue_push && count_q == (QueuePtrW + 1)'(QueueDepth), clk_i,
+                    rst_ni)
+  `CSH_ASSERT_NEVER(OutOverflow, send && out_count_q == (OutPtrW + 1)'(OutDepth), clk_i, rst_ni)
+  `CSH_ASSERT(OutCredit, 32'(out_count_q) + 32'(inflight_q) <= OutDepth, clk_i, rst_ni)
+  `CSH_ASSERT(DumpKnown, dump_valid_i |-> !$isunknown(dump_i.chan), clk_i, rst_ni)
+  `CSH_ASSERT(DumpChannelInRange, dump_valid_i |-> 32'(dump_i.chan) < NumChannels, clk_i, rst_ni)
+  `CSH_ASSERT(UpdateHeld, upd_valid_o && !upd_ready_i |=> upd_valid_o && $stable(upd_o), clk_i,
+              rst_ni)
+  `CSH_ASSERT_KNOWN(UpdateValidKnown, upd_valid_o, clk_i, rst_ni)
+  `CSH_ASSERT(NoReadyInReset, !running_q |-> !dump_ready_o, clk_i, 1'b1)
+
+  // a channel is never in the pipeline twice, and its write-back matches its issue
+  `CSH_ASSERT(WriteBackWasBusy, done_valid |-> busy_q[ChanAddrW'(tail_done.chan)], clk_i, rst_ni)
+  `CSH_ASSERT(IssueAlternates, issue |=> !issue, clk_i, rst_ni)
+  `CSH_COVER(ChannelBlocked, issue_slot && count_q != '0 && busy_q[ChanAddrW'(head_chan)], clk_i,
+             rst_ni)
+  `CSH_COVER(CreditBlocked,
+             issue_slot && count_q != '0 && 32'(out_count_q) + 32'(inflight_q) >= OutDepth, clk_i,
+             rst_ni)
+
+  // every update leaves by its deadline
+  `CSH_ASSERT_NEVER(UpdateLate, upd_fire && late_now, clk_i, rst_ni)
+
+  `CSH_ASSERT_STATIC(LatencyFits, PipeDepth == 47)
+
+endmodule
