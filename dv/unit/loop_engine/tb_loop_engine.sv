@@ -1,0 +1,568 @@
+`timescale 1ns / 1ps
+
+module tb_loop_engine;
+
+  import csh_pkg::*;
+  import loop_model_pkg::*;
+
+  localparam int unsigned NumLanes = 6;
+  localparam int unsigned NumChannels = NumLanes * SLOTS;
+  localparam int unsigned Watchdog = 400000;
+  localparam logic [19:0] Global = 20'h2f000;
+
+  logic     clk;
+  logic     rst_n;
+  round_t   round;
+  reg_req_t reg_req;
+  reg_rsp_t reg_rsp;
+  logic     dump_valid;
+  dump_t    dump;
+  logic     dump_ready;
+  logic     upd_valid;
+  update_t  upd;
+  logic     upd_ready;
+  logic     irq_late;
+
+  csh_loop_engine #(
+    .NumLanes (NumLanes)
+  ) dut (
+    .clk_i           (clk),
+    .rst_ni          (rst_n),
+    .round_i         (round),
+    .reg_req_i       (reg_req),
+    .reg_rsp_o       (reg_rsp),
+    .dump_valid_i    (dump_valid),
+    .dump_i          (dump),
+    .dump_ready_o    (dump_ready),
+    .upd_valid_o     (upd_valid),
+    .upd_o           (upd),
+    .upd_ready_i     (upd_ready),
+    .irq_loop_late_o (irq_late)
+  );
+
+  initial clk = 1'b0;
+  always #0.873 clk = !clk;
+
+  int unsigned passed;
+  int unsigned failed;
+  longint      cycle;
+
+  function automatic void check(bit ok, string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $error("check failed: %s", what);
+    end
+  endfunction
+
+  // rounds of 14 cycles
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (!rst_n) begin
+      round <= '0;
+    end else if (round.slot == 4'(SLOTS - 1)) begin
+      round.slot  <= '0;
+      round.index <= round.index + 1;
+    end else begin
+      round.slot <= round.slot + 1;
+    end
+    if (cycle > Watchdog) $fatal(1, "watchdog: %0d cycles", cycle);
+  end
+
+  // register bus
+  task automatic reg_access(input bit write, input logic [19:0] addr, input logic [31:0] wdata,
+                            input logic [3:0] strb, output logic [31:0] rdata, output bit err);
+    int unsigned waited;
+    reg_req.valid <= 1'b1;
+    reg_req.write <= write;
+    reg_req.addr  <= addr;
+    reg_req.wdata <= wdata;
+    reg_req.wstrb <= strb;
+    waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+      if (waited > REG_TIMEOUT) $fatal(1, "register access to %h not answered", addr);
+    end while (!reg_rsp.ready);
+    rdata = reg_rsp.rdata;
+    err = reg_rsp.err;
+    reg_req.valid <= 1'b0;
+    @(posedge clk);
+  endtask
+
+  task automatic reg_write(input logic [19:0] addr, input logic [31:0] data);
+    logic [31:0] unused;
+    bit err;
+    reg_access(1'b1, addr, data, 4'hf, unused, err);
+    check(!err, $sformatf("write %h answered without error", addr));
+  endtask
+
+  task automatic reg_read(input logic [19:0] addr, output logic [31:0] data);
+    bit err;
+    reg_access(1'b0, addr, '0, 4'h0, data, err);
+    check(!err, $sformatf("read %h answered without error", addr));
+  endtask
+
+  function automatic logic [19:0] chan_addr(int unsigned c, int unsigned offset);
+    return 20'h20000 + 20'(c * 'h200 + offset);
+  endfunction
+
+  // model and configuration
+  loop_model model;
+
+  task automatic configure(int unsigned c, chan_cfg_m k);
+    logic [31:0] ctrl;
+    model.cfg[c] = k;
+    reg_write(chan_addr(c, 'h004), 32'(k.aid));
+    reg_write(chan_addr(c, 'h008), 32'(k.nominal));
+    for (int s = 0; s < 4; s++) begin
+      for (int j = 0; j < 7; j++) begin
+        reg_write(chan_addr(c, 'h100 + 'h20 * s + 4 * j), {11'd0, 5'(k.shift[s][j]), 16'(k.mant[s][j])});
+      end
+    end
+    ctrl = {16'd0, 8'(k.bump_count), 1'b0, 2'(k.set), k.costas, k.code_en, 2'(k.carr_mode), k.enable};
+    reg_write(chan_addr(c, 'h000), ctrl);
+  endtask
+
+  task automatic set_ctrl(int unsigned c);
+    chan_cfg_m k;
+    k = model.cfg[c];
+    reg_write(chan_addr(c, 'h000), {16'd0, 8'(k.bump_count), 1'b0, 2'(k.set), k.costas, k.code_en,
+                                    2'(k.carr_mode), k.enable});
+  endtask
+
+  function automatic chan_cfg_m random_cfg();
+    chan_cfg_m k;
+    k.enable = $urandom_range(9) != 0;
+    k.carr_mode = $urandom_range(3);
+    k.code_en = $urandom_range(3) != 0;
+    k.costas = $urandom_range(1);
+    k.set = $urandom_range(3);
+    k.bump_count = $urandom_range(3) == 0 ? 0 : $urandom_range(1, 6);
+    k.aid = $urandom_range(65535);
+    k.nominal = $urandom();
+    for (int s = 0; s < 4; s++) begin
+      for (int j = 0; j < 7; j++) begin
+        k.mant[s][j] = $urandom_range(65535);
+        k.shift[s][j] = $urandom_range(31);
+      end
+    end
+    return k;
+  endfunction
+
+  // dump source and update scoreboard
+  dump_t       dump_q[$];
+  update_t     expect_q[$];
+  int unsigned send_percent;
+  int unsigned ready_percent;
+  int unsigned model_updates;
+  int unsigned model_skips;
+  int unsigned model_jumps;
+  int          worst_slack;
+  int unsigned late_seen;
+  int unsigned updates_seen;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dump_valid <= 1'b0;
+    end else begin
+      if (dump_valid && dump_ready) begin
+        void'(dump_q.pop_front());
+      end
+      if (dump_valid && !dump_ready) begin
+        dump_valid <= 1'b1;
+      end else if (dump_q.size() > 0 && $urandom_range(99) < send_percent) begin
+        dump_valid <= 1'b1;
+        dump <= dump_q[0];
+      end else begin
+        dump_valid <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      upd_ready <= 1'b0;
+    end else begin
+      upd_ready <= $urandom_range(99) < ready_percent;
+      if (upd_valid && upd_ready) begin
+        int slack;
+        if ($test$plusargs("debug")) $display("%0t update ch %0d %p", $time, upd.chan, upd);
+        updates_seen++;
+        slack = int'($signed(upd.apply_index - round.index));
+        if (slack < worst_slack) worst_slack = slack;
+        if (slack < 16) late_seen++;
+        if (expect_q.size() == 0) begin
+          check(1'b0, $sformatf("unexpected update for channel %0d", upd.chan));
+        end else begin
+          update_t e;
+          e = expect_q.pop_front();
+          check(upd == e, $sformatf("update channel %0d gen %0d: got %p, expected %p", upd.chan,
+                                    upd.gen, upd, e));
+        end
+      end
+    end
+  end
+
+  task automatic send(dump_t d);
+    update_t u;
+    bit sends;
+    sends = model.run(d, u);
+    if ($test$plusargs("debug")) begin
+      $display("%0t dump ch %0d flags %b en %0d mode %0d code %0d bump %0d -> %0d ep %0d ef %0d ec %0d",
+               $time, d.chan, d.flags, model.cfg[d.chan].enable, model.cfg[d.chan].carr_mode,
+               model.cfg[d.chan].code_en, model.cfg[d.chan].bump_count, sends, model.last_disc.phase,
+               model.last_disc.freq, model.last_disc.code);
+    end
+    if (sends) begin
+      expect_q.push_back(u);
+      model_updates++;
+      if (u.code_slew_vld) model_jumps++;
+    end else begin
+      model_skips++;
+    end
+    dump_q.push_back(d);
+  endtask
+
+  task automatic drain();
+    int unsigned waited;
+    waited = 0;
+    while (dump_q.size() != 0 || expect_q.size() != 0 || dump_valid || upd_valid) begin
+      @(posedge clk);
+      waited++;
+      if (waited > 20000) $fatal(1, "drain: %0d dumps and %0d updates still waiting", dump_q.size(),
+                                 expect_q.size());
+    end
+    repeat (60) @(posedge clk);
+    check(expect_q.size() == 0 && !upd_valid, "nothing left after drain");
+  endtask
+
+  // dumps
+  longint unsigned gen_of[NumChannels];
+
+  function automatic logic [31:0] random_sum(int unsigned scale);
+    longint v;
+    if (scale >= 31) return $urandom();
+    v = longint'($urandom_range(32'(2 ** scale))) - longint'(2 ** (scale - 1 < 0 ? 0 : scale - 1));
+    return 32'(v);
+  endfunction
+
+  function automatic dump_t random_dump(int unsigned c, int unsigned flag_percent);
+    dump_t d;
+    int unsigned scale;
+    d = '0;
+    d.chan = chan_t'(c);
+    d.gen = gen_t'(gen_of[c]);
+    d.index = round.index;
+    d.samples = 20'd40920;
+    d.carr_freq = $urandom_range(3) == 0 ? $urandom() : 32'($signed($urandom_range(2000000)) - 1000000);
+    d.code_freq = $urandom_range(3) == 0 ? $urandom() : 32'd107374182 + $urandom_range(2000);
+    d.flags.truncated = $urandom_range(99) < flag_percent;
+    d.flags.invalid = $urandom_range(99) < flag_percent;
+    d.flags.reseed = $urandom_range(99) < flag_percent;
+    d.flags.slew = $urandom_range(99) < flag_percent;
+    d.flags.first = $urandom_range(99) < flag_percent;
+    scale = $urandom_range(3) == 0 ? $urandom_range(32) : $urandom_range(10, 22);
+    if ($urandom_range(30) == 0) scale = 0;
+    for (int t = 0; t < TAPS; t++) begin
+      d.acc[t].i = random_sum(scale);
+      d.acc[t].q = random_sum(scale);
+    end
+    return d;
+  endfunction
+
+  // tap sums of a signal at code offset tau (chips) and carrier phase phi (cycles)
+  function automatic dump_t shaped_dump(int unsigned c, real tau, real phi, real amp, bit boc);
+    dump_t d;
+    real offsets[TAPS];
+    real r;
+    real x;
+    d = '0;
+    offsets = '{0.5, 0.25, 0.0, -0.25, -0.5};
+    d.chan = chan_t'(c);
+    d.gen = gen_t'(gen_of[c]);
+    d.index = round.index;
+    d.carr_freq = 32'd1000;
+    d.code_freq = 32'd107374182;
+    for (int t = 0; t < TAPS; t++) begin
+      x = tau - offsets[t];
+      if (x < 0) x = -x;
+      if (boc) begin
+        r = x >= 1.0 ? 0.0 : (x < 0.5 ? 1.0 - 3.0 * x : x - 1.0);
+      end else begin
+        r = x >= 1.0 ? 0.0 : 1.0 - x;
+      end
+      d.acc[t].i = 32'($rtoi(amp * r * $cos(2.0 * 3.14159265358979 * phi)));
+      d.acc[t].q = 32'($rtoi(amp * r * $sin(2.0 * 3.14159265358979 * phi)));
+    end
+    return d;
+  endfunction
+
+  // register checks
+  task automatic test_registers();
+    logic [31:0] data;
+    bit err;
+    reg_read(chan_addr(5, 'h000), data);
+    check(data == 0, "control register resets to 0");
+    reg_write(chan_addr(5, 'h000), 32'hffff_ffff);
+    reg_read(chan_addr(5, 'h000), data);
+    check(data == 32'h0000_ff7f, $sformatf("control keeps only its fields, read %h", data));
+    reg_access(1'b1, chan_addr(5, 'h000), 32'h0000_0000, 4'h1, data, err);
+    reg_read(chan_addr(5, 'h000), data);
+    check(data == 32'h0000_ff00, $sformatf("byte strobes respected, read %h", data));
+    reg_write(chan_addr(5, 'h000), 32'h0);
+    reg_write(chan_addr(7, 'h160 + 8), 32'hdead_beef);
+    reg_read(chan_addr(7, 'h160 + 8), data);
+    check(data == 32'h000d_beef, $sformatf("coefficient read back, read %h", data));
+    reg_access(1'b1, chan_addr(7, 'h160 + 8), 32'h0000_1200, 4'h2, data, err);
+    reg_read(chan_addr(7, 'h160 + 8), data);
+    check(data == 32'h000d_12ef, $sformatf("coefficient byte write, read %h", data));
+    reg_write(chan_addr(83, 'h008), 32'h1234_5678);
+    reg_read(chan_addr(83, 'h008), data);
+    check(data == 32'h1234_5678, "nominal code word read back");
+    reg_write(chan_addr(83, 'h004), 32'h1234_5678);
+    reg_read(chan_addr(83, 'h004), data);
+    check(data == 32'h0000_5678, "aiding scale keeps 16 bits");
+    reg_access(1'b0, chan_addr(3, 'h00c), '0, 4'h0, data, err);
+    check(err, "unused channel offset gives SLVERR");
+    reg_access(1'b0, chan_addr(3, 'h11c), '0, 4'h0, data, err);
+    check(err, "unused coefficient slot gives SLVERR");
+    reg_access(1'b0, chan_addr(3, 'h180), '0, 4'h0, data, err);
+    check(err, "offset past the sets gives SLVERR");
+    reg_access(1'b0, chan_addr(84, 'h000), '0, 4'h0, data, err);
+    check(err, "channel beyond the build gives SLVERR");
+    reg_access(1'b0, 20'h20002, '0, 4'h0, data, err);
+    check(err, "unaligned address gives SLVERR");
+    reg_access(1'b1, Global + 'h008, 32'h1, 4'hf, data, err);
+    check(err, "write to a counter gives SLVERR");
+    reg_access(1'b0, Global + 'h020, '0, 4'h0, data, err);
+    check(err, "unused global offset gives SLVERR");
+    reg_read(Global + 'h018, data);
+    check(data == 32'h0000_7fff, "SLACK_MIN resets to 0x7fff");
+    reg_read(Global + 'h004, data);
+    check(data == 0, "ERROR resets to 0");
+  endtask
+
+
+  task automatic configure_all_random();
+    for (int c = 0; c < NumChannels; c++) begin
+      configure(c, random_cfg());
+    end
+  endtask
+
+  task automatic random_batches(int unsigned batches, int unsigned flag_percent);
+    int unsigned order[NumChannels];
+    int unsigned count;
+    foreach (order[c]) order[c] = c;
+    for (int b = 0; b < batches; b++) begin
+      order.shuffle();
+      count = $urandom_range(1, NumChannels);
+      for (int i = 0; i < count; i++) begin
+        send(random_dump(order[i], flag_percent));
+      end
+      drain();
+      if ($urandom_range(3) == 0) begin
+        int unsigned c;
+        c = $urandom_range(NumChannels - 1);
+        model.cfg[c].set = $urandom_range(3);
+        set_ctrl(c);
+      end
+    end
+  endtask
+
+  // coefficient set switches on a channel that tracks a rotating phasor
+  task automatic test_set_switch();
+    chan_cfg_m k;
+    k = random_cfg();
+    k.enable = 1;
+    k.carr_mode = 2;
+    k.code_en = 1;
+    k.costas = 0;
+    k.bump_count = 0;
+    for (int s = 0; s < 4; s++) begin
+      k.mant[s] = '{17000 + 1000 * s, 24000, 24000 - 1000 * s, 30000, 20000, 50000, 30000};
+      k.shift[s] = '{3 + s, 10, 15, 8, 12, 7, 14};
+    end
+    k.set = 0;
+    configure(10, k);
+    for (int n = 0; n < 60; n++) begin
+      send(shaped_dump(10, 0.05 * $sin(n * 0.3), 0.02 * n, 20000.0, 1'b0));
+      drain();
+      if (n % 10 == 9) begin
+        model.cfg[10].set = (model.cfg[10].set + 1) % 4;
+        set_ctrl(10);
+      end
+    end
+  endtask
+
+  // a truncated dump keeps the reseed for the next full dump
+  task automatic test_reseed();
+    dump_t d;
+    chan_cfg_m k;
+    k = random_cfg();
+    k.enable = 1;
+    k.carr_mode = 1;
+    k.code_en = 1;
+    configure(20, k);
+    for (int n = 0; n < 6; n++) begin
+      d = shaped_dump(20, 0.1, 0.05 * n, 15000.0, 1'b0);
+      d.carr_freq = 32'd5000 + 32'(n);
+      d.flags.reseed = n == 0 || n == 3 || n == 4;
+      d.flags.truncated = n == 3;
+      d.flags.invalid = n == 5;
+      send(d);
+      drain();
+    end
+  endtask
+
+  // bump-jump from side peaks of a boc signal on both sides
+  task automatic test_bump_jump();
+    chan_cfg_m k;
+    int unsigned jumps_before;
+    k = random_cfg();
+    k.enable = 1;
+    k.carr_mode = 1;
+    k.code_en = 1;
+    k.bump_count = 4;
+    configure(30, k);
+    jumps_before = model_jumps;
+    for (int n = 0; n < 12; n++) begin
+      send(shaped_dump(30, 0.5, 0.0, 30000.0, 1'b1));
+    end
+    for (int n = 0; n < 12; n++) begin
+      send(shaped_dump(30, -0.5, 0.0, 30000.0, 1'b1));
+    end
+    drain();
+    check(model_jumps - jumps_before == 6, $sformatf("six slews from side peaks, model saw %0d",
+                                                     model_jumps - jumps_before));
+  endtask
+
+  // every channel dumps in one round, one dump per cycle
+  task automatic test_burst(int unsigned ready, output int margin);
+    logic [31:0] data;
+    for (int c = 0; c < NumChannels; c++) begin
+      chan_cfg_m k;
+      k = random_cfg();
+      k.enable = 1;
+      k.carr_mode = 2;
+      k.code_en = 1;
+      configure(c, k);
+    end
+    reg_write(Global + 'h018, 0);
+    reg_write(Global + 'h01c, 0);
+    worst_slack = 1 << 30;
+    send_percent = 100;
+    ready_percent = ready;
+    while (round.slot != 0) @(posedge clk);
+    for (int c = 0; c < NumChannels; c++) begin
+      send(random_dump(c, 0));
+    end
+    drain();
+    margin = worst_slack - 16;
+    reg_read(Global + 'h018, data);
+    check(int'($signed(data[15:0])) == worst_slack, $sformatf("SLACK_MIN %0d matches the measured %0d",
+                                                       $signed(data[15:0]), worst_slack));
+    reg_read(Global + 'h01c, data);
+    check(data <= 64 && data >= 1, $sformatf("queue peak %0d within the queue", data));
+    $display("burst of %0d dumps, ready %0d%%: worst slack %0d rounds, margin %0d rounds, queue peak %0d",
+             NumChannels, ready, worst_slack, margin, data);
+  endtask
+
+  // updates held back past their deadline are still sent and flagged
+  task automatic test_late();
+    logic [31:0] data;
+    int unsigned irq_pulses;
+    int unsigned late_before;
+    $assertoff(0, tb_loop_engine.dut.UpdateLate);
+    ready_percent = 0;
+    late_before = late_seen;
+    for (int c = 0; c < 4; c++) begin
+      send(random_dump(c, 0));
+    end
+    repeat (300 * SLOTS) @(posedge clk);
+    irq_pulses = 0;
+    ready_percent = 100;
+    fork
+      begin
+        repeat (200) begin
+          @(posedge clk);
+          if (irq_late) irq_pulses++;
+        end
+      end
+      drain();
+    join
+    check(late_seen - late_before == 4, $sformatf("four late updates seen, %0d", late_seen - late_before));
+    check(irq_pulses == 4, $sformatf("one late pulse each, %0d", irq_pulses));
+    reg_read(Global + 'h004, data);
+    check(data == 1, "ERROR.LATE set");
+    reg_read(Global + 'h010, data);
+    check(data == 4, $sformatf("LATE_COUNT 4, read %0d", data));
+    reg_write(Global + 'h004, 1);
+    reg_read(Global + 'h004, data);
+    check(data == 0, "ERROR.LATE cleared by a write of 1");
+    $asserton(0, tb_loop_engine.dut.UpdateLate);
+  endtask
+
+  initial begin
+    logic [31:0] data;
+    int margin_full;
+    int margin_slow;
+    passed = 0;
+    failed = 0;
+    cycle = 0;
+    rst_n = 1'b0;
+    reg_req = '0;
+    send_percent = 100;
+    ready_percent = 100;
+    model_updates = 0;
+    model_skips = 0;
+    model_jumps = 0;
+    late_seen = 0;
+    updates_seen = 0;
+    worst_slack = 1 << 30;
+    foreach (gen_of[c]) gen_of[c] = $urandom_range(255);
+    model = new(NumChannels);
+    repeat (5) @(posedge clk);
+    check(!dump_ready, "no dump taken in reset");
+    rst_n = 1'b1;
+    @(posedge clk);
+
+    test_registers();
+    reg_write(chan_addr(5, 'h000), 32'h0);
+
+    configure_all_random();
+    send_percent = 70;
+    ready_percent = 60;
+    random_batches(12, 8);
+    send_percent = 100;
+    ready_percent = 100;
+    random_batches(6, 0);
+
+    test_set_switch();
+    test_reseed();
+    test_bump_jump();
+
+    test_burst(100, margin_full);
+    test_burst(30, margin_slow);
+    check(late_seen == 0, "no update late in normal operation");
+
+    reg_read(Global + 'h008, data);
+    check(data == model_updates, $sformatf("UPDATES %0d, model %0d", data, model_updates));
+    reg_read(Global + 'h00c, data);
+    check(data == model_skips, $sformatf("SKIPPED %0d, model %0d", data, model_skips));
+    reg_read(Global + 'h014, data);
+    check(data == model_jumps, $sformatf("JUMPS %0d, model %0d", data, model_jumps));
+
+    test_late();
+
+    $display("%0d updates compared, %0d skipped dumps, %0d slews", updates_seen, model_skips,
+             model_jumps);
+    $display("worst-case margin over the T_apply deadline: %0d rounds (all ready), %0d rounds (30%% ready)",
+             margin_full, margin_slow);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed == 0) $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
