@@ -1,0 +1,477 @@
+`include "csh_assert.svh"
+
+module csh_chan_mgr
+  import csh_pkg::*;
+#(
+    parameter int unsigned NumLanes = 6,
+    localparam int unsigned NumChannels = NumLanes * SLOTS
+) (
+    input  logic                                   clk_i,
+    input  logic                                   rst_ni,
+    input  round_t                                 round_i,
+    input  reg_req_t                               reg_req_i,
+    output reg_rsp_t                               reg_rsp_o,
+    output logic         [NumLanes-1:0]            commit_valid_o,
+    output commit_req_t                            commit_o,
+    input  logic         [NumLanes-1:0]            commit_ready_i,
+    input  slot_status_t [NumLanes-1:0][SLOTS-1:0] slot_status_i,
+    input  lane_event_t  [NumLanes-1:0]            lane_event_i,
+    output logic                                   upd_valid_o,
+    output update_t                                upd_o,
+    input  logic                                   upd_ready_i,
+    output logic                                   irq_commit_error_o,
+    output logic                                   irq_loop_late_o,
+    output logic                                   irq_dump_overflow_o
+);
+
+  localparam int unsigned RowW = $bits(chan_cfg_t);
+  localparam int unsigned RowWords = (RowW + 31) / 32;
+  localparam int unsigned PadW = RowWords * 32;
+  localparam int unsigned WordW = 6;
+  localparam int unsigned LaneW = NumLanes > 1 ? $clog2(NumLanes) : 1;
+  localparam int unsigned IndexSplit = 24;
+
+  // windows and offsets
+  localparam logic [7:0] ChanPage = WIN_CHAN[19:12];
+  localparam logic [4:0] ShadowPage = WIN_SHADOW[19:15];
+  localparam logic [11:0] OffCommit = 12'h000;
+  localparam logic [11:0] OffChannels = 12'h004;
+  localparam logic [11:0] OffLateStart = 12'h010;
+  localparam logic [11:0] OffDumpOverflow = 12'h014;
+  localparam logic [11:0] OffDiscarded = 12'h018;
+  localparam logic [11:0] OffLateUpdate = 12'h01C;
+  localparam logic [1:0] StatusPage = 2'b01;
+  localparam logic [1:0] SlewPage = 2'b10;
+  localparam int unsigned CommitCmdBit = 8;
+
+  typedef logic [LaneW-1:0] lane_t;
+
+  typedef enum logic [2:0] {
+    StIdle   = 3'd0,
+    StFetch  = 3'd1,
+    StApply  = 3'd2,
+    StCommit = 3'd3,
+    StIndex  = 3'd4,
+    StSlew   = 3'd5
+  } state_e;
+
+  typedef enum logic [1:0] {
+    OpShadowRead  = 2'd0,
+    OpShadowWrite = 2'd1,
+    OpCommit      = 2'd2
+  } op_e;
+
+  // lane and slot of a channel by constant comparisons
+  function automatic lane_t lane_of(chan_t chan);
+    lane_t lane;
+    lane = '0;
+    for (int unsigned l = 1; l < NumLanes; l++) begin
+      if (chan >= chan_t'(l * SLOTS)) begin
+        lane = lane_t'(l);
+      end
+    end
+    return lane;
+  endfunction
+
+  function automatic slot_t slot_of(chan_t chan);
+    slot_t slot;
+    slot = slot_t'(chan);
+    for (int unsigned l = 1; l < NumLanes; l++) begin
+      if (chan >= chan_t'(l * SLOTS)) begin
+        slot = slot_t'(chan - chan_t'(l * SLOTS));
+      end
+    end
+    return slot;
+  endfunction
+
+  function automatic logic [31:0] strobed(logic [31:0] data, logic [3:0] strobe);
+    logic [31:0] value;
+    for (int b = 0; b < 4; b++) begin
+      value[8*b+:8] = strobe[b] ? data[8*b+:8] : 8'h00;
+    end
+    return value;
+  endfunction
+
+  // request decode
+  logic              req_new;
+  logic              is_write;
+  logic              in_chan_page;
+  logic              in_shadow_page;
+  logic  [     11:0] off;
+  chan_t             shadow_chan;
+  logic  [WordW-1:0] shadow_word;
+  chan_t             reg_chan;
+  logic              aligned;
+  logic              shadow_chan_ok;
+  logic              reg_chan_ok;
+  logic  [     31:0] wdata_strobed;
+  chan_t             commit_chan;
+  logic              commit_chan_ok;
+
+  assign req_new        = reg_req_i.valid & ~reg_rsp_o.ready;
+  assign is_write       = reg_req_i.write;
+  assign in_chan_page   = reg_req_i.addr[19:12] == ChanPage;
+  assign in_shadow_page = reg_req_i.addr[19:15] == ShadowPage;
+  assign off            = reg_req_i.addr[11:0];
+  assign shadow_chan    = reg_req_i.addr[14:8];
+  assign shadow_word    = reg_req_i.addr[7:2];
+  assign aligned        = reg_req_i.addr[1:0] == 2'b00;
+  assign shadow_chan_ok = 32'(shadow_chan) < NumChannels;
+  assign wdata_strobed  = strobed(reg_req_i.wdata, reg_req_i.wstrb);
+  assign commit_chan    = wdata_strobed[CHAN_W-1:0];
+  assign commit_chan_ok = 32'(commit_chan) < NumChannels;
+
+  // status and slew registers are indexed by channel inside their page
+  always_comb begin
+    reg_chan = '0;
+    if (off[11:10] == StatusPage) begin
+      reg_chan = off[CHAN_W+1:2];
+    end else if (off[11:10] == SlewPage) begin
+      reg_chan = off[CHAN_W+2:3];
+    end
+  end
+
+  assign reg_chan_ok = 32'(reg_chan) < NumChannels;
+
+  logic        [            3:0][   31:0] count_q;
+  logic        [            3:0][LaneW:0] event_sum;
+  logic                                   irq_commit_error_q;
+  logic                                   irq_loop_late_q;
+  logic                                   irq_dump_overflow_q;
+
+  // state
+  state_e                                 state_q;
+  op_e                                    op_q;
+  chan_t                                  chan_q;
+  lane_t                                  lane_q;
+  slot_t                                  slot_q;
+  logic        [      WordW-1:0]          word_q;
+  logic        [           31:0]          wdata_q;
+  logic        [            3:0]          wstrb_q;
+  commit_cmd_e                            cmd_q;
+  chan_cfg_t                              row_q;
+  logic        [NumChannels-1:0]          row_written_q;
+  logic                                   respond;
+  logic                                   respond_err;
+  logic        [           31:0]          respond_data;
+  logic                                   rsp_ready_q;
+  logic                                   rsp_err_q;
+  logic        [           31:0]          rsp_rdata_q;
+
+  // shadow ram, one row per channel
+  logic                                   ram_en;
+  logic                                   ram_we;
+  chan_t                                  ram_addr;
+  chan_cfg_t                              ram_wdata;
+  chan_cfg_t                              ram_rdata;
+  logic        [       PadW-1:0]          row_pad;
+  logic        [       PadW-1:0]          merged_pad;
+
+  csh_ram_sp #(
+      .Depth(NumChannels),
+      .Width(RowW)
+  ) u_shadow (
+      .clk_i  (clk_i),
+      .en_i   (ram_en),
+      .we_i   (ram_we),
+      .addr_i (ram_addr),
+      .wdata_i(ram_wdata),
+      .rdata_o(ram_rdata)
+  );
+
+  assign row_pad = PadW'(row_q);
+
+  always_comb begin
+    merged_pad = row_pad;
+    for (int b = 0; b < 4; b++) begin
+      if (wstrb_q[b]) begin
+        merged_pad[32*word_q+8*b+:8] = wdata_q[8*b+:8];
+      end
+    end
+  end
+
+  assign ram_wdata = merged_pad[RowW-1:0];
+
+  // the half word above the row is reserved
+  logic unused_pad;
+  assign unused_pad = ^merged_pad[PadW-1:RowW];
+
+  // slew records
+  logic                                  slew_carrier_q;
+  gen_t                                  slew_gen_q;
+  logic         [          IndexSplit:0] index_low_q;
+  logic         [INDEX_W-IndexSplit-1:0] index_high_q;
+  update_t                               upd_q;
+  logic                                  upd_valid_q;
+  slot_status_t                          status_sel;
+
+  assign status_sel = slot_status_i[lane_of(reg_chan)][slot_of(reg_chan)];
+
+  // sequencer
+  always_comb begin
+    ram_en       = 1'b0;
+    ram_we       = 1'b0;
+    ram_addr     = chan_q;
+    respond      = 1'b0;
+    respond_err  = 1'b0;
+    respond_data = '0;
+
+    unique case (state_q)
+      StIdle: begin
+        ram_addr = in_shadow_page ? shadow_chan : commit_chan;
+        if (req_new) begin
+          if (!aligned) begin
+            respond     = 1'b1;
+            respond_err = 1'b1;
+          end else if (in_shadow_page) begin
+            if (!shadow_chan_ok) begin
+              respond     = 1'b1;
+              respond_err = 1'b1;
+            end else if (32'(shadow_word) >= RowWords) begin
+              // reserved words read as zero and refuse writes
+              respond     = 1'b1;
+              respond_err = is_write;
+            end else begin
+              ram_en = 1'b1;
+            end
+          end else if (in_chan_page) begin
+            if (off == OffCommit) begin
+              if (!is_write || !commit_chan_ok) begin
+                respond     = 1'b1;
+                respond_err = 1'b1;
+              end else begin
+                ram_en = 1'b1;
+              end
+            end else if (off[11:10] == SlewPage && reg_chan_ok) begin
+              // slews are write-only, a write is answered once the update is taken
+              respond     = !is_write;
+              respond_err = !is_write;
+            end else begin
+              respond     = 1'b1;
+              respond_err = is_write;
+              unique case (off)
+                OffChannels:     respond_data = 32'(NumChannels);
+                OffLateStart:    respond_data = count_q[0];
+                OffDumpOverflow: respond_data = count_q[1];
+                OffDiscarded:    respond_data = count_q[2];
+                OffLateUpdate:   respond_data = count_q[3];
+                default: begin
+                  if (off[11:10] == StatusPage && !off[9] && reg_chan_ok) begin
+                    respond_data = {
+                      15'h0, status_sel.commit_pending, status_sel.gen, 6'h0, status_sel.state
+                    };
+                  end else begin
+                    respond_err = 1'b1;
+                  end
+                end
+              endcase
+            end
+          end else begin
+            respond     = 1'b1;
+            respond_err = 1'b1;
+          end
+        end
+      end
+
+      StApply: begin
+        if (op_q == OpShadowWrite) begin
+          ram_en = 1'b1;
+          ram_we = 1'b1;
+        end
+        if (op_q != OpCommit) begin
+          respond      = 1'b1;
+          respond_data = op_q == OpShadowRead ? row_pad[32*word_q+:32] : '0;
+        end
+      end
+
+      StCommit: respond = commit_ready_i[lane_q];
+
+      StSlew: respond = upd_ready_i;
+
+      default: ;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q        <= StIdle;
+      op_q           <= OpShadowRead;
+      chan_q         <= '0;
+      lane_q         <= '0;
+      slot_q         <= '0;
+      word_q         <= '0;
+      wdata_q        <= '0;
+      wstrb_q        <= '0;
+      cmd_q          <= CmdCommit;
+      row_q          <= '0;
+      row_written_q  <= '0;
+      slew_carrier_q <= 1'b0;
+      slew_gen_q     <= '0;
+      index_low_q    <= '0;
+      index_high_q   <= '0;
+      upd_q          <= '0;
+      upd_valid_q    <= 1'b0;
+    end else begin
+      unique case (state_q)
+        StIdle: begin
+          if (ram_en) begin
+            state_q <= StFetch;
+            chan_q  <= ram_addr;
+            lane_q  <= lane_of(ram_addr);
+            slot_q  <= slot_of(ram_addr);
+            word_q  <= shadow_word;
+            wdata_q <= reg_req_i.wdata;
+            wstrb_q <= reg_req_i.wstrb;
+            cmd_q   <= commit_cmd_e'(wdata_strobed[CommitCmdBit]);
+            op_q    <= in_shadow_page ? (is_write ? OpShadowWrite : OpShadowRead) : OpCommit;
+          end else if (req_new && aligned && in_chan_page && !in_shadow_page && is_write &&
+                       off[11:10] == SlewPage && reg_chan_ok) begin
+            state_q        <= StIndex;
+            chan_q         <= reg_chan;
+            wdata_q        <= wdata_strobed;
+            slew_carrier_q <= off[2];
+            slew_gen_q     <= status_sel.gen;
+            index_low_q    <= {1'b0, round_i.index[IndexSplit-1:0]} + (IndexSplit + 1)'(2);
+            index_high_q   <= round_i.index[INDEX_W-1:IndexSplit];
+          end
+        end
+
+        StFetch: begin
+          state_q <= StApply;
+          row_q   <= row_written_q[chan_q] ? ram_rdata : '0;
+        end
+
+        StApply: begin
+          if (op_q == OpShadowWrite) begin
+            row_written_q[chan_q] <= 1'b1;
+          end
+          state_q <= op_q == OpCommit ? StCommit : StIdle;
+        end
+
+        StCommit: begin
+          if (commit_ready_i[lane_q]) begin
+            state_q <= StIdle;
+          end
+        end
+
+        StIndex: begin
+          state_q <= StSlew;
+          upd_valid_q <= 1'b1;
+          upd_q <= '0;
+          upd_q.chan <= chan_q;
+          upd_q.gen <= slew_gen_q;
+          upd_q.host <= 1'b1;
+          upd_q.apply_index <= {
+            index_high_q + (INDEX_W - IndexSplit)'(index_low_q[IndexSplit]),
+            index_low_q[IndexSplit-1:0]
+          };
+          upd_q.code_slew_vld <= !slew_carrier_q;
+          upd_q.code_slew <= slew_carrier_q ? '0 : wdata_q;
+          upd_q.carr_slew_vld <= slew_carrier_q;
+          upd_q.carr_slew <= slew_carrier_q ? wdata_q : '0;
+        end
+
+        StSlew: begin
+          if (upd_ready_i) begin
+            state_q     <= StIdle;
+            upd_valid_q <= 1'b0;
+          end
+        end
+
+        default: state_q <= StIdle;
+      endcase
+    end
+  end
+
+  // commit and update ports
+  always_comb begin
+    commit_valid_o = '0;
+    if (state_q == StCommit) begin
+      commit_valid_o[lane_q] = 1'b1;
+    end
+  end
+
+  assign commit_o.slot = slot_q;
+  assign commit_o.cmd  = cmd_q;
+  assign commit_o.cfg  = row_q;
+  assign upd_valid_o   = upd_valid_q;
+  assign upd_o         = upd_q;
+
+  // register response
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_ready_q <= 1'b0;
+      rsp_err_q   <= 1'b0;
+      rsp_rdata_q <= '0;
+    end else begin
+      rsp_ready_q <= respond;
+      rsp_err_q   <= respond & respond_err;
+      rsp_rdata_q <= respond && !respond_err && !is_write ? respond_data : '0;
+    end
+  end
+
+  assign reg_rsp_o.ready = rsp_ready_q;
+  assign reg_rsp_o.err   = rsp_err_q;
+  assign reg_rsp_o.rdata = rsp_rdata_q;
+
+  // lane event counters and interrupts
+
+  always_comb begin
+    event_sum = '0;
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      event_sum[0] += (LaneW + 1)'(lane_event_i[l].late_start);
+      event_sum[1] += (LaneW + 1)'(lane_event_i[l].dump_overflow);
+      event_sum[2] += (LaneW + 1)'(lane_event_i[l].discarded);
+      event_sum[3] += (LaneW + 1)'(lane_event_i[l].late_update);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q             <= '0;
+      irq_commit_error_q  <= 1'b0;
+      irq_loop_late_q     <= 1'b0;
+      irq_dump_overflow_q <= 1'b0;
+    end else begin
+      for (int k = 0; k < 4; k++) begin
+        count_q[k] <= count_q[k] + 32'(event_sum[k]);
+      end
+      irq_commit_error_q  <= event_sum[0] != '0;
+      irq_dump_overflow_q <= event_sum[1] != '0;
+      irq_loop_late_q     <= event_sum[3] != '0;
+    end
+  end
+
+  assign irq_commit_error_o  = irq_commit_error_q;
+  assign irq_loop_late_o     = irq_loop_late_q;
+  assign irq_dump_overflow_o = irq_dump_overflow_q;
+
+  // only the index of the round is used
+  logic unused_round;
+  assign unused_round = ^{round_i.slot, round_i.start, round_i.meas_epoch};
+
+`ifdef CSH_SVA_ON
+  // the specification bounds a commit write at 40 cycles, the lane's wait included
+  localparam int unsigned CommitBound = 40;
+  logic commit_start;
+  assign commit_start = state_q == StIdle && ram_en && !in_shadow_page;
+  `CSH_ASSERT(CommitAnsweredInBound, commit_start |-> ##[1:CommitBound] reg_rsp_o.ready, clk_i,
+              rst_ni)
+`endif
+
+  `CSH_ASSERT_STATIC(LanesInRange, NumLanes >= 1 && NumLanes <= MAX_LANES)
+  `CSH_ASSERT_STATIC(RowFitsWords, RowWords == 19)
+  `CSH_ASSERT(CommitOneHot, $onehot0(commit_valid_o), clk_i, rst_ni)
+  `CSH_ASSERT(CommitHeld, |commit_valid_o && ~|(commit_valid_o & commit_ready_i) |=> $stable
+                          (commit_valid_o) && $stable(commit_o), clk_i, rst_ni)
+  `CSH_ASSERT(UpdateHeld, upd_valid_o && !upd_ready_i |=> upd_valid_o && $stable(upd_o), clk_i,
+              rst_ni)
+  `CSH_ASSERT(RequestHeldWhileBusy, state_q != StIdle |-> reg_req_i.valid, clk_i, rst_ni)
+  `CSH_ASSERT(RspOnlyOnRequest, reg_rsp_o.ready |-> reg_req_i.valid, clk_i, rst_ni)
+  `CSH_ASSERT(RspPulse, reg_rsp_o.ready |=> !reg_rsp_o.ready, clk_i, rst_ni)
+  `CSH_ASSERT(RamAddrInRange, ram_en |-> 32'(ram_addr) < NumChannels, clk_i, rst_ni)
+  `CSH_ASSERT_KNOWN(CommitValidKnown, commit_valid_o, clk_i, rst_ni)
+  `CSH_ASSERT_KNOWN(UpdValidKnown, upd_valid_o, clk_i, rst_ni)
+  `CSH_ASSERT_KNOWN(RspKnown, reg_rsp_o.ready, clk_i, rst_ni)
+
+endmodule
