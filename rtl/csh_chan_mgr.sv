@@ -166,6 +166,9 @@ module csh_chan_mgr
   chan_cfg_t                              ram_rdata;
   logic        [       PadW-1:0]          row_pad;
   logic        [       PadW-1:0]          merged_pad;
+  logic        [           31:0]          row_word;
+  logic        [  2**CHAN_W-1:0]          row_written_pad;
+  logic                                   commit_taken;
 
   csh_ram_sp #(
       .Depth(NumChannels),
@@ -180,12 +183,25 @@ module csh_chan_mgr
   );
 
   assign row_pad = PadW'(row_q);
+  assign row_written_pad = (2 ** CHAN_W)'(row_written_q);
+
+  // word of the row, and the row with one word merged under its strobes
+  always_comb begin
+    row_word = '0;
+    for (int unsigned w = 0; w < RowWords; w++) begin
+      if (word_q == WordW'(w)) begin
+        row_word = row_pad[32*w+:32];
+      end
+    end
+  end
 
   always_comb begin
     merged_pad = row_pad;
-    for (int b = 0; b < 4; b++) begin
-      if (wstrb_q[b]) begin
-        merged_pad[32*word_q+8*b+:8] = wdata_q[8*b+:8];
+    for (int unsigned w = 0; w < RowWords; w++) begin
+      for (int b = 0; b < 4; b++) begin
+        if (word_q == WordW'(w) && wstrb_q[b]) begin
+          merged_pad[32*w+8*b+:8] = wdata_q[8*b+:8];
+        end
       end
     end
   end
@@ -205,7 +221,16 @@ module csh_chan_mgr
   logic                                  upd_valid_q;
   slot_status_t                          status_sel;
 
-  assign status_sel = slot_status_i[lane_of(reg_chan)][slot_of(reg_chan)];
+  always_comb begin
+    status_sel = '0;
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      for (int unsigned k = 0; k < SLOTS; k++) begin
+        if (reg_chan == chan_t'(l * SLOTS + k)) begin
+          status_sel = slot_status_i[l][k];
+        end
+      end
+    end
+  end
 
   // sequencer
   always_comb begin
@@ -280,11 +305,11 @@ module csh_chan_mgr
         end
         if (op_q != OpCommit) begin
           respond      = 1'b1;
-          respond_data = op_q == OpShadowRead ? row_pad[32*word_q+:32] : '0;
+          respond_data = op_q == OpShadowRead ? row_word : '0;
         end
       end
 
-      StCommit: respond = commit_ready_i[lane_q];
+      StCommit: respond = commit_taken;
 
       StSlew: respond = upd_ready_i;
 
@@ -338,7 +363,7 @@ module csh_chan_mgr
 
         StFetch: begin
           state_q <= StApply;
-          row_q   <= row_written_q[chan_q] ? ram_rdata : '0;
+          row_q   <= row_written_pad[chan_q] ? ram_rdata : '0;
         end
 
         StApply: begin
@@ -349,7 +374,7 @@ module csh_chan_mgr
         end
 
         StCommit: begin
-          if (commit_ready_i[lane_q]) begin
+          if (commit_taken) begin
             state_q <= StIdle;
           end
         end
@@ -384,6 +409,8 @@ module csh_chan_mgr
   end
 
   // commit and update ports
+  assign commit_taken = |(commit_valid_o & commit_ready_i);
+
   always_comb begin
     commit_valid_o = '0;
     if (state_q == StCommit) begin
