@@ -1,0 +1,40 @@
+Channel manager registers
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Offsets are from 0x08000. Channel ``c`` has its status register at
+``0x400 + 4*c`` and its slew registers at ``0x800 + 8*c`` and
+``0x804 + 8*c``, for ``c`` below the build's channel count. Other offsets,
+and channels at or above the channel count, answer with SLVERR. Bits not
+listed read as 0 and ignore writes. A write to a read-only register or a read
+of a write-only register returns SLVERR and changes nothing.
+
+=================  ========  =====  =====  ==================================================
+Register           Offset    Bits   Reset  Meaning
+=================  ========  =====  =====  ==================================================
+COMMIT             0x000     6:0    \-     CHANNEL, the channel to commit, write only
+\                            8      \-     CMD, 0 commit, 1 disable now
+CHANNELS           0x004     31:0   84/28  Channels of the build, read only
+LATE_START         0x010     31:0   0      ``late_start`` events of all lanes, read only, wraps
+DUMP_OVERFLOW      0x014     31:0   0      ``dump_overflow`` events, read only, wraps
+DISCARDED          0x018     31:0   0      ``discarded`` events, read only, wraps
+LATE_UPDATE        0x01C     31:0   0      ``late_update`` events, read only, wraps
+CHAN_STATUS[c]     0x400     1:0    0      State of channel ``c``, read only
+\                  + 4*c     15:8   0      Generation of channel ``c``
+\                            16     0      A commit is pending for channel ``c``
+CODE_SLEW[c]       0x800     31:0   \-     Code slew of channel ``c``, signed, units of 2^-24
+                   + 8*c                   chip, write only
+CARR_SLEW[c]       0x804     31:0   \-     Carrier slew of channel ``c``, signed, units of
+                   + 8*c                   2^-32 cycle, write only
+=================  ========  =====  =====  ==================================================
+
+Bytes of COMMIT, CODE_SLEW and CARR_SLEW that a write does not strobe count as
+0. A COMMIT write with a channel at or above the channel count returns SLVERR
+and sends nothing. A COMMIT write is answered once the lane has taken the
+commit, and a slew write once the update arbiter has taken the update record.
+CHAN_STATUS shows the lane's slot status in the cycle of the read.
+
+The shadow rows are at ``0x10000 + 0x100*c`` (see Shadow row). Words 0 to 18
+are read and written with byte strobes. The upper half of word 18 reads as 0
+and ignores writes. Words 19 to 63 read as 0, and a write to them returns
+SLVERR. Every row reads as 0 after a core reset. Host accesses to this unit
+are served one at a time, so a shadow write never meets a COMMIT.
