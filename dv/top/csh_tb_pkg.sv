@@ -69,6 +69,76 @@ package csh_tb_pkg;
       return 20'h2F008;
     endfunction
 
+    // global registers and interrupts
+    static function logic [19:0] id();
+      return 20'h00000;
+    endfunction
+    static function logic [19:0] build();
+      return 20'h00008;
+    endfunction
+    static function logic [19:0] scratch();
+      return 20'h0000C;
+    endfunction
+    static function logic [19:0] irq_pending();
+      return 20'h00010;
+    endfunction
+    static function logic [19:0] irq_enable();
+      return 20'h00014;
+    endfunction
+
+    // time base
+    static function logic [19:0] tb_index();
+      return 20'h01000;
+    endfunction
+    static function logic [19:0] tb_ctrl();
+      return 20'h01008;
+    endfunction
+    static function logic [19:0] epoch_first();
+      return 20'h01014;
+    endfunction
+    static function logic [19:0] epoch_period();
+      return 20'h0101C;
+    endfunction
+    static function logic [19:0] epoch_count();
+      return 20'h01020;
+    endfunction
+
+    // band interfaces
+    static function logic [19:0] band_status(int b);
+      return 20'h02000 + 20'(32'h100 * b);
+    endfunction
+    static function logic [19:0] band_fault_count(int b);
+      return 20'h02004 + 20'(32'h100 * b);
+    endfunction
+    static function logic [19:0] band_requant(int b);
+      return 20'h02014 + 20'(32'h100 * b);
+    endfunction
+    static function logic [19:0] band_start(int b);
+      return 20'h0202C + 20'(32'h100 * b);
+    endfunction
+
+    // ring DMA, ring 0 measurement, 1 prompt
+    static function logic [19:0] ring(int r, int offset);
+      return 20'h04000 + 20'(32'h40 * r + offset);
+    endfunction
+    static function logic [19:0] meas_skips();
+      return 20'h040C0;
+    endfunction
+
+    // channel manager
+    static function logic [19:0] commit();
+      return 20'h08000;
+    endfunction
+    static function logic [19:0] chan_status(int c);
+      return 20'h08400 + 20'(4 * c);
+    endfunction
+    static function logic [19:0] discarded();
+      return 20'h08018;
+    endfunction
+    static function logic [19:0] late_update();
+      return 20'h0801C;
+    endfunction
+
     // shadow rows
     static function logic [19:0] shadow(int c, int word);
       return 20'h10000 + 20'(32'h100 * c + 4 * word);

@@ -549,14 +549,16 @@ package csh_model_pkg;
 
   // requantizer of the band interface, 8-bit to the 3-bit round code
   class csh_requant;
-    int threshold = 16;
+    int threshold[3] = '{16, 32, 48};
 
     function logic [2:0] code(byte value);
       int v;
+      int magnitude;
       int m;
       v = int'(value);
-      m = (v < 0 ? -v - 1 : v) / threshold;
-      if (m > 3) m = 3;
+      magnitude = (v < 0) ? -v : v;
+      m = 0;
+      for (int t = 0; t < 3; t++) if (threshold[t] <= magnitude) m++;
       return {logic'(v < 0), 2'(m)};
     endfunction
   endclass
