@@ -73,8 +73,10 @@ class Reg:
 
 
 class Code:
-    def __init__(self, name, a, b, length, seg_chip=None, sec=None, boc=False, taps=(0, 0, 0, 0, 0)):
+    def __init__(self, name, a, b, length, seg_chip=None, sec=None, boc=False, taps=(0, 0, 0, 0, 0),
+                 stray_seg_chip=0):
         self.name = name
+        self.stray_seg_chip = stray_seg_chip
         self.a = a
         self.b = b
         self.length = length
@@ -167,7 +169,8 @@ def config_line(index, code):
                    f"{reg.init0:x}", f"{reg.init1:x}"]
     sec = code.sec or []
     sec_value = sum(bit << i for i, bit in enumerate(sec))
-    fields += [f"{code.length - 1:x}", f"{int(code.seg_chip is not None):x}", f"{code.seg_chip or 0:x}",
+    fields += [f"{code.length - 1:x}", f"{int(code.seg_chip is not None):x}",
+               f"{code.stray_seg_chip if code.seg_chip is None else code.seg_chip:x}",
                f"{int(bool(sec)):x}", f"{max(len(sec), 1) - 1:x}", f"{sec_value:x}", f"{int(code.boc):x}"]
     fields += [f"{twos(t, TAP_OFF_W):x}" for t in code.taps]
     return " ".join(fields)
@@ -212,7 +215,8 @@ def main():
     codes = {
         "e2_prn1": e2((1, 3), name="e2_prn1", sec=NH20, taps=wide),
         "e6_a": e6(0x0AB5, 0x1C3A, 1 << 4, 0, name="e6_a", sec=NH20, taps=(-256, -128, 0, 128, 256)),
-        "gps_prn1": gps(1, name="gps_prn1", taps=chip),
+        # seg_chip is ignored while seg_en is clear
+        "gps_prn1": gps(1, name="gps_prn1", taps=chip, stray_seg_chip=500),
         "gps_prn2_nh": gps(2, name="gps_prn2_nh", sec=NH20, taps=(-200, -100, 0, 100, 200)),
         "e2_boc": e2((1, 4), name="e2_boc", boc=True, taps=(-64, -32, 0, 32, 64)),
         "e2_segwrap": Code("e2_segwrap", Reg(11, stage_taps(E2_P1), 1 << 10, e2_init, 0x155),
@@ -220,6 +224,8 @@ def main():
                            sec=NH20, taps=wide),
         "e2_prn3": e2((1, 5), name="e2_prn3", sec=NH20, taps=wide),
         "e2_prn3_binit": e2((1, 5), init_b=0x5C3, name="e2_prn3_binit", sec=NH20, taps=wide),
+        "e2_prn3_spaced": e2((1, 5), name="e2_prn3_spaced", sec=NH20, boc=True,
+                             taps=(-240, -120, 8, 120, 240)),
         "e6_b": e6(0x1234, 0x0F0F, 1 << 7, 1 << 2, name="e6_b", taps=wide),
         "e6_b_seginit": Code("e6_b_seginit", Reg(13, stage_taps(E6_P1), 1 << 12, 0x1234, 0x1B34),
                              Reg(13, stage_taps(E6_P2), 1 << 12, 0x0F0F, 0x0A0B), 10230, seg_chip=8190,
@@ -231,7 +237,11 @@ def main():
         "wide25": Code("wide25", Reg(25, stage_taps((25, 3, 0)), 1 << 24, 0x1ABCDEF),
                        Reg(25, wide25_taps, (1 << 24) | (1 << 7), 0x0123457, galois_form=True),
                        MAX_CHIPS, sec=[0] + random_sec(127), taps=(-230, -115, 0, 115, 230)),
-        "restart_x": e2((2, 6), name="restart_x", sec=NH20, taps=wide),
+        # bits at and above the register length must have no effect
+        "restart_x": Code("restart_x", Reg(11, stage_taps(E2_P1) | (1 << 15), (1 << 10) | (1 << 20),
+                                           e2_init | (1 << 13)),
+                          Reg(11, stage_taps(E2_P2) | (1 << 24), 0b100010 | (1 << 11), e2_init | (1 << 24)),
+                          2046, sec=NH20, taps=wide),
         "restart_y": gps(3, name="restart_y", sec=random_sec(20), taps=chip),
         "clamp_boc": gps(3, name="clamp_boc", boc=True, taps=(-512, -300, 0, 300, 511)),
         "short_seg1": Code("short_seg1", Reg(5, stage_taps((5, 2, 0)), 1 << 4, 0x13, 0x0E),
@@ -288,7 +298,9 @@ def main():
     plan.append(f"start 5 {index['e2_segwrap']} 0 13 2040 0 {(1 << 31) - 1:x}")
     start(6, "e2_prn3", 0, 15, 2030, 0.4)
     commit(6, "e2_prn3_binit", 12000)
-    commit(6, "e2_prn3", 22000)
+    # back to the first code with other tap offsets and BOC, so the last sample before the
+    # epoch must still use the offsets of the old bank
+    commit(6, "e2_prn3_spaced", 22000)
     start(7, "e6_b", 1, 17, 10000, 0.75)
     commit(7, "e6_b_seginit", 2000)
     commit(7, "e6_b", 32000)

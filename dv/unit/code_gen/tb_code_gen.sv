@@ -711,8 +711,9 @@ module tb_code_gen;
     if (failed == 0) begin
       $display("TEST PASSED");
       $finish;
+    end else begin
+      $fatal(1, "code_gen test failed");
     end
-    $fatal(1, "code_gen test failed");
   end
 
 endmodule
