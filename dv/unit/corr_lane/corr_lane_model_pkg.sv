@@ -1,0 +1,546 @@
+// transaction-level model of one correlator lane, per slot and per sample
+package corr_lane_model_pkg;
+
+  import csh_pkg::*;
+  import corr_lane_code_pkg::*;
+
+  localparam longint unsigned MASK48 = (64'd1 << 48) - 1;
+  localparam int GROUPS = 5;
+  localparam int G_FREQ = 0;
+  localparam int G_CODE_SLEW = 1;
+  localparam int G_CARR_SLEW = 2;
+  localparam int G_STATUS = 3;
+  localparam int G_INTCTL = 4;
+
+  // 48-bit difference a - b as a signed number
+  function automatic longint diff48(longint unsigned a, longint unsigned b);
+    longint unsigned d;
+    d = (a - b) & MASK48;
+    return d[47] ? longint'(d | ~MASK48) : longint'(d);
+  endfunction
+
+  function automatic longint wrap40(longint value);
+    return (value <<< 24) >>> 24;
+  endfunction
+
+  function automatic int level(logic [2:0] code);
+    int magnitude;
+    magnitude = 2 * int'(code[1:0]) + 1;
+    return code[2] ? -magnitude : magnitude;
+  endfunction
+
+  function automatic int round_away(real value);
+    return value >= 0.0 ? int'($floor(value + 0.5)) : -int'($floor(-value + 0.5));
+  endfunction
+
+  typedef struct {
+    bit      valid;
+    bit      unseen;
+    update_t rec;
+  } pending_t;
+
+  typedef struct packed {
+    bit late_start;
+    bit slew_active;
+    bit band_fault;
+    bit late_update;
+    bit discarded;
+  } events_t;
+
+  class slot_model;
+    int unsigned   slot;
+    chan_state_e   state;
+    bit [7:0]      gen;
+    bit            arm;
+    bit            bank;
+    bit            dnow;
+    chan_cfg_t     cfg[2];
+    code_seq_t     seq[2];
+
+    longint unsigned carr;
+    int unsigned     chip;
+    int unsigned     frac;
+    int unsigned     carr_freq;
+    int unsigned     code_freq;
+    longint          rem;
+
+    int unsigned     period_j;
+    bit              prev_same;
+
+    int              acc_i[TAPS];
+    int              acc_q[TAPS];
+    int unsigned     samples;
+    int unsigned     periods;
+    int unsigned     int_periods;
+    bit              invalid;
+    bit              slew;
+    bit              first;
+    int unsigned     period_count;
+    bit [7:0]        reseed_gen;
+    bit              reseed;
+    int unsigned     sec_index;
+
+    bit [15:0]       cn0;
+    lock_t           lock;
+    int unsigned     blanked;
+    bit [7:0]        slew_count;
+    events_t         events;
+
+    pending_t        pend[GROUPS];
+    int unsigned     freq_applied;
+
+    function new(int unsigned slot);
+      this.slot = slot;
+      freq_applied = 0;
+      state = ChIdle;
+      gen = 0;
+      arm = 0;
+      bank = 0;
+      dnow = 0;
+      for (int b = 0; b < 2; b++) begin
+        cfg[b] = '0;
+        seq[b] = primary('0);
+      end
+      carr = 0;
+      chip = 0;
+      frac = 0;
+      carr_freq = 0;
+      code_freq = 0;
+      rem = 0;
+      period_j = 0;
+      prev_same = 0;
+      clear_integration();
+      int_periods = 0;
+      first = 0;
+      period_count = 0;
+      reseed_gen = 0;
+      reseed = 0;
+      sec_index = 0;
+      cn0 = 0;
+      lock = '0;
+      blanked = 0;
+      slew_count = 0;
+      events = '0;
+      for (int g = 0; g < GROUPS; g++) begin
+        pend[g].valid = 0;
+        pend[g].unseen = 0;
+        pend[g].rec = '0;
+      end
+    endfunction
+
+    function void clear_integration();
+      for (int k = 0; k < TAPS; k++) begin
+        acc_i[k] = 0;
+        acc_q[k] = 0;
+      end
+      samples = 0;
+      periods = 0;
+      invalid = 0;
+      slew = 0;
+    endfunction
+  endclass
+
+  class lane_model;
+    int unsigned lane;
+    int unsigned num_bands;
+    slot_model   slots[SLOTS];
+    dump_t       dumps[$];
+    meas_entry_t meas[SLOTS];
+    int unsigned count_late_start;
+    int unsigned count_discarded;
+    int unsigned count_late_update;
+    int unsigned count_dumps;
+    int          cos_table[64];
+    int          sin_table[64];
+
+    function new(int unsigned lane, int unsigned num_bands);
+      this.lane = lane;
+      this.num_bands = num_bands;
+      for (int s = 0; s < SLOTS; s++) begin
+        slots[s] = new(s);
+        meas[s] = '0;
+      end
+      count_late_start = 0;
+      count_discarded = 0;
+      count_late_update = 0;
+      count_dumps = 0;
+      for (int p = 0; p < 64; p++) begin
+        real angle;
+        angle = 2.0 * 3.14159265358979323846 * (real'(p) + 0.5) / 64.0;
+        cos_table[p] = round_away(15.0 * $cos(angle));
+        sin_table[p] = round_away(15.0 * $sin(angle));
+      end
+    endfunction
+
+    function chan_t chan_of(int unsigned slot);
+      return chan_t'(lane * SLOTS + slot);
+    endfunction
+
+    // commit taken by the lane
+    function void commit(commit_req_t req);
+      slot_model s;
+      s = slots[req.slot];
+      if (req.cmd == CmdDisableNow) begin
+        s.dnow = 1;
+        return;
+      end
+      s.cfg[!s.bank] = req.cfg;
+      s.seq[!s.bank] = primary(req.cfg.code);
+      s.arm = 1;
+      if (s.state == ChIdle) s.state = ChArmed;
+    endfunction
+
+    // update record taken by the lane; a newer record replaces the older of its group
+    function void update(update_t rec);
+      slot_model s;
+      bit [GROUPS-1:0] groups;
+      s = slots[rec.chan - chan_of(0)];
+      groups[G_FREQ] = rec.carr_freq_vld || rec.code_freq_vld;
+      groups[G_CODE_SLEW] = rec.code_slew_vld;
+      groups[G_CARR_SLEW] = rec.carr_slew_vld;
+      groups[G_STATUS] = rec.cn0_vld || rec.lock_vld;
+      groups[G_INTCTL] = rec.intctl_vld || rec.sec_vld;
+      for (int g = 0; g < GROUPS; g++) begin
+        if (groups[g]) begin
+          s.pend[g].valid = 1;
+          s.pend[g].unseen = 1;
+          s.pend[g].rec = rec;
+        end
+      end
+    endfunction
+
+    function meas_entry_t snapshot(slot_model s);
+      meas_entry_t e;
+      e = '0;
+      e.gen = s.gen;
+      e.slew_count = s.slew_count;
+      e.flags.late_start = s.events.late_start;
+      e.flags.slew_active = s.events.slew_active;
+      e.flags.band_fault = s.events.band_fault;
+      e.flags.late_update = s.events.late_update;
+      e.flags.discarded = s.events.discarded;
+      e.lock = s.lock;
+      e.state = s.state;
+      e.chan = chan_of(s.slot);
+      e.chip = CHIP_W'(s.chip);
+      e.cn0 = s.cn0;
+      e.blanked = s.blanked;
+      e.carr_freq = s.carr_freq;
+      e.code_freq = s.code_freq;
+      e.period_count = s.period_count;
+      e.chip_frac = s.frac;
+      e.carr_cycles = s.carr[63:32];
+      e.carr_frac = s.carr[31:0];
+      return e;
+    endfunction
+
+    // tap value in {-1, 0, +1} at the slot's current code phase
+    function int tap(slot_model s, int unsigned k);
+      code_cfg_t c;
+      int unsigned len;
+      int x;
+      bit value;
+      bit known;
+      c = s.cfg[s.bank].code;
+      len = int'(c.len_m1) + 1;
+      x = int'(s.frac >> 24) + tap_offset(c, k);
+      known = 1;
+      if (x < 0) begin
+        if (s.chip > 0) begin
+          value = s.seq[s.bank][s.chip-1] ^ secondary(c, s.period_j);
+        end else if (s.prev_same) begin
+          value = s.seq[s.bank][len-1] ^ secondary(c, s.period_j - 1);
+        end else begin
+          known = 0;
+        end
+      end else if (x < 256) begin
+        value = s.seq[s.bank][s.chip] ^ secondary(c, s.period_j);
+      end else if (s.chip + 1 < len) begin
+        value = s.seq[s.bank][s.chip+1] ^ secondary(c, s.period_j);
+      end else begin
+        value = s.seq[s.bank][0] ^ secondary(c, s.period_j + 1);
+      end
+      if (!known) return 0;
+      if (c.boc && ((x >> 7) & 1)) value = !value;
+      return value ? -1 : 1;
+    endfunction
+
+    function void emit_dump(slot_model s, longint unsigned index, bit truncated,
+                            int unsigned period_count);
+      dump_t d;
+      d = '0;
+      d.chan = chan_of(s.slot);
+      d.gen = s.gen;
+      d.index = index & MASK48;
+      d.samples = DUMP_LEN_W'(s.samples);
+      d.flags.reseed = s.reseed;
+      d.flags.slew = s.slew;
+      d.flags.first = s.first;
+      d.flags.invalid = s.invalid;
+      d.flags.truncated = truncated;
+      d.period_count = period_count;
+      d.carr_freq = s.carr_freq;
+      d.code_freq = s.code_freq;
+      for (int k = 0; k < TAPS; k++) begin
+        d.acc[k].i = s.acc_i[k];
+        d.acc[k].q = s.acc_q[k];
+      end
+      dumps.push_back(d);
+      count_dumps++;
+      s.clear_integration();
+      s.first = 0;
+      if (!truncated) s.reseed = 0;
+    endfunction
+
+    // an armed commit reaching the slot's code epoch
+    function void apply_commit(slot_model s);
+      chan_cfg_t n;
+      s.bank = !s.bank;
+      s.gen++;
+      s.arm = 0;
+      n = s.cfg[s.bank];
+      if (n.load_freq) begin
+        s.carr_freq = n.carr_freq;
+        s.code_freq = n.code_freq;
+      end
+      if (n.load_freq || n.loop_reset) begin
+        s.reseed_gen = s.gen;
+        s.reseed = 1;
+      end
+      if (n.disable_ch) s.state = ChIdle;
+    endfunction
+
+    // one pass of slot k in round r
+    function void pass(int unsigned k, longint unsigned r, sample3_t band_samples[],
+                       bit meas_latch);
+      slot_model s;
+      events_t   ev;
+      bit        blank;
+      bit        running;
+      bit        apply[GROUPS];
+      bit        int_ready;
+      s = slots[k];
+      ev = '0;
+      blank = 0;
+
+      if (meas_latch) meas[k] = snapshot(s);
+
+      // pending records
+      running = (s.state == ChPreroll || s.state == ChTracking) && !s.dnow;
+      int_ready = 0;
+      for (int g = 0; g < GROUPS; g++) begin
+        longint d;
+        bit discard;
+        apply[g] = 0;
+        if (!s.pend[g].valid) continue;
+        d = diff48(r, s.pend[g].rec.apply_index);
+        discard = !running
+            || (!s.pend[g].rec.host && $signed(8'(s.pend[g].rec.gen - s.reseed_gen)) < 0);
+        if (discard) begin
+          ev.discarded = 1;
+          s.pend[g].valid = 0;
+        end else begin
+          if (s.pend[g].unseen && d > 0) ev.late_update = 1;
+          if (g == G_INTCTL) begin
+            int_ready = d >= -1;
+          end else if (d >= 0) begin
+            apply[g] = 1;
+            s.pend[g].valid = 0;
+          end
+        end
+        s.pend[g].unseen = 0;
+      end
+
+      if (s.dnow) begin
+        if (s.state == ChTracking) emit_dump(s, r, 1, s.period_count);
+        s.state = ChIdle;
+        s.arm = 0;
+        s.dnow = 0;
+        finish_pass(s, ev, blank, meas_latch);
+        return;
+      end
+
+      if (s.state == ChIdle || s.state == ChArmed) begin
+        if (s.arm && diff48(r, s.cfg[!s.bank].start_index) >= 0) begin
+          chan_cfg_t n;
+          s.bank = !s.bank;
+          s.gen++;
+          s.arm = 0;
+          n = s.cfg[s.bank];
+          ev.late_start = diff48(r, n.start_index) != 0;
+          if (n.disable_ch) begin
+            s.state = ChIdle;
+          end else begin
+            s.state = ChPreroll;
+            s.chip = n.start_chip;
+            s.frac = n.start_frac;
+            s.carr_freq = n.carr_freq;
+            s.code_freq = n.code_freq;
+            s.rem = 0;
+            s.int_periods = 1;
+            s.reseed_gen = s.gen;
+            s.reseed = 1;
+          end
+        end
+        if (s.state != ChPreroll) begin
+          finish_pass(s, ev, blank, meas_latch);
+          return;
+        end
+      end
+
+      run_sample(s, r, band_samples, apply, int_ready, ev, blank);
+      finish_pass(s, ev, blank, meas_latch);
+    endfunction
+
+    function void run_sample(slot_model s, longint unsigned r, sample3_t band_samples[],
+                             bit apply[GROUPS], bit int_ready, ref events_t ev, ref bit blank);
+      chan_cfg_t   c;
+      sample3_t    smp;
+      bit          tracking;
+      longint      carr_slew;
+      longint      extra;
+      longint      reduce;
+      longint unsigned total;
+      bit          wrap;
+      c = s.cfg[s.bank];
+      smp = c.band < num_bands ? band_samples[c.band] : '0;
+      tracking = s.state == ChTracking;
+      if (!smp.valid) ev.band_fault = 1;
+      if (smp.valid && smp.blanked) blank = 1;
+
+      // wipeoff, taps and sums
+      if (tracking) begin
+        int iw;
+        int qw;
+        int p;
+        iw = 0;
+        qw = 0;
+        p = s.carr[31:26];
+        if (smp.valid && !smp.blanked) begin
+          iw = level(smp.i) * cos_table[p] + level(smp.q) * sin_table[p];
+          qw = level(smp.q) * cos_table[p] - level(smp.i) * sin_table[p];
+        end
+        for (int k = 0; k < TAPS; k++) begin
+          int t;
+          t = tap(s, k);
+          s.acc_i[k] += t * iw;
+          s.acc_q[k] += t * qw;
+        end
+        s.samples++;
+        if (!smp.valid) s.invalid = 1;
+      end
+
+      // updates
+      carr_slew = 0;
+      if (apply[G_FREQ]) begin
+        s.freq_applied++;
+        if (s.pend[G_FREQ].rec.carr_freq_vld) s.carr_freq = s.pend[G_FREQ].rec.carr_freq;
+        if (s.pend[G_FREQ].rec.code_freq_vld) s.code_freq = s.pend[G_FREQ].rec.code_freq;
+      end
+      if (apply[G_CODE_SLEW]) begin
+        s.rem = wrap40(s.rem + longint'($signed(s.pend[G_CODE_SLEW].rec.code_slew)) * 256);
+        s.slew_count++;
+      end
+      if (apply[G_CARR_SLEW]) begin
+        carr_slew = longint'($signed(s.pend[G_CARR_SLEW].rec.carr_slew));
+        s.slew_count++;
+      end
+      if (apply[G_STATUS]) begin
+        if (s.pend[G_STATUS].rec.cn0_vld) s.cn0 = s.pend[G_STATUS].rec.cn0;
+        if (s.pend[G_STATUS].rec.lock_vld) s.lock = s.pend[G_STATUS].rec.lock;
+      end
+
+      // carrier
+      s.carr = s.carr + longint'($signed(s.carr_freq)) + carr_slew;
+
+      // code, with the slew carried out through the step
+      if (s.rem != 0) begin
+        ev.slew_active = 1;
+        if (tracking) s.slew = 1;
+      end
+      extra = 0;
+      reduce = 0;
+      if (s.rem > 0) begin
+        extra = s.rem < (64'd1 << 30) ? s.rem : (64'd1 << 30);
+        s.rem -= extra;
+      end else if (s.rem < 0) begin
+        reduce = -s.rem < longint'(s.code_freq) ? -s.rem : longint'(s.code_freq);
+        s.rem += reduce;
+      end
+      total = longint'(s.frac) + longint'(s.code_freq) + extra - reduce;
+      s.frac = total[31:0];
+      wrap = 0;
+      if (total[32]) begin
+        if (s.chip == c.code.len_m1) begin
+          s.chip = 0;
+          wrap = 1;
+        end else begin
+          s.chip++;
+        end
+      end
+
+      if (wrap) epoch(s, r + 1, int_ready);
+    endfunction
+
+    // the code epoch at sample index e, after the pass of sample e - 1
+    function void epoch(slot_model s, longint unsigned e, bit int_ready);
+      update_t ic;
+      bit      commit_here;
+      ic = s.pend[G_INTCTL].rec;
+      commit_here = s.arm;
+      if (s.state == ChPreroll) begin
+        s.state = ChTracking;
+        s.period_count = 0;
+        s.clear_integration();
+        s.first = 1;
+        s.period_j = 0;
+        s.prev_same = 0;
+        if (commit_here) apply_commit(s);
+      end else begin
+        bit natural;
+        bit int_close;
+        s.period_count++;
+        s.periods++;
+        natural = s.periods >= s.int_periods;
+        int_close = int_ready && ic.intctl_vld;
+        if (natural || commit_here || int_close) emit_dump(s, e, !natural, s.period_count);
+        if (commit_here) begin
+          apply_commit(s);
+          s.period_j = 0;
+          s.prev_same = 0;
+        end else begin
+          s.period_j++;
+          s.prev_same = 1;
+        end
+      end
+      if (int_ready) begin
+        if (ic.intctl_vld) s.int_periods = ic.int_periods;
+        if (ic.sec_vld) s.sec_index = ic.sec_index;
+        s.pend[G_INTCTL].valid = 0;
+      end
+    endfunction
+
+    function void finish_pass(slot_model s, events_t ev, bit blank, bit meas_latch);
+      if (ev.late_start) count_late_start++;
+      if (ev.discarded) count_discarded++;
+      if (ev.late_update) count_late_update++;
+      if (meas_latch) begin
+        s.events = ev;
+        s.blanked = blank;
+      end else begin
+        s.events = s.events | ev;
+        s.blanked += blank;
+      end
+    endfunction
+
+    // the pass that will close the current code period, given no slew
+    function bit wraps_next(int unsigned k);
+      slot_model s;
+      s = slots[k];
+      return (s.state == ChPreroll || s.state == ChTracking) && s.rem == 0
+          && s.chip == s.cfg[s.bank].code.len_m1
+          && longint'(s.frac) + longint'(s.code_freq) >= (64'd1 << 32);
+    endfunction
+  endclass
+
+endpackage

@@ -1,0 +1,377 @@
+// directed and random scenarios, included by tb_corr_lane
+
+localparam longint unsigned Wrap48 = 64'd1 << 48;
+
+// commit whose valid is high from a chosen cycle relative to slot k's wrapping pass:
+// lead 0 from the head cycle of that pass, lead 2 from two cycles before it
+task automatic commit_at_epoch(int unsigned k, int unsigned lead, commit_cmd_e cmd, chan_cfg_t cfg,
+                               output bit [7:0] gen, output bit armed);
+  commit_lock.get();
+  do @(negedge clk);
+  while (!(round_slot == slot_t'((k + SLOTS - lead) % SLOTS) && model.wraps_next(k)));
+  gen = model.slots[k].gen;
+  armed = model.slots[k].arm;
+  commit_valid = 1'b1;
+  commit.slot = slot_t'(k);
+  commit.cmd = cmd;
+  commit.cfg = cfg;
+  do @(posedge clk); while (!commit_ready);
+  @(negedge clk);
+  commit_valid = 1'b0;
+  commit_lock.put();
+endtask
+
+function automatic chan_cfg_t active_cfg(int unsigned k);
+  return model.slots[k].cfg[model.slots[k].bank];
+endfunction
+
+task automatic wait_dumps(int unsigned k, int unsigned n);
+  int unsigned start;
+  start = model.slots[k].period_count;
+  do @(negedge clk); while (model.slots[k].period_count < start + n);
+endtask
+
+// all 14 slots on different codes, bands, taps and frequencies with loop traffic
+task automatic scenario_all_slots();
+  start_scenario("all_slots", 1000);
+  invalid_permille = 10;
+  blanked_permille = 30;
+  ready_permille = 600;
+  epoch_period = 400;
+  epoch_phase = 123;
+  loop_on = '1;
+  intctl_permille = 300;
+  slew_permille = 50;
+  for (int s = 0; s < SLOTS; s++) begin
+    send_commit(s, CmdCommit, random_cfg(s % Bands, 31 + $urandom % 120, 0.12 + 0.02 * s,
+                                         1000 + 10 + s * 7));
+  end
+  wait_rounds(3200);
+  end_scenario();
+endtask
+
+// starts on time and late, across the 48-bit wrap of the round index
+task automatic part_starts(longint unsigned base);
+  chan_cfg_t c;
+  send_commit(0, CmdCommit, random_cfg(0, 63, 0.3, (base + 40) % Wrap48));
+  send_commit(1, CmdCommit, random_cfg(1, 40, 0.25, (base - 500) % Wrap48));
+  send_commit(2, CmdCommit, random_cfg(2, 50, 0.2, (base + Wrap48 - (64'd1 << 46)) % Wrap48));
+  send_commit(3, CmdCommit, random_cfg(0, 50, 0.2, (base + 1_000_000) % Wrap48));
+  c = random_cfg(1, 50, 0.2, (base + 30) % Wrap48);
+  c.disable_ch = 1'b1;
+  send_commit(4, CmdCommit, c);
+endtask
+
+// re-code a tracking channel: register B's first initial state, then the segment states
+task automatic part_recode(longint unsigned base);
+  chan_cfg_t c;
+  c = random_cfg(2, 63, 0.3, (base + 20) % Wrap48);
+  c.code.seg_en = 1'b0;
+  c.code.sec_en = 1'b0;
+  send_commit(5, CmdCommit, c);
+  wait_state(5, ChTracking);
+  wait_dumps(5, 3);
+  c = active_cfg(5);
+  c.load_freq = 1'b0;
+  c.code.lfsr[1].init0 = c.code.lfsr[1].init0 ^ LFSR_W'(5);
+  send_commit(5, CmdCommit, c);
+  wait_dumps(5, 4);
+  c = active_cfg(5);
+  c.load_freq = 1'b0;
+  c.code.seg_en = 1'b1;
+  c.code.seg_chip = CHIP_W'(41);
+  c.code.lfsr[0].init1 = c.code.lfsr[0].init1 ^ LFSR_W'(9);
+  c.code.lfsr[1].init1 = c.code.lfsr[1].init1 ^ LFSR_W'(3);
+  send_commit(5, CmdCommit, c);
+  wait_dumps(5, 3);
+endtask
+
+// spacing-only commit on a tracking channel with the loop running
+task automatic part_spacing(longint unsigned base);
+  chan_cfg_t   c;
+  int unsigned applied;
+  loop_on[6] = 1'b1;
+  send_commit(6, CmdCommit, random_cfg(0, 45, 0.33, (base + 60) % Wrap48));
+  wait_state(6, ChTracking);
+  wait_dumps(6, 6);
+  applied = model.slots[6].freq_applied;
+  check(applied > 0, "spacing: loop updates applied before the commit");
+  c = active_cfg(6);
+  c.load_freq = 1'b0;
+  c.loop_reset = 1'b0;
+  c.carr_freq = c.carr_freq + 32'd100000;
+  c.code.tap_off[TapE] = TAP_OFF_W'(-40);
+  c.code.tap_off[TapL] = TAP_OFF_W'(40);
+  send_commit(6, CmdCommit, c);
+  wait_dumps(6, 6);
+  check(model.slots[6].freq_applied > applied + 2, "spacing: loop updates applied after the commit");
+  check(model.slots[6].reseed_gen != model.slots[6].gen, "spacing: the commit did not ask for a reseed");
+endtask
+
+// replacing commit timed onto the epoch, and a commit landing with a neighbour's dump
+task automatic part_replace(longint unsigned base);
+  chan_cfg_t c7;
+  chan_cfg_t c8;
+  chan_cfg_t a;
+  chan_cfg_t b;
+  bit [7:0]  gen;
+  bit        armed;
+  c7 = random_cfg(1, 47, 0.31, (base + 90) % Wrap48);
+  c8 = random_cfg(2, 47, 0.31, (base + 90) % Wrap48);
+  c8.start_chip = c7.start_chip;
+  c8.start_frac = c7.start_frac;
+  c8.code_freq = c7.code_freq;
+  send_commit(7, CmdCommit, c7);
+  send_commit(8, CmdCommit, c8);
+  wait_state(7, ChTracking);
+  wait_dumps(7, 2);
+
+  // A armed, B raised in the head cycle of the pass that applies A
+  a = random_cfg(1, 47, 0.31, 0);
+  a.code_freq = c7.code_freq;
+  b = random_cfg(1, 47, 0.31, 0);
+  b.code_freq = c7.code_freq;
+  b.load_freq = 1'b0;
+  send_commit(7, CmdCommit, a);
+  commit_at_epoch(7, 0, CmdCommit, b, gen, armed);
+  check(armed, "replace: A armed when B is raised");
+  check(model.slots[7].gen == gen + 1, "replace: A applied once at its epoch");
+  check(model.slots[7].arm, "replace: B waits for the next epoch");
+  check(model.slots[7].cfg[model.slots[7].bank].code == a.code, "replace: A's code is active");
+  wait_dumps(7, 2);
+  check(model.slots[7].gen == gen + 2, "replace: B applied at the following epoch");
+
+  // taken two cycles before the pass, same sample as the neighbour's dump
+  a = random_cfg(1, 47, 0.31, 0);
+  a.code_freq = c7.code_freq;
+  commit_at_epoch(7, 2, CmdCommit, a, gen, armed);
+  wait_dumps(7, 1);
+  check(model.slots[7].gen == gen + 1, "same sample: commit applied at that epoch");
+  wait_dumps(7, 2);
+endtask
+
+// code slews of both signs across chip 0, half-chip slews and carrier slews
+task automatic part_slews(longint unsigned base);
+  chan_cfg_t c;
+  int        slews[6];
+  c = random_cfg(0, 35, 0.27, (base + 70) % Wrap48);
+  c.code.boc = 1'b1;
+  send_commit(9, CmdCommit, c);
+  wait_state(9, ChTracking);
+  wait_dumps(9, 2);
+  slews[0] = 1 << 23;
+  slews[1] = -(1 << 23);
+  slews[2] = -(3 << 24);
+  slews[3] = 3 << 24;
+  slews[4] = -(1 << 23);
+  slews[5] = 1 << 23;
+  for (int i = 0; i < 6; i++) begin
+    update_t u;
+    do @(negedge clk); while (model.slots[9].chip != c.code.len_m1);
+    u = blank_update(9, round_index + 1);
+    u.code_slew_vld = 1'b1;
+    u.code_slew = slews[i];
+    u.carr_slew_vld = i % 2 == 0;
+    u.carr_slew = $urandom;
+    send_update(u);
+    wait_dumps(9, 2);
+  end
+endtask
+
+// late and discarded updates
+task automatic part_updates(longint unsigned base);
+  chan_cfg_t c;
+  update_t   u;
+  bit [7:0]  old_gen;
+  c = random_cfg(1, 40, 0.29, (base + 50) % Wrap48);
+  send_commit(10, CmdCommit, c);
+  wait_state(10, ChTracking);
+  wait_dumps(10, 1);
+
+  u = blank_update(10, round_index - 5);
+  u.carr_freq_vld = 1'b1;
+  u.carr_freq = c.carr_freq + 32'd777;
+  u.cn0_vld = 1'b1;
+  u.cn0 = 16'h2a80;
+  send_update(u);
+  wait_dumps(10, 1);
+
+  old_gen = model.slots[10].gen;
+  c = active_cfg(10);
+  c.load_freq = 1'b1;
+  c.carr_freq = c.carr_freq - 32'd5000;
+  send_commit(10, CmdCommit, c);
+  wait_dumps(10, 1);
+  u = blank_update(10, round_index + 40);
+  u.gen = old_gen;
+  u.carr_freq_vld = 1'b1;
+  u.carr_freq = 32'd123456;
+  send_update(u);
+  wait_rounds(2);
+  u.host = 1'b1;
+  u.carr_freq = 32'd654321;
+  u.apply_index = round_index + 60;
+  u.lock_vld = 1'b1;
+  u.lock = 4'b1011;
+  send_update(u);
+  wait_dumps(10, 2);
+
+  // idle slot
+  u = blank_update(13, round_index + 3);
+  u.cn0_vld = 1'b1;
+  send_update(u);
+  wait_rounds(10);
+endtask
+
+// integration control up to 20 periods, then a shorter one mid-integration
+task automatic part_intctl(longint unsigned base);
+  chan_cfg_t c;
+  update_t   u;
+  c = random_cfg(2, 31, 0.44, (base + 80) % Wrap48);
+  send_commit(11, CmdCommit, c);
+  wait_state(11, ChTracking);
+  wait_dumps(11, 1);
+  u = blank_update(11, round_index + 20);
+  u.intctl_vld = 1'b1;
+  u.int_periods = 5'd20;
+  u.sec_vld = 1'b1;
+  u.sec_index = 7'd9;
+  send_update(u);
+  wait_dumps(11, 45);
+  u = blank_update(11, round_index + 10);
+  u.intctl_vld = 1'b1;
+  u.int_periods = 5'd3;
+  send_update(u);
+  wait_dumps(11, 8);
+
+  // a loop reset, then a truncated dump before the first full one keeps the reseed flag
+  u = blank_update(11, round_index + 5);
+  u.intctl_vld = 1'b1;
+  u.int_periods = 5'd6;
+  send_update(u);
+  wait_dumps(11, 4);
+  c = active_cfg(11);
+  c.load_freq = 1'b0;
+  c.loop_reset = 1'b1;
+  send_commit(11, CmdCommit, c);
+  wait_dumps(11, 2);
+  check(model.slots[11].reseed, "reseed: flag set by the loop reset");
+  c.loop_reset = 1'b0;
+  c.code.tap_off[TapVe] = TAP_OFF_W'(-300);
+  send_commit(11, CmdCommit, c);
+  wait_dumps(11, 2);
+  check(model.slots[11].reseed, "reseed: flag kept over a truncated dump");
+  wait_dumps(11, 7);
+  check(!model.slots[11].reseed, "reseed: flag cleared by a full dump");
+endtask
+
+// commit with disable at the epoch
+task automatic part_disable_epoch(longint unsigned base);
+  chan_cfg_t c;
+  c = random_cfg(0, 33, 0.4, (base + 100) % Wrap48);
+  send_commit(12, CmdCommit, c);
+  wait_state(12, ChTracking);
+  wait_dumps(12, 3);
+  c = active_cfg(12);
+  c.disable_ch = 1'b1;
+  c.load_freq = 1'b0;
+  send_commit(12, CmdCommit, c);
+  wait_state(12, ChIdle);
+endtask
+
+task automatic scenario_directed();
+  longint unsigned base;
+  base = Wrap48 - 1500;
+  start_scenario("directed", base);
+  invalid_permille = 5;
+  blanked_permille = 20;
+  ready_permille = 800;
+  epoch_period = 700;
+  epoch_phase = 11;
+  fork
+    part_starts(base);
+    part_recode(base);
+    part_spacing(base);
+    part_replace(base);
+    part_slews(base);
+    part_updates(base);
+    part_intctl(base);
+    part_disable_epoch(base);
+  join
+  check(model.count_late_start == 2, "directed: two late starts");
+  check(model.count_late_update >= 1, "directed: a late update");
+  check(model.count_discarded >= 2, "directed: discarded updates");
+  check(model.slots[3].state == ChArmed, "directed: a far start stays armed");
+  check(model.slots[4].state == ChIdle && model.slots[4].gen == 1, "directed: disabled start");
+  end_scenario();
+endtask
+
+// disable now in every state, a stuck pre-roll, and measurement epochs with hold
+task automatic scenario_disable();
+  chan_cfg_t c;
+  bit [7:0]  gen;
+  bit        armed;
+  start_scenario("disable", 5000);
+  epoch_period = 150;
+  epoch_phase = 7;
+  hold_extra_rounds = 0;
+  ready_permille = 900;
+  loop_on = 14'h3fc0;
+  for (int s = 0; s < 6; s++) begin
+    c = random_cfg(s % Bands, 60 + s * 10, 0.2 + 0.03 * s, 5000 + 20 + s);
+    if (s == 1) c.start_chip = '0;
+    if (s == 1) c.start_frac = '0;
+    if (s == 2) c.start_index = index_t'(5000 + 1_000_000);
+    if (s == 3) c.code_freq = '0;
+    send_commit(s, CmdCommit, c);
+  end
+  for (int s = 6; s < SLOTS; s++) begin
+    send_commit(s, CmdCommit, random_cfg(s % Bands, 40 + s, 0.25, 5000 + 30 + s));
+  end
+  wait_rounds(60);
+  send_commit(1, CmdDisableNow, '0);
+  send_commit(2, CmdDisableNow, '0);
+  send_commit(3, CmdDisableNow, '0);
+  wait_state(0, ChTracking);
+  wait_dumps(0, 1);
+  wait_rounds(37);
+  send_commit(0, CmdDisableNow, '0);
+
+  // a commit dropped by a later disable now
+  wait_state(4, ChTracking);
+  c = active_cfg(4);
+  c.code.lfsr[0].init0 = c.code.lfsr[0].init0 ^ LFSR_W'(1);
+  send_commit(4, CmdCommit, c);
+  send_commit(4, CmdDisableNow, '0);
+
+  // disable now taken just before the pass that ends a period
+  wait_state(5, ChTracking);
+  commit_at_epoch(5, 2, CmdDisableNow, '0, gen, armed);
+
+  // hold the buffer across the next epochs, then release
+  hold_extra_rounds = 200;
+  for (int i = 0; i < 6; i++) begin
+    int unsigned k;
+    k = 6 + $urandom % 8;
+    wait_rounds(100 + $urandom % 200);
+    c = active_cfg(k);
+    c.load_freq = 1'($urandom);
+    c.loop_reset = 1'($urandom);
+    c.code.lfsr[1].init0 = LFSR_W'($urandom) | 1;
+    c.code.tap_off[TapP] = TAP_OFF_W'(int'($urandom % 17) - 8);
+    send_commit(k, CmdCommit, c);
+  end
+  hold_extra_rounds = 0;
+  wait_rounds(400);
+  check(model.slots[0].state == ChIdle && model.slots[1].state == ChIdle
+        && model.slots[2].state == ChIdle && model.slots[3].state == ChIdle
+        && model.slots[4].state == ChIdle && model.slots[5].state == ChIdle,
+        "disable: every disabled channel is idle");
+  end_scenario();
+endtask
+
+task automatic run_scenarios();
+  scenario_all_slots();
+  scenario_directed();
+  scenario_disable();
+endtask

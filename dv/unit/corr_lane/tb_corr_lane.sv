@@ -1,0 +1,416 @@
+`timescale 1ns / 1ps
+
+module tb_corr_lane;
+
+  import csh_pkg::*;
+  import corr_lane_code_pkg::*;
+  import corr_lane_model_pkg::*;
+
+  localparam int unsigned Lane = 1;
+  localparam int unsigned Bands = 3;
+  localparam longint unsigned WatchdogCycles = 400_000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #1 clk = ~clk;
+
+  // time base
+  longint unsigned index_base = 0;
+  slot_t           round_slot;
+  index_t          round_index;
+  round_t          round;
+  longint unsigned epoch_period = 0;
+  longint unsigned epoch_phase = 0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      round_slot <= '0;
+      round_index <= index_t'(index_base);
+    end else if (round_slot == slot_t'(SLOTS - 1)) begin
+      round_slot <= '0;
+      round_index <= round_index + 1'b1;
+    end else begin
+      round_slot <= round_slot + 1'b1;
+    end
+  end
+
+  assign round.slot = round_slot;
+  assign round.index = round_index;
+  assign round.start = round_slot == '0;
+  assign round.meas_epoch = epoch_period != 0
+      && (longint'(round_index) % epoch_period) == epoch_phase;
+
+  // samples, a new set at every round start
+  sample3_t [Bands-1:0] samples;
+  int unsigned          invalid_permille = 0;
+  int unsigned          blanked_permille = 0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      samples <= '0;
+    end else if (round_slot == slot_t'(SLOTS - 1)) begin
+      for (int b = 0; b < Bands; b++) begin
+        samples[b].i <= 3'($urandom);
+        samples[b].q <= 3'($urandom);
+        samples[b].valid <= ($urandom % 1000) >= invalid_permille;
+        samples[b].blanked <= ($urandom % 1000) < blanked_permille;
+      end
+    end
+  end
+
+  // design under test
+  logic                      commit_valid = 1'b0;
+  commit_req_t               commit = '0;
+  logic                      commit_ready;
+  slot_status_t [SLOTS-1:0]  slot_status;
+  lane_event_t               lane_event;
+  logic                      upd_valid = 1'b0;
+  update_t                   upd = '0;
+  logic                      dump_valid;
+  dump_t                     dump;
+  logic                      dump_ready = 1'b1;
+  logic                      meas_hold = 1'b0;
+  logic                      meas_rd_en = 1'b0;
+  slot_t                     meas_rd_slot = '0;
+  meas_entry_t               meas_rd_data;
+
+  csh_corr_lane #(
+    .LaneIndex (Lane),
+    .NumBands  (Bands)
+  ) u_dut (
+    .clk_i          (clk),
+    .rst_ni         (rst_n),
+    .round_i        (round),
+    .samples_i      (samples),
+    .commit_valid_i (commit_valid),
+    .commit_i       (commit),
+    .commit_ready_o (commit_ready),
+    .slot_status_o  (slot_status),
+    .event_o        (lane_event),
+    .upd_valid_i    (upd_valid),
+    .upd_i          (upd),
+    .dump_valid_o   (dump_valid),
+    .dump_o         (dump),
+    .dump_ready_i   (dump_ready),
+    .meas_hold_i    (meas_hold),
+    .meas_rd_en_i   (meas_rd_en),
+    .meas_rd_slot_i (meas_rd_slot),
+    .meas_rd_data_o (meas_rd_data)
+  );
+
+  // checks
+  int unsigned passed = 0;
+  int unsigned failed = 0;
+  string       scenario = "";
+
+  function automatic void check(bit ok, string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $error("[%s] %s", scenario, what);
+    end
+  endfunction
+
+  // model and monitor
+  lane_model       model;
+  bit              monitor_on = 1'b0;
+  bit              meas_round;
+  int unsigned     dut_late_start;
+  int unsigned     dut_discarded;
+  int unsigned     dut_late_update;
+  int unsigned     dut_dumps;
+  longint unsigned cycles = 0;
+  dump_t           seen_dumps[$];
+  meas_entry_t     epoch_entries[$][SLOTS];
+  int unsigned     mismatch_reports = 0;
+
+  always @(posedge clk) begin
+    cycles++;
+    if (cycles > WatchdogCycles) $fatal(1, "cycle watchdog expired in scenario %s", scenario);
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && monitor_on) begin
+      int unsigned k;
+      bit          latch;
+      sample3_t    band_samples[];
+      k = round_slot;
+
+      // status seen at the head, before the pass
+      if (slot_status[k].state != model.slots[k].state || slot_status[k].gen != model.slots[k].gen
+          || slot_status[k].commit_pending != model.slots[k].arm) begin
+        check(0, $sformatf("slot %0d status %p, model state %s gen %0d arm %0d", k,
+                           slot_status[k], model.slots[k].state.name(), model.slots[k].gen,
+                           model.slots[k].arm));
+      end
+
+      latch = round.start ? round.meas_epoch && !meas_hold : meas_round;
+      if (round.start) meas_round = round.meas_epoch && !meas_hold;
+      band_samples = new[Bands];
+      for (int b = 0; b < Bands; b++) band_samples[b] = samples[b];
+      model.pass(k, round_index, band_samples, latch);
+      if (latch && k == SLOTS - 1) epoch_entries.push_back(model.meas);
+
+      if (commit_valid && commit_ready) model.commit(commit);
+      if (upd_valid) model.update(upd);
+
+      if (dump_valid && dump_ready) begin
+        dut_dumps++;
+        seen_dumps.push_back(dump);
+        if (model.dumps.size() == 0) begin
+          check(0, $sformatf("dump the model did not produce: %p", dump));
+        end else begin
+          dump_t expected;
+          expected = model.dumps.pop_front();
+          if (dump !== expected && mismatch_reports < 20) begin
+            mismatch_reports++;
+            $display("expected %p", expected);
+            $display("got      %p", dump);
+          end
+          check(dump === expected, $sformatf("dump of channel %0d at index %0d", dump.chan,
+                                             dump.index));
+        end
+      end
+
+      dut_late_start += lane_event.late_start;
+      dut_discarded += lane_event.discarded;
+      dut_late_update += lane_event.late_update;
+      check(!lane_event.dump_overflow, "dump buffer overflow");
+    end
+  end
+
+  // measurement reader, standing in for the ring DMA
+  int unsigned hold_extra_rounds = 0;
+  int unsigned epochs_read = 0;
+
+  initial begin
+    forever begin
+      meas_entry_t expected[SLOTS];
+      wait (epoch_entries.size() != 0);
+      expected = epoch_entries.pop_front();
+      @(negedge clk);
+      meas_hold = 1'b1;
+      for (int s = 0; s < SLOTS; s++) begin
+        meas_rd_en = 1'b1;
+        meas_rd_slot = slot_t'(s);
+        @(posedge clk);
+        #0.1;
+        if (meas_rd_data !== expected[s] && mismatch_reports < 20) begin
+          mismatch_reports++;
+          $display("expected %p", expected[s]);
+          $display("got      %p", meas_rd_data);
+        end
+        check(meas_rd_data === expected[s], $sformatf("measurement entry of slot %0d", s));
+        @(negedge clk);
+      end
+      meas_rd_en = 1'b0;
+      epochs_read++;
+      repeat (hold_extra_rounds * SLOTS) @(negedge clk);
+      meas_hold = 1'b0;
+    end
+  end
+
+  // dump consumer with backpressure
+  int unsigned ready_permille = 1000;
+
+  always @(negedge clk) begin
+    dump_ready <= ($urandom % 1000) < ready_permille;
+  end
+
+  // drivers
+  semaphore commit_lock = new(1);
+  semaphore upd_lock = new(1);
+
+  task automatic send_commit(int unsigned slot, commit_cmd_e cmd, chan_cfg_t cfg);
+    commit_lock.get();
+    @(negedge clk);
+    commit_valid = 1'b1;
+    commit.slot = slot_t'(slot);
+    commit.cmd = cmd;
+    commit.cfg = cfg;
+    do @(posedge clk); while (!commit_ready);
+    @(negedge clk);
+    commit_valid = 1'b0;
+    commit_lock.put();
+  endtask
+
+  task automatic send_update(update_t rec);
+    upd_lock.get();
+    @(negedge clk);
+    upd_valid = 1'b1;
+    upd = rec;
+    @(negedge clk);
+    upd_valid = 1'b0;
+    upd_lock.put();
+  endtask
+
+  // configurations
+  function automatic chan_cfg_t random_cfg(int unsigned band, int unsigned len, real chips_per_sample,
+                                           longint unsigned start_index);
+    chan_cfg_t c;
+    c = '0;
+    c.code.src = CodeLfsr;
+    for (int r = 0; r < 2; r++) begin
+      c.code.lfsr[r].galois = 1'($urandom);
+      c.code.lfsr[r].len_m1 = LFSR_LEN_W'(9 + r * ($urandom % 4));
+      c.code.lfsr[r].taps = LFSR_W'($urandom) & ((LFSR_W'(1) << (c.code.lfsr[r].len_m1 + 1)) - 1);
+      c.code.lfsr[r].taps[c.code.lfsr[r].len_m1] = 1'b1;
+      c.code.lfsr[r].out_mask = LFSR_W'(1) << c.code.lfsr[r].len_m1;
+      c.code.lfsr[r].init0 = LFSR_W'($urandom) & ((LFSR_W'(1) << (c.code.lfsr[r].len_m1 + 1)) - 1);
+      c.code.lfsr[r].init0[0] = 1'b1;
+      c.code.lfsr[r].init1 = LFSR_W'($urandom) & ((LFSR_W'(1) << (c.code.lfsr[r].len_m1 + 1)) - 1);
+      c.code.lfsr[r].init1[1] = 1'b1;
+    end
+    c.code.len_m1 = CHIP_W'(len - 1);
+    c.code.seg_en = ($urandom % 3) == 0;
+    c.code.seg_chip = CHIP_W'($urandom % len);
+    c.code.sec_en = ($urandom % 2) == 0;
+    c.code.sec_len_m1 = SEC_IDX_W'(3 + $urandom % 20);
+    c.code.sec_code = {$urandom, $urandom, $urandom, $urandom};
+    c.code.boc = ($urandom % 3) == 0;
+    c.code.tap_off[TapVe] = TAP_OFF_W'(-(128 + $urandom % 200));
+    c.code.tap_off[TapE] = TAP_OFF_W'(-(int'($urandom % 128)));
+    c.code.tap_off[TapP] = TAP_OFF_W'(int'($urandom % 9) - 4);
+    c.code.tap_off[TapL] = TAP_OFF_W'($urandom % 128);
+    c.code.tap_off[TapVl] = TAP_OFF_W'(128 + $urandom % 200);
+    c.band = BAND_W'(band);
+    c.disable_ch = 1'b0;
+    c.load_freq = 1'b1;
+    c.loop_reset = 1'b0;
+    c.carr_freq = NCO_W'(int'($urandom % (1 << 29)) - (1 << 28));
+    c.code_freq = NCO_W'(longint'(chips_per_sample * 4294967296.0) + $urandom % 4096);
+    c.start_index = index_t'(start_index);
+    c.start_chip = CHIP_W'($urandom % len);
+    c.start_frac = NCO_W'($urandom);
+    return c;
+  endfunction
+
+  function automatic update_t blank_update(int unsigned slot, longint unsigned apply_index);
+    update_t u;
+    u = '0;
+    u.chan = chan_t'(Lane * SLOTS + slot);
+    u.gen = model.slots[slot].gen;
+    u.apply_index = index_t'(apply_index);
+    return u;
+  endfunction
+
+  // loop stand-in: answers dumps with frequency and status updates at the dump index plus T_apply
+  bit [SLOTS-1:0] loop_on = '0;
+  int unsigned    intctl_permille = 0;
+  int unsigned    slew_permille = 0;
+
+  // test periods are far shorter than 1 ms, so the loop answers well inside T_apply; with
+  // T_apply longer than a period every record would be replaced by the next before it applied
+  int unsigned    loop_delay = 40;
+
+  initial begin
+    forever begin
+      dump_t d;
+      wait (seen_dumps.size() != 0);
+      d = seen_dumps.pop_front();
+      if (loop_on[d.chan - Lane * SLOTS] && !d.flags.truncated) begin
+        update_t u;
+        u = '0;
+        u.chan = d.chan;
+        u.gen = d.gen;
+        u.apply_index = d.index + index_t'(loop_delay);
+        u.carr_freq_vld = 1'b1;
+        u.carr_freq = d.carr_freq + NCO_W'(int'($urandom % 2001) - 1000);
+        u.code_freq_vld = ($urandom % 2) == 0;
+        u.code_freq = d.code_freq + NCO_W'(int'($urandom % 201) - 100);
+        u.cn0_vld = 1'b1;
+        u.cn0 = CN0_W'($urandom);
+        u.lock_vld = ($urandom % 2) == 0;
+        u.lock = lock_t'($urandom);
+        u.intctl_vld = ($urandom % 1000) < intctl_permille;
+        u.int_periods = PERIODS_W'(1 + $urandom % 4);
+        u.sec_vld = u.intctl_vld && ($urandom % 2) == 0;
+        u.sec_index = SEC_IDX_W'($urandom);
+        u.code_slew_vld = ($urandom % 1000) < slew_permille;
+        u.code_slew = ($urandom % 2) ? 32'(1 << 23) : -32'(1 << 23);
+        u.carr_slew_vld = ($urandom % 1000) < slew_permille;
+        u.carr_slew = $urandom;
+        send_update(u);
+      end
+    end
+  end
+
+  // scenario control
+  task automatic start_scenario(string name, longint unsigned base);
+    scenario = name;
+    monitor_on = 1'b0;
+    rst_n = 1'b0;
+    index_base = base;
+    model = new(Lane, Bands);
+    meas_round = 1'b0;
+    dut_late_start = 0;
+    dut_discarded = 0;
+    dut_late_update = 0;
+    dut_dumps = 0;
+    loop_on = '0;
+    intctl_permille = 0;
+    slew_permille = 0;
+    epoch_period = 0;
+    hold_extra_rounds = 0;
+    invalid_permille = 0;
+    blanked_permille = 0;
+    ready_permille = 1000;
+    seen_dumps.delete();
+    epoch_entries.delete();
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    monitor_on = 1'b1;
+    $display("scenario %s", name);
+  endtask
+
+  task automatic end_scenario();
+    loop_on = '0;
+    epoch_period = 0;
+    repeat (SLOTS * 4) @(negedge clk);
+    wait (epoch_entries.size() == 0 && !meas_hold);
+    ready_permille = 1000;
+    // stop every channel so the last dumps drain
+    for (int s = 0; s < SLOTS; s++) send_commit(s, CmdDisableNow, '0);
+    repeat (SLOTS * 3) @(negedge clk);
+    check(model.dumps.size() == 0, $sformatf("%0d model dumps never came out",
+                                               model.dumps.size()));
+    check(dut_late_start == model.count_late_start,
+          $sformatf("late_start events %0d, model %0d", dut_late_start, model.count_late_start));
+    check(dut_discarded == model.count_discarded,
+          $sformatf("discarded events %0d, model %0d", dut_discarded, model.count_discarded));
+    check(dut_late_update == model.count_late_update,
+          $sformatf("late_update events %0d, model %0d", dut_late_update, model.count_late_update));
+    $display("scenario %s: %0d dumps, %0d epochs read, events %0d/%0d/%0d", scenario, dut_dumps,
+             epochs_read, dut_late_start, dut_discarded, dut_late_update);
+  endtask
+
+  task automatic wait_rounds(int unsigned n);
+    repeat (n * SLOTS) @(negedge clk);
+  endtask
+
+  // negedge before the head cycle of slot k
+  task automatic wait_before_head(int unsigned k);
+    do @(negedge clk); while (round_slot != slot_t'((k + SLOTS - 1) % SLOTS));
+  endtask
+
+  task automatic wait_state(int unsigned k, chan_state_e state);
+    do @(negedge clk); while (model.slots[k].state != state);
+  endtask
+
+  `include "corr_lane_scenarios.svh"
+
+  initial begin
+    run_scenarios();
+    if (failed == 0) begin
+      $display("%0d passed, %0d failed", passed, failed);
+      $display("TEST PASSED");
+    end else begin
+      $display("%0d passed, %0d failed", passed, failed);
+      $display("TEST FAILED");
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,172 @@
+package csh_corr_lane_pkg;
+
+  import csh_pkg::*;
+
+  // pipeline depth: a pass is read in cycle 0 and written back in cycle LANE_WB
+  localparam int unsigned LANE_WB = 10;
+
+  // stage in which the code generator request is presented
+  localparam int unsigned REQ_STAGE = 1;
+  localparam int unsigned RSP_STAGE = REQ_STAGE + CODEGEN_LAT;
+
+  // code slew remainder, signed, in units of 2^-32 chip
+  localparam int unsigned SLEW_REM_W = 40;
+  localparam int unsigned SLEW_EXTRA_MAX_LOG2 = 30;
+
+  // carrier table entries are signed values in -15..15
+  localparam int unsigned TRIG_W = 5;
+  localparam int unsigned TRIG_ADDR_W = 6;
+
+  // wiped-off sample, |Iw| and |Qw| are at most 210
+  localparam int unsigned WIPE_W = 9;
+
+  localparam int unsigned INDEX_HALF_W = INDEX_W / 2;
+
+  localparam int unsigned UPD_GROUPS = 5;
+
+  typedef enum int unsigned {
+    GrpFreq   = 0,
+    GrpCodeSl = 1,
+    GrpCarrSl = 2,
+    GrpStatus = 3,
+    GrpIntCtl = 4
+  } upd_group_e;
+
+  // lane part of one configuration bank
+  typedef struct packed {
+    logic [BAND_W-1:0] band;
+    logic              disable_ch;
+    logic              load_freq;
+    logic              loop_reset;
+    logic [NCO_W-1:0]  carr_freq;
+    logic [NCO_W-1:0]  code_freq;
+    index_t            start_index;
+    logic [CHIP_W-1:0] start_chip;
+    logic [NCO_W-1:0]  start_frac;
+    logic [CHIP_W-1:0] len_m1;
+  } lane_bank_t;
+
+  // per-slot control, held in flops
+  typedef struct packed {
+    chan_state_e state;
+    gen_t        gen;
+    logic        arm;
+    logic        bank;
+    logic        dnow;
+  } slot_ctl_t;
+
+  // code generator step flags for the slot's next request
+  typedef struct packed {
+    logic advance;
+    logic epoch;
+    logic start;
+    logic reseed;
+  } code_step_t;
+
+  // live NCO state
+  typedef struct packed {
+    logic [31:0]      carr_cycles;
+    logic [NCO_W-1:0] carr_frac;
+    logic [NCO_W-1:0] carr_freq;
+    logic [NCO_W-1:0] code_freq;
+  } carr_state_t;
+
+  typedef struct packed {
+    logic [CHIP_W-1:0]            chip;
+    logic [NCO_W-1:0]             code_frac;
+    logic signed [SLEW_REM_W-1:0] slew_rem;
+    code_step_t                   step;
+  } code_state_t;
+
+  typedef struct packed {
+    logic late_start;
+    logic slew_active;
+    logic band_fault;
+    logic late_update;
+    logic discarded;
+  } meas_events_t;
+
+  // integration, loop and measurement state
+  typedef struct packed {
+    logic [DUMP_LEN_W-1:0] samples;
+    logic [PERIODS_W-1:0]  periods;
+    logic [PERIODS_W-1:0]  int_periods;
+    logic                  invalid;
+    logic                  slew;
+    logic                  first;
+    logic [31:0]           period_count;
+    gen_t                  reseed_gen;
+    logic                  reseed;
+    logic [SEC_IDX_W-1:0]  sec_index;
+    logic [CN0_W-1:0]      cn0;
+    lock_t                 lock;
+    logic [31:0]           blanked;
+    logic [SLEW_CNT_W-1:0] slew_count;
+    meas_events_t          events;
+  } misc_state_t;
+
+  // pending update records, one per field group
+  typedef struct packed {
+    index_t apply_index;
+    gen_t   gen;
+    logic   host;
+  } upd_meta_t;
+
+  typedef struct packed {
+    upd_meta_t        meta;
+    logic             carr_freq_vld;
+    logic [NCO_W-1:0] carr_freq;
+    logic             code_freq_vld;
+    logic [NCO_W-1:0] code_freq;
+  } upd_freq_t;
+
+  typedef struct packed {
+    upd_meta_t   meta;
+    logic [31:0] slew;
+  } upd_slew_t;
+
+  typedef struct packed {
+    upd_meta_t        meta;
+    logic             cn0_vld;
+    logic [CN0_W-1:0] cn0;
+    logic             lock_vld;
+    lock_t            lock;
+  } upd_status_t;
+
+  typedef struct packed {
+    upd_meta_t            meta;
+    logic                 int_vld;
+    logic [PERIODS_W-1:0] int_periods;
+    logic                 sec_vld;
+    logic [SEC_IDX_W-1:0] sec_index;
+  } upd_intctl_t;
+
+  // outcome of the pending records at one pass
+  typedef struct packed {
+    logic        freq_apply;
+    upd_freq_t   freq;
+    logic        code_slew_apply;
+    upd_slew_t   code_slew;
+    logic        carr_slew_apply;
+    upd_slew_t   carr_slew;
+    logic        status_apply;
+    upd_status_t status;
+    logic        intctl_ready;
+    upd_intctl_t intctl;
+    logic        discarded;
+    logic        late;
+  } upd_outcome_t;
+
+  // values of the dump record the pass decides on, the sums join at write-back
+  typedef struct packed {
+    chan_t                 chan;
+    gen_t                  gen;
+    index_t                index;
+    logic [DUMP_LEN_W-1:0] samples;
+    dump_flags_t           flags;
+    logic [31:0]           period_count;
+    logic [NCO_W-1:0]      carr_freq;
+    logic [NCO_W-1:0]      code_freq;
+  } dump_head_t;
+
+endpackage
