@@ -1,0 +1,7 @@
+rtl/csh_pkg.sv
+rtl/prim/csh_regfile.sv
+rtl/prim/csh_ram_1r1w_macro.sv
+rtl/prim/csh_ram_1r1w.sv
+rtl/csh_rec_fifo.sv
+rtl/csh_dump_mgr.sv
+dv/unit/dump_mgr/tb_dump_mgr.sv

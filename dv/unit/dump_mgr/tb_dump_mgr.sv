@@ -1,0 +1,728 @@
+module tb_dump_mgr;
+  import csh_pkg::*;
+
+  localparam int unsigned NumLanes = 6;
+  localparam int unsigned NumChannels = NumLanes * SLOTS;
+  localparam int unsigned PromptDepth = 32;
+  localparam longint unsigned WatchdogCycles = 2_000_000;
+
+  logic                       clk = 1'b0;
+  logic                       rst_n;
+  round_t                     round;
+  reg_req_t                   reg_req;
+  reg_rsp_t                   reg_rsp;
+  logic        [NumLanes-1:0] lane_valid;
+  dump_t       [NumLanes-1:0] lane_dump;
+  logic        [NumLanes-1:0] lane_ready;
+  logic                       dump_valid;
+  dump_t                      dump;
+  logic                       dump_ready;
+  logic                       prompt_valid;
+  prompt_rec_t                prompt;
+  logic                       prompt_ready;
+  logic                       upd_valid;
+  update_t                    upd;
+  logic                       upd_ready;
+  logic                       irq_dropped;
+
+  always #0.873ns clk = ~clk;
+
+  csh_dump_mgr #(
+    .NumLanes (NumLanes)
+  ) u_dut (
+    .clk_i                (clk),
+    .rst_ni               (rst_n),
+    .round_i              (round),
+    .reg_req_i            (reg_req),
+    .reg_rsp_o            (reg_rsp),
+    .lane_dump_valid_i    (lane_valid),
+    .lane_dump_i          (lane_dump),
+    .lane_dump_ready_o    (lane_ready),
+    .dump_valid_o         (dump_valid),
+    .dump_o               (dump),
+    .dump_ready_i         (dump_ready),
+    .prompt_valid_o       (prompt_valid),
+    .prompt_o             (prompt),
+    .prompt_ready_i       (prompt_ready),
+    .upd_valid_o          (upd_valid),
+    .upd_o                (upd),
+    .upd_ready_i          (upd_ready),
+    .irq_prompt_dropped_o (irq_dropped)
+  );
+
+  int unsigned errors = 0;
+  int unsigned checks = 0;
+  longint unsigned cycle = 0;
+
+  function automatic void check(bit ok, string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      $error("%s", what);
+    end
+  endfunction
+
+  // fake lanes: each presents the head of its own queue until it is taken
+  dump_t       lane_queue[NumLanes][$];
+  dump_t       forwarded[$];
+  longint unsigned forwarded_cycle[$];
+  prompt_rec_t prompts[$];
+  update_t     updates[$];
+  int unsigned irq_count = 0;
+  int unsigned dump_ready_percent = 100;
+  int unsigned prompt_ready_percent = 100;
+  int unsigned upd_ready_percent = 100;
+  bit          prompt_hold = 1'b0;
+
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > WatchdogCycles) $fatal(1, "watchdog: %0d cycles", cycle);
+    if (rst_n) begin
+      for (int l = 0; l < NumLanes; l++) begin
+        if (lane_valid[l] && lane_ready[l]) void'(lane_queue[l].pop_front());
+      end
+      if (dump_valid && dump_ready) begin
+        forwarded.push_back(dump);
+        forwarded_cycle.push_back(cycle);
+      end
+      if (prompt_valid && prompt_ready) prompts.push_back(prompt);
+      if (upd_valid && upd_ready) updates.push_back(upd);
+      if (irq_dropped) irq_count++;
+    end
+    for (int l = 0; l < NumLanes; l++) begin
+      lane_valid[l] <= lane_queue[l].size() != 0;
+      lane_dump[l] <= lane_queue[l].size() != 0 ? lane_queue[l][0] : dump_t'('x);
+    end
+    dump_ready <= $urandom_range(99) < dump_ready_percent;
+    prompt_ready <= !prompt_hold && $urandom_range(99) < prompt_ready_percent;
+    upd_ready <= $urandom_range(99) < upd_ready_percent;
+  end
+
+  // register access
+  task automatic reg_access(bit write, int unsigned offset, logic [31:0] wdata, logic [3:0] wstrb,
+                            output logic [31:0] rdata, output bit err);
+    @(posedge clk);
+    reg_req <= '{valid: 1'b1, write: write, addr: WIN_DUMP + REG_ADDR_W'(offset), wdata: wdata,
+                 wstrb: wstrb};
+    do @(posedge clk); while (!reg_rsp.ready);
+    rdata = reg_rsp.rdata;
+    err = reg_rsp.err;
+    reg_req <= '0;
+  endtask
+
+  task automatic reg_write(int unsigned offset, logic [31:0] wdata, bit expect_err = 1'b0);
+    logic [31:0] rdata;
+    bit err;
+    reg_access(1'b1, offset, wdata, 4'hf, rdata, err);
+    check(err == expect_err, $sformatf("write 0x%03x = 0x%08x: err %0d, expected %0d", offset, wdata,
+                                       err, expect_err));
+  endtask
+
+  task automatic reg_read(int unsigned offset, output logic [31:0] rdata, input bit expect_err = 1'b0);
+    bit err;
+    reg_access(1'b0, offset, '0, 4'h0, rdata, err);
+    check(err == expect_err, $sformatf("read 0x%03x: err %0d, expected %0d", offset, err, expect_err));
+  endtask
+
+  task automatic idle(int unsigned cycles);
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  task automatic wait_lanes_empty();
+    int unsigned guard = 0;
+    bit busy = 1'b1;
+    while (busy && guard < 200_000) begin
+      busy = 1'b0;
+      for (int l = 0; l < NumLanes; l++) if (lane_queue[l].size() != 0) busy = 1'b1;
+      @(posedge clk);
+      guard++;
+    end
+    check(!busy, "lane queues never drained");
+    idle(12);
+  endtask
+
+  function automatic dump_t random_dump(int c, longint unsigned tag);
+    dump_t d;
+    d.chan = chan_t'(c);
+    d.gen = $urandom;
+    d.index = index_t'(tag);
+    d.samples = $urandom;
+    d.flags = $urandom;
+    d.flags.first = 1'b0;
+    d.period_count = $urandom;
+    d.carr_freq = $urandom;
+    d.code_freq = $urandom;
+    for (int t = 0; t < TAPS; t++) begin
+      d.acc[t].i = $urandom;
+      d.acc[t].q = $urandom;
+    end
+    return d;
+  endfunction
+
+  function automatic prompt_rec_t prompt_of(dump_t d);
+    prompt_rec_t r = '0;
+    r.index = d.index;
+    r.gen = d.gen;
+    r.rtype = RecPrompt;
+    r.samples = d.samples;
+    r.flags = d.flags;
+    r.chan = d.chan;
+    r.p_i = d.acc[TapP].i;
+    r.p_q = d.acc[TapP].q;
+    r.period_count = d.period_count;
+    return r;
+  endfunction
+
+  longint unsigned next_tag = 1;
+  bit mask[NumChannels];
+
+  // every dump of a burst is checked once, by its tag in the index field
+  task automatic check_forwarded(dump_t sent[$], string what);
+    dump_t by_tag[longint unsigned];
+    int unsigned seen[longint unsigned];
+    foreach (sent[n]) by_tag[sent[n].index] = sent[n];
+    foreach (forwarded[n]) begin
+      longint unsigned tag = forwarded[n].index;
+      if (!by_tag.exists(tag)) begin
+        check(1'b0, $sformatf("%s: unknown dump with tag %0d", what, tag));
+      end else begin
+        check(forwarded[n] === by_tag[tag], $sformatf("%s: dump %0d changed on its way", what, tag));
+        if (seen.exists(tag)) seen[tag]++;
+        else seen[tag] = 1;
+      end
+    end
+    foreach (sent[n]) begin
+      longint unsigned tag = sent[n].index;
+      check(seen.exists(tag) && seen[tag] == 1, $sformatf("%s: dump %0d forwarded %0d times", what,
+                                                          tag, seen.exists(tag) ? seen[tag] : 0));
+    end
+  endtask
+
+  // 84 dumps ready in one round
+  task automatic burst_test(bit prompt_full);
+    dump_t sent[$];
+    longint unsigned first;
+    longint unsigned last;
+    int unsigned enabled = 0;
+    prompt_rec_t want[$];
+    forwarded.delete();
+    forwarded_cycle.delete();
+    prompts.delete();
+    for (int l = 0; l < NumLanes; l++) begin
+      for (int s = 0; s < SLOTS; s++) begin
+        dump_t d = random_dump(l * SLOTS + s, next_tag++);
+        lane_queue[l].push_back(d);
+        sent.push_back(d);
+      end
+    end
+    wait_lanes_empty();
+    idle(20);
+    check(forwarded.size() == NumChannels, $sformatf("burst: %0d dumps forwarded", forwarded.size()));
+    first = forwarded_cycle[0];
+    last = forwarded_cycle[forwarded_cycle.size()-1];
+    check(last - first + 1 == NumChannels, $sformatf("burst: %0d dumps took %0d cycles",
+                                                     forwarded.size(), last - first + 1));
+    $display("burst of %0d dumps collected in %0d cycles%s", forwarded.size(), last - first + 1,
+             prompt_full ? " with the prompt FIFO held full" : "");
+    check_forwarded(sent, "burst");
+    // round robin: every run of six dumps in a full burst takes one from each lane
+    for (int n = 0; n + NumLanes <= forwarded.size(); n += NumLanes) begin
+      bit [NumLanes-1:0] lanes = '0;
+      for (int m = n; m < n + NumLanes; m++) lanes[forwarded[m].chan / SLOTS] = 1'b1;
+      check(&lanes, $sformatf("burst: dumps %0d to %0d came from lanes %b", n, n + NumLanes - 1,
+                              lanes));
+    end
+    foreach (forwarded[n]) begin
+      if (mask[forwarded[n].chan]) begin
+        want.push_back(prompt_of(forwarded[n]));
+        enabled++;
+      end
+    end
+    if (!prompt_full) begin
+      check(prompts.size() == want.size(), $sformatf("burst: %0d prompt records, expected %0d",
+                                                     prompts.size(), want.size()));
+      foreach (prompts[n]) begin
+        if (n < want.size()) check(prompts[n] === want[n], $sformatf("prompt record %0d differs", n));
+      end
+    end else begin
+      logic [31:0] drops;
+      int unsigned kept;
+      check(prompts.size() == 0, "prompt records written while the ring was held");
+      reg_read('h00C, drops);
+      kept = enabled - drops;
+      check(kept >= PromptDepth, $sformatf("prompt FIFO kept only %0d records", kept));
+      check(irq_count == drops, $sformatf("%0d drop interrupts for %0d drops", irq_count, drops));
+      prompt_hold = 1'b0;
+      idle(200);
+      check(prompts.size() == kept, $sformatf("%0d prompt records after release, %0d kept",
+                                              prompts.size(), kept));
+      foreach (prompts[n]) begin
+        if (n < want.size()) check(prompts[n] === want[n], $sformatf("kept prompt record %0d differs", n));
+      end
+      $display("prompt FIFO held full: %0d enabled records, %0d kept, %0d dropped and counted",
+               enabled, kept, drops);
+    end
+  endtask
+
+  // random arrivals with backpressure, lane order must hold
+  task automatic backpressure_test(int unsigned total);
+    dump_t sent[$];
+    longint unsigned lane_of[longint unsigned];
+    longint unsigned last_tag[NumLanes];
+    int unsigned slot[NumLanes];
+    forwarded.delete();
+    prompts.delete();
+    dump_ready_percent = 35;
+    foreach (slot[l]) slot[l] = 0;
+    // a lane holds one dump per slot, so its slots come round in turn
+    for (int n = 0; n < total; n++) begin
+      int l = $urandom_range(NumLanes - 1);
+      dump_t d = random_dump(l * SLOTS + slot[l], next_tag++);
+      slot[l] = slot[l] == SLOTS - 1 ? 0 : slot[l] + 1;
+      lane_queue[l].push_back(d);
+      lane_of[d.index] = l;
+      sent.push_back(d);
+      if ($urandom_range(3) == 0) idle($urandom_range(1, 6));
+    end
+    wait_lanes_empty();
+    dump_ready_percent = 100;
+    idle(20);
+    check(forwarded.size() == total, $sformatf("backpressure: %0d of %0d dumps forwarded",
+                                               forwarded.size(), total));
+    check_forwarded(sent, "backpressure");
+    foreach (last_tag[l]) last_tag[l] = 0;
+    foreach (forwarded[n]) begin
+      longint unsigned tag = forwarded[n].index;
+      int l = lane_of.exists(tag) ? lane_of[tag] : 0;
+      check(tag > last_tag[l], $sformatf("lane %0d order broken at tag %0d", l, tag));
+      last_tag[l] = tag;
+    end
+  endtask
+
+  // registers
+
+  task automatic set_mask(int unsigned seed_bits);
+    logic [95:0] bits = {$urandom, $urandom, $urandom};
+    if (seed_bits == 0) bits = '1;
+    for (int w = 0; w < 3; w++) reg_write('h020 + 4 * w, bits[32*w+:32]);
+    for (int c = 0; c < NumChannels; c++) mask[c] = bits[c];
+  endtask
+
+  task automatic register_checks();
+    logic [31:0] value;
+    reg_read('h000, value);
+    check(value == 0, $sformatf("DUMP_CTRL reset 0x%08x", value));
+    for (int w = 0; w < 3; w++) begin
+      logic [31:0] want = w < 2 ? '1 : 32'(20'hfffff);
+      reg_read('h020 + 4 * w, value);
+      check(value == want, $sformatf("PROMPT_MASK%0d reset 0x%08x", w, value));
+    end
+    reg_write('h028, '1);
+    reg_read('h028, value);
+    check(value == 32'h000f_ffff, $sformatf("PROMPT_MASK2 keeps bits of missing channels: 0x%08x",
+                                            value));
+    for (int c = 0; c < NumChannels; c += 13) begin
+      reg_read('h100 + 4 * c, value);
+      check(value == 32'h1, $sformatf("INTCFG[%0d] reset 0x%08x", c, value));
+    end
+    reg_write('h100, 32'h0001_0000, 1'b1);
+    reg_write('h100, 32'h0001_0015, 1'b1);
+    reg_write('h100, 32'h0001_0404, 1'b1);
+    reg_write('h100, 32'h0001_0314);
+    reg_read('h100, value);
+    check(value == 32'h0001_0314, $sformatf("INTCFG[0] reads 0x%08x", value));
+    reg_write('h100, 32'h0000_0001);
+    reg_write('h004, 0, 1'b1);
+    reg_write('h008, 0, 1'b1);
+    reg_write('h00C, 0, 1'b1);
+    reg_write('h010, 0, 1'b1);
+    reg_write('h014, 0, 1'b1);
+    reg_read('h018, value, 1'b1);
+    reg_read('h02C, value, 1'b1);
+    reg_read('h001, value, 1'b1);
+    reg_read('h100 + 4 * NumChannels, value, 1'b1);
+  endtask
+
+  // integration control against a model of the lane and of the posting rule
+  typedef struct {
+    int unsigned     period;
+    longint unsigned base;
+    int unsigned     p;
+    int unsigned     lane_periods;
+    int unsigned     in_integration;
+    bit              pending;
+    int unsigned     pending_periods;
+    int unsigned     pending_phase;
+    longint unsigned pending_apply;
+    gen_t            pending_gen;
+    gen_t            gen;
+    gen_t            reseed_gen;
+    bit              first_due;
+    bit              reseed_due;
+    int unsigned     cfg_periods;
+    int unsigned     cfg_phase;
+    bit              cfg_enable;
+    int unsigned     change_step;
+    bit              aligned_seen;
+  } lane_chan_t;
+
+  typedef struct {
+    bit          known;
+    gen_t        gen;
+    int unsigned periods;
+    int unsigned phase;
+  } posted_m;
+
+  lane_chan_t chan_state[NumChannels];
+  posted_m    posted[NumChannels];
+  update_t    expected_updates[$];
+  int unsigned model_posts = 0;
+  int unsigned alignment_checks = 0;
+
+  // the posting rule of the dump manager chapter
+  function automatic void model_post(dump_t d);
+    int c = d.chan;
+    posted_m cur = posted[c];
+    int unsigned n = chan_state[c].cfg_periods;
+    int unsigned ph = chan_state[c].cfg_phase;
+    int unsigned post_periods = 0;
+    if (d.flags.first) begin
+      cur = '{known: 1'b1, gen: d.gen, periods: 1, phase: 0};
+    end else if (cur.gen != d.gen) begin
+      cur.known = 1'b0;
+    end
+    cur.gen = d.gen;
+    if (chan_state[c].cfg_enable && !(cur.known && cur.periods == n && cur.phase == ph)) begin
+      if (n == 1 || !(cur.known && cur.periods == 1)) begin
+        post_periods = 1;
+      end else if (d.period_count % n == (ph + n - 1) % n) begin
+        post_periods = n;
+      end
+    end
+    if (post_periods != 0) begin
+      update_t u = '0;
+      int unsigned lead = d.samples / 2;
+      if (lead == 0) lead = 1;
+      if (lead > T_APPLY) lead = T_APPLY;
+      u.chan = d.chan;
+      u.gen = d.gen;
+      u.apply_index = d.index + lead;
+      u.intctl_vld = 1'b1;
+      u.int_periods = PERIODS_W'(post_periods);
+      expected_updates.push_back(u);
+      cur.known = 1'b1;
+      cur.periods = post_periods;
+      cur.phase = post_periods == 1 ? 0 : ph;
+      model_posts++;
+    end
+    posted[c] = cur;
+  endfunction
+
+  task automatic configure(int c, int unsigned n, int unsigned ph, bit enable, int unsigned step);
+    reg_write('h100 + 4 * c, (enable << 16) | (ph << 8) | n);
+    chan_state[c].cfg_periods = n;
+    chan_state[c].cfg_phase = ph;
+    chan_state[c].cfg_enable = enable;
+    chan_state[c].change_step = step;
+    chan_state[c].aligned_seen = 1'b0;
+  endtask
+
+  // one code period of every channel: epochs, dumps, then the updates they cause
+  task automatic lane_step(int unsigned step, int unsigned commit_per_mille);
+    forwarded.delete();
+    for (int c = 0; c < NumChannels; c++) begin
+      lane_chan_t s = chan_state[c];
+      longint unsigned epoch;
+      bit close = 1'b0;
+      bit truncated = 1'b0;
+      bit commit = $urandom_range(999) < commit_per_mille;
+      bit reseed_commit = commit && $urandom_range(1);
+      s.p++;
+      s.in_integration++;
+      epoch = s.base + longint'(s.p) * s.period;
+      if (commit) begin
+        s.gen++;
+        s.change_step = step;
+        s.aligned_seen = 1'b0;
+        close = 1'b1;
+        truncated = s.in_integration < s.lane_periods;
+        if (reseed_commit) begin
+          s.reseed_gen = s.gen;
+          s.reseed_due = 1'b1;
+        end
+      end
+      if (s.pending && epoch >= s.pending_apply) begin
+        s.pending = 1'b0;
+        close = 1'b1;
+        truncated = s.in_integration < s.lane_periods;
+        s.lane_periods = s.pending_periods;
+        // a longer integration must start on the phase that was configured when it was posted
+        if (s.pending_periods > 1) begin
+          alignment_checks++;
+          check(s.p % s.pending_periods == s.pending_phase, $sformatf(
+                "channel %0d: %0d-period integrations start at period %0d, phase %0d", c,
+                s.pending_periods, s.p, s.pending_phase));
+          if (!s.aligned_seen) begin
+            s.aligned_seen = 1'b1;
+            check(step - s.change_step <= 20 + s.pending_periods + 4, $sformatf(
+                  "channel %0d started %0d-period integrations %0d periods after the change", c,
+                  s.pending_periods, step - s.change_step));
+          end
+        end
+      end
+      if (s.in_integration >= s.lane_periods) close = 1'b1;
+      if (close) begin
+        dump_t d = random_dump(c, 0);
+        d.gen = s.gen;
+        d.index = epoch;
+        d.period_count = s.p;
+        d.samples = DUMP_LEN_W'(s.in_integration * s.period);
+        d.flags = '0;
+        d.flags.first = s.first_due;
+        d.flags.truncated = truncated;
+        d.flags.reseed = s.reseed_due;
+        if (!truncated) s.reseed_due = 1'b0;
+        s.first_due = 1'b0;
+        s.in_integration = 0;
+        chan_state[c] = s;
+        lane_queue[c / SLOTS].push_back(d);
+      end else begin
+        chan_state[c] = s;
+      end
+    end
+    wait_lanes_empty();
+    foreach (forwarded[n]) model_post(forwarded[n]);
+    idle(30);
+    // the lane takes the records, a newer one replaces an older one
+    while (updates.size() != 0) begin
+      update_t u = updates.pop_front();
+      int c = u.chan;
+      if (expected_updates.size() == 0) begin
+        check(1'b0, $sformatf("unexpected update for channel %0d", c));
+      end else begin
+        update_t want = expected_updates.pop_front();
+        check(u === want, $sformatf(
+              "update for channel %0d: periods %0d apply %0d gen %0d, model channel %0d periods %0d apply %0d gen %0d",
+              c, u.int_periods, u.apply_index, u.gen, want.chan, want.int_periods, want.apply_index,
+              want.gen));
+      end
+      if ($signed(u.gen - chan_state[c].reseed_gen) >= 0) begin
+        chan_state[c].pending = 1'b1;
+        chan_state[c].pending_periods = u.int_periods;
+        chan_state[c].pending_apply = u.apply_index;
+        chan_state[c].pending_gen = u.gen;
+        chan_state[c].pending_phase = u.int_periods > 1 ? chan_state[c].cfg_phase : 0;
+      end
+    end
+    check(expected_updates.size() == 0, $sformatf("%0d updates missing", expected_updates.size()));
+    expected_updates.delete();
+  endtask
+
+  task automatic intctl_test();
+    logic [31:0] value;
+    for (int c = 0; c < NumChannels; c++) begin
+      chan_state[c] = '{default: 0};
+      chan_state[c].period = $urandom_range(520, 1500);
+      chan_state[c].base = longint'($urandom) << 4;
+      chan_state[c].lane_periods = 1;
+      chan_state[c].gen = $urandom;
+      chan_state[c].reseed_gen = chan_state[c].gen;
+      chan_state[c].first_due = 1'b1;
+      chan_state[c].cfg_periods = 1;
+      // odd channels have tracked for a long time and start with a large period count
+      if (c % 2 == 1) begin
+        chan_state[c].first_due = 1'b0;
+        chan_state[c].p = $urandom_range(32'hffff_0000, 32'h0000_1000);
+      end
+      posted[c] = '{default: 0};
+    end
+    updates.delete();
+    prompts.delete();
+    // starts, then configuration changes, while a few channels take commits
+    for (int step = 0; step < 260; step++) begin
+      if (step == 3 || step == 90 || step == 170) begin
+        for (int c = 0; c < NumChannels; c++) begin
+          int unsigned n = $urandom_range(1, 20);
+          configure(c, n, $urandom_range(0, n - 1), $urandom_range(9) != 0, step);
+        end
+      end
+      if (step == 120) begin
+        for (int c = 0; c < NumChannels; c += 3) begin
+          chan_state[c].first_due = 1'b1;
+          chan_state[c].gen++;
+          chan_state[c].reseed_gen = chan_state[c].gen;
+          chan_state[c].lane_periods = 1;
+          chan_state[c].pending = 1'b0;
+          chan_state[c].p = 0;
+          chan_state[c].in_integration = 0;
+          chan_state[c].base += longint'(step + 1) * chan_state[c].period;
+          chan_state[c].change_step = step;
+          chan_state[c].aligned_seen = 1'b0;
+        end
+      end
+      lane_step(step, step > 200 ? 0 : 4);
+    end
+    reg_read('h010, value);
+    check(value == model_posts, $sformatf("INTCTL_POSTS %0d, model %0d", value, model_posts));
+    reg_read('h014, value);
+    check(value == 0, $sformatf("INTCTL_DEFERRED %0d", value));
+    check(prompts.size() == 0, $sformatf("%0d prompt records with prompts disabled", prompts.size()));
+    check(alignment_checks > 200, $sformatf("only %0d aligned dumps checked", alignment_checks));
+    $display("integration control: %0d records posted, %0d aligned dumps checked", model_posts,
+             alignment_checks);
+    // every enabled channel ends on its configured length
+    for (int c = 0; c < NumChannels; c++) begin
+      if (chan_state[c].cfg_enable) begin
+        check(chan_state[c].lane_periods == chan_state[c].cfg_periods, $sformatf(
+              "channel %0d runs %0d periods, configured %0d", c, chan_state[c].lane_periods,
+              chan_state[c].cfg_periods));
+      end
+    end
+  endtask
+
+  // period counts modulo every length: a start dump with a random count posts only before the phase
+  task automatic residue_test(int unsigned rounds);
+    int unsigned posts_before = model_posts;
+    for (int r = 0; r < rounds; r++) begin
+      forwarded.delete();
+      updates.delete();
+      for (int c = 0; c < NumChannels; c++) begin
+        int unsigned n = $urandom_range(2, 20);
+        configure(c, n, $urandom_range(0, n - 1), 1'b1, 0);
+      end
+      for (int c = 0; c < NumChannels; c++) begin
+        dump_t d = random_dump(c, 0);
+        d.flags = '0;
+        d.flags.first = 1'b1;
+        d.samples = DUMP_LEN_W'(1000);
+        d.period_count = $urandom;
+        // counts with nearly every bit set give the largest weighted sums
+        if ($urandom_range(3) == 0) d.period_count = ~32'($urandom_range(0, 1023));
+        if ($urandom_range(1)) d.period_count = d.period_count - (d.period_count % 20) + 19;
+        if ($urandom_range(1)) begin
+          d.period_count = d.period_count - ((d.period_count + 1) % chan_state[c].cfg_periods) +
+              chan_state[c].cfg_phase;
+        end
+        // the largest sums of all, for the lengths that reach 16 * n, in the first round
+        if (r == 0 && c < 8) begin
+          int unsigned n = c % 4 == 0 ? 3 : c % 4 == 1 ? 5 : c % 4 == 2 ? 17 : 19;
+          d.period_count = '1;
+          configure(c, n, c < 4 ? (d.period_count % n + 1) % n : d.period_count % n, 1'b1, 0);
+        end
+        lane_queue[c / SLOTS].push_back(d);
+      end
+      wait_lanes_empty();
+      foreach (forwarded[n]) model_post(forwarded[n]);
+      idle(30);
+      check(updates.size() == expected_updates.size(), $sformatf(
+            "residues: %0d records, model %0d", updates.size(), expected_updates.size()));
+      while (updates.size() != 0 && expected_updates.size() != 0) begin
+        update_t u = updates.pop_front();
+        update_t want = expected_updates.pop_front();
+        check(u === want, $sformatf("residues: record for channel %0d, model channel %0d", u.chan,
+                                    want.chan));
+      end
+      expected_updates.delete();
+    end
+    $display("period count residues: %0d start dumps, %0d records", rounds * NumChannels,
+             model_posts - posts_before);
+  endtask
+
+  // the apply index leads the dump index by half the dump, from 1 to T_apply rounds
+  task automatic lead_test();
+    int unsigned lengths[5] = '{0, 1, 3, 600, 100_000};
+    updates.delete();
+    for (int n = 0; n < 5; n++) begin
+      dump_t d = random_dump(n * SLOTS, 0);
+      d.flags = '0;
+      d.gen = chan_state[n * SLOTS].gen + 8'd50 + 8'(n);
+      d.samples = DUMP_LEN_W'(lengths[n]);
+      configure(n * SLOTS, 7, 2, 1'b1, 0);
+      lane_queue[n].push_back(d);
+      wait_lanes_empty();
+      idle(20);
+      check(updates.size() == 1, $sformatf("%0d records for a dump of %0d samples", updates.size(),
+                                           lengths[n]));
+      if (updates.size() == 1) begin
+        longint unsigned lead = lengths[n] / 2;
+        if (lead < 1) lead = 1;
+        if (lead > T_APPLY) lead = T_APPLY;
+        check(updates[0].apply_index == d.index + lead && updates[0].int_periods == 1, $sformatf(
+              "dump of %0d samples: apply index %0d after the dump, %0d periods", lengths[n],
+              updates[0].apply_index - d.index, updates[0].int_periods));
+      end
+      updates.delete();
+    end
+  endtask
+
+  // posts that meet a full update FIFO are retried at a later dump
+  task automatic deferred_test();
+    logic [31:0] value;
+    upd_ready_percent = 0;
+    for (int c = 0; c < NumChannels; c++) configure(c, 4, 1, 1'b1, 0);
+    for (int c = 0; c < NumChannels; c++) begin
+      dump_t d = random_dump(c, 0);
+      d.flags = '0;
+      d.gen = chan_state[c].gen + 8'd100;
+      lane_queue[c / SLOTS].push_back(d);
+    end
+    wait_lanes_empty();
+    idle(20);
+    reg_read('h014, value);
+    check(value == NumChannels - 18, $sformatf("INTCTL_DEFERRED %0d after %0d posts into a held FIFO",
+                                               value, NumChannels));
+    upd_ready_percent = 100;
+    idle(40);
+    check(updates.size() == 18, $sformatf("%0d records from the held FIFO", updates.size()));
+    updates.delete();
+  endtask
+
+  initial begin
+    for (int c = 0; c < NumChannels; c++) mask[c] = 1'b1;
+    round = '0;
+    reg_req = '0;
+    lane_valid = '0;
+    lane_dump = '0;
+    dump_ready = 1'b1;
+    prompt_ready = 1'b1;
+    upd_ready = 1'b1;
+    rst_n = 1'b0;
+    idle(5);
+    rst_n <= 1'b1;
+    idle(3);
+
+    register_checks();
+
+    // collection at full rate, prompts on
+    reg_write('h000, 1);
+    burst_test(1'b0);
+    set_mask(1);
+    burst_test(1'b0);
+    backpressure_test(600);
+
+    // the prompt FIFO held full never slows collection
+    set_mask(0);
+    reg_write('h000, 32'h8000_0001);
+    irq_count = 0;
+    prompt_hold = 1'b1;
+    burst_test(1'b1);
+
+    begin
+      logic [31:0] value;
+      reg_read('h008, value);
+      check(value == NumChannels, $sformatf("DUMPS_FORWARDED %0d after a clear", value));
+    end
+
+    // integration control
+    reg_write('h000, 32'h8000_0000);
+    intctl_test();
+    residue_test(40);
+    lead_test();
+    deferred_test();
+
+    $display("%0d passed, %0d failed", checks - errors, errors);
+    if (errors == 0) $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
