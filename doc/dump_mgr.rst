@@ -1,0 +1,157 @@
+Dump manager
+============
+
+``csh_dump_mgr`` collects the dumps of every correlator lane and forwards them
+as one stream to the loop engine and the lock unit. For every dump it forwards,
+it can write a prompt record for the prompt ring, and it keeps each channel's
+integration length and alignment in step with its register by posting
+integration-control updates to the lanes.
+
+Secondary-code and bit synchronization are not built. The unit never sets
+``sec_vld`` in an update, and a channel's integration length and phase come
+only from its ``INTCFG`` register.
+
+Ports
+-----
+
+======================  =====  ===============  ===================================================
+Port                    Dir    Type             Description
+======================  =====  ===============  ===================================================
+clk_i                   in     logic            Core clock
+rst_ni                  in     logic            Core reset, active low
+round_i                 in     round_t          Round broadcast (not used)
+reg_req_i               in     reg_req_t        Register request, window 0x05000
+reg_rsp_o               out    reg_rsp_t        Register response
+lane_dump_valid_i[l]    in     logic            Lane ``l`` offers a dump
+lane_dump_i[l]          in     dump_t           The dump of lane ``l``
+lane_dump_ready_o[l]    out    logic            The dump of lane ``l`` is taken in this cycle
+dump_valid_o            out    logic            A dump is offered to the loop engine and lock unit
+dump_o                  out    dump_t           The dump
+dump_ready_i            in     logic            The loop engine takes the dump
+prompt_valid_o          out    logic            A prompt record is offered to the ring DMA
+prompt_o                out    prompt_rec_t     The prompt record
+prompt_ready_i          in     logic            The ring DMA takes the record
+upd_valid_o             out    logic            An integration-control update is offered
+upd_o                   out    update_t         The update record
+upd_ready_i             in     logic            The update arbiter takes the record
+irq_prompt_dropped_o    out    logic            One-cycle pulse for every prompt record dropped
+======================  =====  ===============  ===================================================
+
+A lane must hold its dump stable until it is taken. The lock unit sees every
+dump that the loop engine takes, so ``dump_ready_i`` alone decides the flow.
+
+Collection
+----------
+
+The unit has one output register. A dump is taken from a lane in every cycle
+in which that register is empty or being emptied and at least one lane offers
+a dump, so the stream runs at one dump per cycle while ``dump_ready_i`` stays
+high. When every lane holds all 14 of its dumps, the 84 dumps of the large
+build leave in 84 consecutive cycles.
+
+The lanes are served round robin. A pointer, reset to lane 0, names the lane
+served first. The unit takes the first offering lane at or after the pointer,
+counting upward and wrapping, and the pointer then moves to the lane after the
+one taken. A lane's own dumps leave in the order it offers them. A dump is
+forwarded one cycle after it is taken and is not changed on its way.
+
+Prompt records
+--------------
+
+A dump taken while ``PROMPT_EN`` is set and its channel's ``PROMPT_MASK`` bit
+is set produces one prompt record, in the format of the prompt record in the
+specification. The record enters the prompt FIFO one cycle after the dump is
+taken. The FIFO keeps 32 records in RAM and up to two more in its output stage.
+Records leave it in the order in which their dumps were taken.
+
+The prompt path never holds up collection. A record that finds the FIFO full
+is dropped, ``PROMPT_DROPS`` is incremented and ``irq_prompt_dropped_o``
+pulses in the next cycle. Records already in the FIFO are kept, so after a
+stall the ring sees the oldest records and the newest are lost.
+
+Integration control
+-------------------
+
+Each channel has an ``INTCFG`` register with a length ``N`` (1 to 20 code
+periods), a phase (0 to ``N - 1``) and an enable. An enabled channel is to
+close its integrations at the code epochs whose period count ``p`` satisfies
+``p mod N = phase``. A lane starts every channel with one-period integrations
+and changes the length only when an integration-control update applies, at the
+first code epoch at or after the update's apply index.
+
+For every channel the unit remembers what the lane runs, as far as it knows: a
+known bit, the generation, and a length and phase. All are reset to unknown,
+generation 0. Every dump taken (channel ``c``, generation ``g``, index ``r``,
+``samples``, period count ``p0``) is handled in order:
+
+1. A dump with ``flags.first`` makes the state known with length 1 and phase 0.
+   Otherwise a dump whose generation differs from the remembered one makes the
+   state unknown. The generation is set to ``g``.
+2. Nothing is posted when the channel is disabled, or when the state is known
+   and equal to the configured length and phase.
+3. When the state is known with length 1, the configured ``(N, phase)`` is
+   posted if ``p0 mod N = (phase - 1) mod N``, and nothing is posted otherwise.
+4. In every other case a length of 1 is posted.
+
+A posted record has ``chan = c``, ``gen = g``, ``host = 0``, ``intctl_vld = 1``,
+the posted length in ``int_periods``, every other valid bit 0, and::
+
+    apply_index = r + min(max(floor(samples / 2), 1), 256)
+
+A post makes the state known with the posted length and phase (phase 0 for a
+length of 1). When the record meets a full update FIFO (16 records) it is not
+posted, the state keeps the result of step 1, ``INTCTL_DEFERRED`` is
+incremented, and the channel's next dump decides again.
+
+The apply index lies after the dump's own epoch and, for a dump of one code
+period, before the next epoch. That next epoch starts period ``p0 + 1``, which
+satisfies ``(p0 + 1) mod N = phase``, so the first ``N``-period integration
+starts and every later one ends on the configured phase. A channel that runs
+one-period integrations therefore starts its aligned integrations within ``N``
+periods. A channel that runs longer integrations is first returned to one
+period. Its next dump, up to 20 periods later, posts the length of 1, which
+applies at the following epoch and may close that integration early as a
+truncated dump.
+
+A commit gives the channel a new generation. The lane may then have discarded
+an earlier record, so the unit treats the state as unknown and aligns the
+channel again from one-period integrations. On a channel configured for more
+than one period, every commit therefore costs a possibly truncated dump and up
+to ``N + 1`` one-period dumps.
+
+The period count modulo ``N`` is formed without division. Bit ``b`` of the
+32-bit count has the weight ``2^b mod N``, taken from a constant table. The
+weights of the set bits are added, and the sum, below ``32 * N``, is reduced by
+conditional subtraction of ``16 * N``, ``8 * N``, ``4 * N``, ``2 * N`` and
+``N``. The count wraps at 2^32, which is not a multiple of ``N``, so the phase
+of a channel moves once when its count wraps (after 49 days of 1 ms periods).
+
+The decision takes a pipeline of six stages after the dump is taken. The
+remembered state and the configuration sit in flop register files. Two dumps of
+one channel are always more than six cycles apart, and an assertion checks it.
+
+Verification
+------------
+
+The unit testbench drives six lanes, the large build. It checks the following
+against its own model of the lanes and of the posting rule above
+(``make test-dump_mgr``):
+
+* 84 dumps offered at once leave in 84 consecutive cycles, each exactly once and
+  unchanged, every run of six from six different lanes.
+* 600 dumps with ``dump_ready_i`` high 35% of the time arrive once each, in
+  lane order, and ``DUMPS_FORWARDED`` counts them.
+* Prompt records match their dumps and the mask. With the ring held, a burst of
+  84 keeps 34 records and drops and counts 50, the collection still takes 84
+  cycles, and the kept records are the oldest.
+* Over 260 code periods of 84 channels, with starts, commits with and without
+  reseed, and three rounds of new configurations, every update matches the
+  model. A lane model applies the records, and every change to a longer
+  integration starts on the configured phase, within ``20 + N + 4`` periods of
+  the change that caused it.
+* Start dumps with random and nearly all-ones period counts, for every length,
+  give the posts of the model. The apply index is checked for dumps of 0, 1,
+  3, 600 and 100,000 samples, and a held update FIFO defers posts and counts
+  them.
+* Register reset values, masks, refused ``INTCFG`` writes, read-only
+  registers, unaligned and unused offsets.

@@ -1,0 +1,33 @@
+Dump manager registers
+~~~~~~~~~~~~~~~~~~~~~~
+
+Offsets are from 0x05000. Channel ``c`` has its integration control register
+at ``0x100 + 4*c`` for ``c`` below the build's channel count. Other offsets
+answer with SLVERR. Bits not listed read as 0 and ignore writes.
+
+=================  ======  =====  ==========  ==========================================================
+Register           Offset  Bits   Reset       Meaning
+=================  ======  =====  ==========  ==========================================================
+DUMP_CTRL          0x000   0      0           PROMPT_EN, prompt records are written
+\                          31     0           CLEAR_STATS, writing 1 clears the four counters, reads 0
+DUMP_STATUS        0x004   6:0    0           Records in the prompt FIFO, read only
+DUMPS_FORWARDED    0x008   31:0   0           Dumps taken by the loop engine, read only, wraps
+PROMPT_DROPS       0x00C   31:0   0           Prompt records dropped at a full FIFO, read only, wraps
+INTCTL_POSTS       0x010   31:0   0           Integration-control records posted, read only, wraps
+INTCTL_DEFERRED    0x014   31:0   0           Posts deferred at a full update FIFO, read only, wraps
+PROMPT_MASK0       0x020   31:0   all ones    Prompt records of channels 0 to 31
+PROMPT_MASK1       0x024   31:0   all ones    Prompt records of channels 32 to 63
+PROMPT_MASK2       0x028   31:0   all ones    Prompt records of channels 64 to 95
+INTCFG[c]          0x100   4:0    1           PERIODS, integration length in code periods, 1 to 20
+\                  + 4*c   12:8   0           PHASE, period count modulo PERIODS at which
+                                              integrations close, below PERIODS
+\                          16     0           ENABLE, integration-control updates are posted
+=================  ======  =====  ==========  ==========================================================
+
+Mask bits of channels that the build does not have read as 0 and ignore
+writes. A write of INTCFG whose result would have PERIODS outside 1 to 20 or
+PHASE not below PERIODS returns SLVERR and changes nothing. A write to a
+read-only register returns SLVERR. When a CLEAR_STATS write and a counter
+increment fall in the same cycle, the counter reads 0 afterwards. A new
+INTCFG value is used from the next dump of the channel that reaches the
+decision stage.
