@@ -223,8 +223,10 @@ Coefficients
 A coefficient is a 16-bit unsigned mantissa ``k`` and a 5-bit shift ``s``. Its
 term for an error ``e`` is ``T(k, s, e) = (k * e) >>> s`` (32 bits). The
 integrators are 48-bit two's complement values in units of 2^-16 of a
-frequency word, so a coefficient's gain is ``k * 2^-s`` words per cycle of
-phase error (carrier) or per unit of ``ec / 2^15`` (code).
+frequency word, so a term adds ``k * 2^-(s+16)`` words per unit of error. The
+unit of ``ep`` and ``ef`` is 2^-16 cycle and the unit of ``ec`` is 2^-15, so a
+carrier coefficient gives ``k * 2^-s`` words per cycle and a code coefficient
+``k * 2^-(s+1)`` words per unit of the normalized discriminator.
 
 ====  ==========  =========================================================
 Set   Name        Term
