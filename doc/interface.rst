@@ -119,7 +119,9 @@ round ``START_INDEX + k`` until the next fault.
 
 A measurement epoch is a round whose index is ``EPOCH_FIRST + k * EPOCH_PERIOD``
 for ``k >= 0`` while epochs are enabled. Every lane latches every channel in
-that round.
+that round. ``EPOCH_FIRST`` must lie at least two rounds after the write that
+enables epochs, because the schedule counts down from it. A value already in
+the past gives no epoch until the round index wraps.
 
 Channels
 --------
