@@ -231,10 +231,70 @@ Pipeline
 
 A dump enters a register stage and reads its channel's RAM entry. The
 following stages scale the prompt, form the six products, add the sums and
-write the entry back five cycles after the read. Completed windows go on
+write the entry back four cycles after the read. Completed windows go on
 through the leading-one detectors, the table lookups, the sum for ``D``, the
 constant multiply and the flag logic, and reach the FIFO eleven cycles after
 the dump. The counters, flags and C/N0 of every channel sit in a flop register
 file that the last stage reads and writes. A register write takes effect for
 dumps that reach the stage that uses it after the write, so a testbench that
 compares with a model changes registers only while no dump is in flight.
+
+Accuracy
+--------
+
+The unit testbench (``make test-lock_cn0``, seed 1) synthesizes prompt sums
+for a given C/N0 and integration time. The noise of each arm is Gaussian with
+a standard deviation of ``50 * sqrt(samples)``, about the level that the
+3-bit samples and the wipeoff give, and the signal amplitude is
+``sqrt(2 * sigma^2 * C/N0 * T)``. The carrier phase error is zero and the data
+sign changes at random with a probability of 1/20 per dump. Each point below
+is taken over 84 channels of 1 ms dumps (40,920 samples).
+
+==========  ==========  ==========  ===========  ===========  ========
+True C/N0   Window      Windows     Mean         Bias         Spread
+==========  ==========  ==========  ===========  ===========  ========
+30 dB-Hz    32 dumps    672         29.88 dB-Hz  -0.12 dB     2.19 dB
+35 dB-Hz    32 dumps    672         35.10 dB-Hz  +0.10 dB     1.36 dB
+40 dB-Hz    32 dumps    672         40.14 dB-Hz  +0.14 dB     1.23 dB
+45 dB-Hz    32 dumps    672         45.06 dB-Hz  +0.06 dB     1.10 dB
+50 dB-Hz    32 dumps    672         50.10 dB-Hz  +0.10 dB     1.10 dB
+30 dB-Hz    128 dumps   168         29.90 dB-Hz  -0.10 dB     0.86 dB
+==========  ==========  ==========  ===========  ===========  ========
+
+The spread is the standard deviation of the window estimates. It is set by
+the window length, because ``SQ`` is a sum of ``K`` squares. The requirements
+give no accuracy figure for C/N0. The testbench fails a point whose bias
+exceeds 0.5 dB or whose spread exceeds 1.5 dB, limits chosen before the first
+run. The 30 dB-Hz point with 32-dump windows misses the spread limit and is
+reported by the testbench as a known issue. A window of 128 dumps meets it.
+
+Verification
+------------
+
+The unit testbench compares every update record, every ``LOCK_STATUS``
+register, the three counters and the number of ``irq_lock_change_o`` pulses
+with its own model of this chapter. The model computes the table from the
+formula with the simulator's real arithmetic and shares no code with the RTL.
+The comparison runs over 14 phases of random dumps, with windows of 1 to 128
+dumps, random thresholds and lock counts, skipped and restart dumps, saturated
+and near-zero prompts, sample counts from 1 to 1,048,575, and update
+backpressure (ready 70% of the time). The testbench then checks the lock flags
+of all 84 channels:
+
+=================================================  ============================
+Input (windows of 16 dumps, ``LOCK_COUNT`` = 3)    Flags of every channel
+=================================================  ============================
+Noise only, 4 windows                              all 0
+45 dB-Hz, phase locked, 4 windows                  code, freq and carr lock set
+45 dB-Hz, 120 Hz frequency error, 5 windows        all 0
+45 dB-Hz, phase locked, 4 windows                  code, freq and carr lock set
+Noise only, 12 windows                             all 0
+=================================================  ============================
+
+Known issues
+------------
+
+* C/N0 spread of 2.19 dB at 30 dB-Hz with 32-dump windows, over the
+  testbench's limit of 1.5 dB. Longer windows reduce it.
+* The estimate needs the carrier phase to be tracked. A channel held by its
+  frequency loop alone reads a low C/N0 and loses its code lock flag.
