@@ -1,5 +1,5 @@
 `verilator_config
 
-// the shared package holds constants for every unit and both builds, and a build that
-// does not read one of them would otherwise report it
-lint_off -rule UNUSEDPARAM -file "*csh_pkg.sv"
+// packages hold constants for several modules and both builds, and a module or build that
+// does not read one of them would otherwise report it as unused
+lint_off -rule UNUSEDPARAM -file "*_pkg.sv"

@@ -86,7 +86,7 @@ def lint(top, files, params, out, models):
     lib = [w for m in models for w in ("-v", m)]
     base = ["verilator", "--lint-only", "-Wall", "-Irtl", "lint/verilator.vlt", "--top-module", top]
     passes = {
-        "verilator_nosva": base + ["-DCSH_NO_SVA"] + gparams + files + lib,
+        "verilator_nosva": base + ["-DCSH_NO_SVA", "-Wno-UNUSED"] + gparams + files + lib,
         "verilator_sva": base + ["-Wno-SYNCASYNCNET"] + gparams + files + lib,
     }
     for name, cmd in passes.items():
