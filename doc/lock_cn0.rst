@@ -35,9 +35,8 @@ irq_lock_change_o      out    logic           One-cycle pulse when a channel's l
 =====================  =====  ==============  ==================================================
 
 ``dump_ready_o`` is tied to 1 and the unit never stalls. Two dumps of one
-channel must be at least 28 cycles apart (two rounds), which holds because a
-code period is at least two samples long. An assertion checks that a channel
-is never in the pipeline twice.
+channel must be at least five cycles apart. This always holds, because a code
+period lasts at least two samples (28 cycles), and an assertion checks it.
 
 Dump classes
 ------------
@@ -84,7 +83,7 @@ adds to them as follows, all in exact integer arithmetic.
 ============  ===========  =====================================================
 Sum           Width        Added per used dump
 ============  ===========  =====================================================
-``n``         7 bits       1 (used dumps in the window so far)
+``n``         8 bits       1 (used dumps in the window so far)
 ``SI``        37 bits      ``i * i``
 ``SQ``        37 bits      ``q * q``
 ``NS``        27 bits      ``samples``

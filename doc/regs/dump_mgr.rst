@@ -29,5 +29,4 @@ writes. A write of INTCFG whose result would have PERIODS outside 1 to 20 or
 PHASE not below PERIODS returns SLVERR and changes nothing. A write to a
 read-only register returns SLVERR. When a CLEAR_STATS write and a counter
 increment fall in the same cycle, the counter reads 0 afterwards. A new
-INTCFG value is used from the next dump of the channel that reaches the
-decision stage.
+INTCFG value applies to every dump taken after the write is answered.
