@@ -19,37 +19,44 @@ Datapath
 --------
 
 =====================  ==============================================================
-Step                   Cycles
+Step                   Size or latency
 =====================  ==============================================================
-Input normalization    2, one dump per cycle, before the input queue
+Input normalization    2 cycles, one dump per cycle
 Input queue            64 entries
-Issue                  at most one dump every 2 cycles
-Discriminators         37 cycles after the state RAM read (CORDIC, reciprocal)
-Loop filters           15 cycles
+Issue                  at most one dump every 2 cycles, 16 output credits
+State and registers    read at issue, discriminators start 2 cycles later
+Discriminators         30 cycles
+Loop filters           15 cycles, integrators and coefficients read 1 cycle before
+Write-back             47 cycles after issue
 Output queue           16 entries
 =====================  ==============================================================
 
 Dumps are normalized as they arrive (one per cycle, without stalls) and written
-to the input queue. The burst of up to 84 dumps in one round is absorbed by the
-queue, because the engine drains it at one dump every 2 cycles while the burst
-fills it at one a cycle, so at most 42 entries are used. ``dump_ready_o`` is low
-only while the queue and the two normalization stages together hold 64 dumps,
-and during reset.
+to the input queue. ``dump_ready_o`` is low only while the queue and the two
+normalization stages together hold 64 dumps, and during reset. The queue absorbs
+the burst of up to 84 dumps in one round. A dump holds one of 16 credits from
+issue until its update record leaves the output queue, so with the update port
+ready the engine drains about one dump every 3 cycles, and the burst fills at
+most about 56 entries. When the update port is held back, the queue fills and
+back-pressure reaches the dump manager.
 
-The engine issues one dump on every second cycle (the issue phase). The other
-cycle belongs to host accesses of the coefficient RAM. A dump is issued when the
-queue is not empty, its channel has no dump in the pipeline and the output queue
-has room for every dump in flight. Issue reads the channel's state row, its
-control, aiding and nominal code registers and the active coefficient set. The
-state row is written back 52 cycles after issue. Because a channel's next dump
+The engine issues at most one dump on every second cycle (the issue phase). In
+the other cycles the datapath reads the coefficient RAM, and host accesses to it
+take the issue phase. A dump is issued when the queue is not empty, its channel
+has no dump in the pipeline and a credit is free. Issue reads the channel's
+tracking state (previous prompt and bump-jump counter) and its control, aiding
+and nominal code registers. The integrators and the active coefficient set are
+read 31 cycles after issue, and both state rows are written back 47 cycles after
+issue. Because a channel's next dump
 comes at least one code period later, a channel never has two dumps in flight,
 and the issue check is a guard that is not expected to act. The initiation
 interval is therefore 2 cycles, and updates leave in the order in which their
 dumps were accepted.
 
-Host writes to per-channel registers take effect for every dump issued after
-the write has been answered. A dump already in the pipeline uses the values it
-read at issue.
+A host write to a per-channel register takes effect for every dump that reads
+the register after the write has been answered. A dump already in the pipeline
+uses the values it has read, so a coefficient write up to 31 cycles after a
+dump's issue can still reach that dump.
 
 Dump handling
 -------------
@@ -316,9 +323,9 @@ update is still sent. It sets ``ERROR.LATE``, increments ``LATE_COUNT``, pulses
 ``irq_loop_late_o`` for one cycle and fails an assertion in simulation.
 
 The engine meets T_apply when every channel of the large build dumps in the
-same round: 84 dumps are issued in 168 cycles, which, with the 52-cycle pipeline
-and output queue, is under 20 rounds of the 240 available. The measured margins
-are in the results table below.
+same round. The last of 84 dumps is issued about 260 cycles after the first
+arrives and leaves 47 cycles later, about 22 rounds after the dump index, against
+the 240 rounds available. The measured margins are in the results table below.
 
 Ports
 -----
@@ -349,3 +356,74 @@ The registers are listed in the interface specification under Registers. The
 control register is reset to 0, so every channel starts disabled. The aiding,
 nominal code and coefficient registers are RAM and have no reset value, and
 software must write those that a channel uses before it enables the channel.
+
+Choosing coefficients
+---------------------
+
+For a third-order PLL with ``a3 = 1.1`` and ``b3 = 2.4``, ``K1 = a3 * w0``,
+``K2 = b3 * w0^2 * T`` and ``K3 = w0^3 * T^2`` (in words per cycle, with ``T``
+the dump length). The noise bandwidth of this loop is ``1.153 * w0``, found by
+integrating its closed-loop response. The figure of ``0.7845 * w0`` often quoted
+for these constants gives a loop about 1.5 times wider than intended. For a
+first-order carrier-aided DLL with early-late spacing ``d`` chips,
+``KC1 = 4 * Bn * (2 - d) / 2`` chips per second per unit of the normalized
+discriminator, converted to words.
+
+Verification
+------------
+
+``make test-loop_engine`` checks the engine against a reference model written
+from this chapter in the testbench. The model and the engine agree bit for bit
+on every update record of about 900 dumps with random sums (from zero to full
+32-bit scale), random flags, random carrier and code modes, Costas and PLL
+discriminators and random coefficient sets, including integrator and output
+saturation. Directed cases cover coefficient set switches on a tracking channel
+(every integrator kept), re-seeding through a truncated dump, skipped truncated
+and invalid dumps, disabled channels, bump-jump slews of both signs, the
+register map (reset values, byte strobes, SLVERR cases) and the global counters
+against the model's counts. A burst of 84 dumps in one round, one per cycle, is
+run with the update port always ready and with it ready 30% of the time. A late
+update is forced by holding the update port for 300 rounds, with the
+``UpdateLate`` assertion switched off for that case only, and the sticky bit,
+counter and interrupt pulses are checked.
+
+``make test-loop_accuracy`` closes the loops of 14 simulated channels around
+the engine. The testbench keeps each channel's carrier and code NCOs as the lane
+would (words applied 256 samples into the next dump, slews from bump-jump), and
+forms the ten sums of each 1 ms dump from the true signal over 20 sub-blocks
+plus Gaussian noise correlated between taps as the chip shape dictates, from a
+seeded generator. The thermal-noise formulas are taken at the noise bandwidth
+of the sampled loop, computed from the programmed coefficients:
+``sigma^2 = Bn / (C/N0) * (1 + 1 / (2 T C/N0))`` rad^2 for the PLL and
+``sigma^2 = Bn d / (2 C/N0) * (1 + 2 / ((2 - d) T C/N0))`` chip^2 for the DLL. Each
+channel settles for 1,500 updates and is measured over the next 2,000.
+
+Results
+~~~~~~~
+
+=============================================  ====================================  =========================
+Target                                         Measured                              Make target
+=============================================  ====================================  =========================
+Every update on time, 84 dumps in one round    worst margin 218 rounds over the      make test-loop_engine
+                                               16-round reserve (216 with the port
+                                               ready 30%), queue peak 52 (55)
+PLL jitter within 1 dB at 35 dB-Hz             +0.23 dB (6 runs pooled), runs        make test-loop_accuracy
+                                               -0.75 to +1.36 dB
+PLL jitter within 1 dB at 45 dB-Hz             -0.72 dB pooled, runs -1.66 to +0.58  make test-loop_accuracy
+DLL jitter within 1 dB at 35 dB-Hz             -0.94 dB pooled, runs -1.64 to +0.25  make test-loop_accuracy
+DLL jitter within 1 dB at 45 dB-Hz             -0.21 dB pooled, runs -1.92 to +0.65  make test-loop_accuracy
+At most 2 cycle slips in 1,000 bandwidth       0 slips (sets at 15.5 and 5.1 Hz,     make test-loop_accuracy
+switches at 40 dB-Hz                           switched every 2 updates)
+Handoff onto a BOC side peak                   0.45 chip off, one slew at update 7,  make test-loop_accuracy
+                                               mean error -0.0013 chip at the end
+=============================================  ====================================  =========================
+
+The loops ran at ``Bn = 15.5`` Hz (PLL) and 5.05 Hz (DLL, ``d = 0.5``). The
+loop error is correlated over tens of updates, so a single run of 2,000 updates
+scatters by about 1 dB around the formula. The test checks the figure pooled
+over six runs of 2,000 updates each, and one of six runs at 35 dB-Hz and four of
+six at 45 dB-Hz fall within 1 dB on both loops alone.
+
+Synthesis of the discriminators and of the loop filters alone, at the slow
+corner, met the 1,746 ps clock with 10 ps and 13 ps to spare by the synthesis
+estimate. The whole engine with its RAM macros has not been timed.
