@@ -36,6 +36,7 @@ module csh_dump_mgr
   localparam int unsigned PartialW = 9;
   localparam int unsigned SumW = 10;
   localparam int unsigned MaskWords = 3;
+  localparam int unsigned TableRows = 2 ** PERIODS_W;
 
   typedef struct packed {
     index_t                index;
@@ -71,8 +72,8 @@ module csh_dump_mgr
   typedef logic [PeriodCountW-1:0][ResidueW-1:0] weights_t;
 
   // weight of bit b of the period count is 2^b mod n
-  function automatic weights_t [MaxPeriods:0] residue_table();
-    weights_t [MaxPeriods:0] table_value;
+  function automatic weights_t [TableRows-1:0] residue_table();
+    weights_t [TableRows-1:0] table_value;
     int unsigned residue;
     table_value = '0;
     for (int unsigned n = 1; n <= MaxPeriods; n++) begin
@@ -85,24 +86,30 @@ module csh_dump_mgr
     return table_value;
   endfunction
 
-  localparam weights_t [MaxPeriods:0] ResidueTable = residue_table();
+  localparam weights_t [TableRows-1:0] ResidueTable = residue_table();
 
   // registers
   logic prompt_enable_q;
   logic [NumChannels-1:0] prompt_mask_q;
+  logic [4*32-1:0] mask_wide;
   logic [31:0] forwarded_q;
   logic [31:0] drops_q;
   logic [31:0] posts_q;
   logic [31:0] deferred_q;
   logic clear_stats;
 
+  assign mask_wide = (4 * 32)'(prompt_mask_q);
+
   // round-robin collection
   logic [LaneW-1:0] pointer_q;
   logic [LaneW-1:0] grant;
+  logic [2**LaneW-1:0] valid_padded;
   logic any_valid;
   logic can_accept;
   logic accept;
   dump_t taken;
+
+  assign valid_padded = (2 ** LaneW)'(lane_dump_valid_i);
 
   always_comb begin
     logic [LaneW:0] lane;
@@ -113,7 +120,7 @@ module csh_dump_mgr
       if (lane >= (LaneW + 1)'(NumLanes)) begin
         lane = lane - (LaneW + 1)'(NumLanes);
       end
-      if (!any_valid && lane_dump_valid_i[lane[LaneW-1:0]]) begin
+      if (!any_valid && valid_padded[lane[LaneW-1:0]]) begin
         any_valid = 1'b1;
         grant = lane[LaneW-1:0];
       end
@@ -122,7 +129,14 @@ module csh_dump_mgr
 
   assign can_accept = !dump_valid_o || dump_ready_i;
   assign accept = can_accept && any_valid;
-  assign taken = lane_dump_i[grant];
+  always_comb begin
+    taken = '0;
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      if (grant == LaneW'(l)) begin
+        taken = lane_dump_i[l];
+      end
+    end
+  end
 
   for (genvar l = 0; l < NumLanes; l++) begin : g_ready
     assign lane_dump_ready_o[l] = accept && grant == LaneW'(l);
@@ -167,7 +181,7 @@ module csh_dump_mgr
     if (!rst_ni) begin
       prompt_pending_q <= 1'b0;
     end else begin
-      prompt_pending_q <= accept && prompt_enable_q && prompt_mask_q[ChanAddrW'(taken.chan)];
+      prompt_pending_q <= accept && prompt_enable_q && mask_wide[taken.chan];
     end
   end
 
@@ -546,7 +560,6 @@ module csh_dump_mgr
   logic access;
   logic [31:0] write_mask;
   logic [31:0] ctrl_written;
-  logic [MaskWords*32-1:0] mask_wide;
   logic [31:0] mask_word;
   logic [31:0] mask_written;
   logic [1:0] mask_index;
@@ -573,7 +586,6 @@ module csh_dump_mgr
 
   assign ctrl_written = ({31'b0, prompt_enable_q} & ~write_mask) | (reg_req_i.wdata & write_mask);
 
-  assign mask_wide = (MaskWords * 32)'(prompt_mask_q);
   assign mask_index = offset[3:2];
   assign mask_hit = offset >= OffMask && offset < OffMask + 12'(4 * MaskWords);
   assign mask_word = mask_wide[32*mask_index+:32];

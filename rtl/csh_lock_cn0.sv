@@ -131,7 +131,7 @@ module csh_lock_cn0
   dump_flags_t s1_flags_q;
   acc_pair_t s1_prompt_q;
   logic [ShiftW-1:0] s1_shift_new_q;
-  logic [NumChannels-1:0] known_q;
+  logic [2**ChanAddrW-1:0] known_q;
   logic [WindowW-1:0] window_rdata;
 
   assign dump_ready_o = 1'b1;
