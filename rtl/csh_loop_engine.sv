@@ -605,106 +605,37 @@ module csh_loop_engine
     upd_entry.slew_neg    = tail_done.jump_neg;
   end
 
-  // output queue
-  logic      [OutPtrW-1:0] out_wr_q;
-  logic      [OutPtrW-1:0] out_rd_q;
-  loop_upd_t               out_head;
-  logic                    upd_fire;
-
-  assign upd_valid_o = out_count_q != '0;
-  assign upd_fire    = upd_valid_o && upd_ready_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      out_wr_q    <= '0;
-      out_rd_q    <= '0;
-      out_count_q <= '0;
-    end else begin
-      if (send) begin
-        out_wr_q <= out_wr_q + 1'b1;
-      end
-      if (upd_fire) begin
-        out_rd_q <= out_rd_q + 1'b1;
-      end
-      out_count_q <= out_count_q + (OutPtrW + 1)'(send) - (OutPtrW + 1)'(upd_fire);
-    end
-  end
-
-  csh_regfile #(
-      .Depth        (OutDepth),
-      .Width        ($bits(loop_upd_t)),
-      .ReadPorts    (1),
-      .ResetContents(1'b0)
-  ) u_out (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .we_i   (send),
-      .waddr_i(out_wr_q),
-      .wdata_i(upd_entry),
-      .raddr_i(out_rd_q),
-      .rdata_o(out_head)
+  // output queue and the late check
+  csh_loop_out u_out (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .round_index_i(round_i.index),
+      .push_i       (send),
+      .entry_i      (upd_entry),
+      .upd_valid_o  (upd_valid_o),
+      .upd_o        (upd_o),
+      .upd_ready_i  (upd_ready_i),
+      .count_o      (out_count_q),
+      .ev_update_o  (ev_update),
+      .ev_late_o    (ev_late),
+      .ev_jump_o    (ev_jump),
+      .ev_slack_o   (ev_slack)
   );
 
-  always_comb begin
-    upd_o               = '0;
-    upd_o.chan          = out_head.chan;
-    upd_o.gen           = out_head.gen;
-    upd_o.apply_index   = out_head.apply_index;
-    upd_o.host          = 1'b0;
-    upd_o.carr_freq_vld = out_head.carr_vld;
-    upd_o.carr_freq     = out_head.carr_freq;
-    upd_o.code_freq_vld = out_head.code_vld;
-    upd_o.code_freq     = out_head.code_freq;
-    upd_o.code_slew_vld = out_head.slew_vld;
-    if (out_head.slew_vld) begin
-      upd_o.code_slew = out_head.slew_neg ? -HALF_CHIP_SLEW : HALF_CHIP_SLEW;
-    end
-  end
+  assign ev_slack_valid  = ev_update;
+  assign irq_loop_late_o = ev_late;
 
-  // late check, round index past apply_index - 16 when the update is taken
-  localparam int unsigned HalfIndexW = INDEX_W / 2;
-
-  logic high_after;
-  logic high_equal;
-  logic low_after;
-  logic late_now;
-
-  assign high_after = round_i.index[INDEX_W-1-:HalfIndexW] > out_head.late_index[INDEX_W-1-:HalfIndexW];
-  assign high_equal = round_i.index[INDEX_W-1-:HalfIndexW] == out_head.late_index[INDEX_W-1-:HalfIndexW];
-  assign low_after = round_i.index[HalfIndexW-1:0] > out_head.late_index[HalfIndexW-1:0];
-  assign late_now = high_after || (high_equal && low_after);
-
-  logic               late_q;
-  logic               update_q;
-  logic               jump_q;
-  logic               skip_q;
-  logic signed [15:0] slack_q;
+  logic skip_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      late_q   <= 1'b0;
-      update_q <= 1'b0;
-      jump_q   <= 1'b0;
-      skip_q   <= 1'b0;
+      skip_q <= 1'b0;
     end else begin
-      late_q   <= upd_fire && late_now;
-      update_q <= upd_fire;
-      jump_q   <= upd_fire && out_head.slew_vld;
-      skip_q   <= done_valid && !send;
+      skip_q <= done_valid && !send;
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    slack_q <= $signed(out_head.apply_index[15:0] - round_i.index[15:0]);
-  end
-
-  assign ev_update       = update_q;
-  assign ev_skip         = skip_q;
-  assign ev_late         = late_q;
-  assign ev_jump         = jump_q;
-  assign ev_slack_valid  = update_q;
-  assign ev_slack        = slack_q;
-  assign irq_loop_late_o = late_q;
+  assign ev_skip = skip_q;
 
   logic unused_fields;
   assign unused_fields = ^{round_i.slot, round_i.start, round_i.meas_epoch, dump_i.samples,
@@ -713,13 +644,9 @@ module csh_loop_engine
   // queues and handshakes
   `CSH_ASSERT_NEVER(QueueOverflow, queue_push && count_q == (QueuePtrW + 1)'(QueueDepth), clk_i,
                     rst_ni)
-  `CSH_ASSERT_NEVER(OutOverflow, send && out_count_q == (OutPtrW + 1)'(OutDepth), clk_i, rst_ni)
   `CSH_ASSERT(OutCredit, 32'(out_count_q) + 32'(inflight_q) <= OutDepth, clk_i, rst_ni)
   `CSH_ASSERT(DumpKnown, dump_valid_i |-> !$isunknown(dump_i.chan), clk_i, rst_ni)
   `CSH_ASSERT(DumpChannelInRange, dump_valid_i |-> 32'(dump_i.chan) < NumChannels, clk_i, rst_ni)
-  `CSH_ASSERT(UpdateHeld, upd_valid_o && !upd_ready_i |=> upd_valid_o && $stable(upd_o), clk_i,
-              rst_ni)
-  `CSH_ASSERT_KNOWN(UpdateValidKnown, upd_valid_o, clk_i, rst_ni)
   `CSH_ASSERT(NoReadyInReset, !running_q |-> !dump_ready_o, clk_i, 1'b1)
 
   // a channel is never in the pipeline twice, and its write-back matches its issue
@@ -730,9 +657,6 @@ module csh_loop_engine
   `CSH_COVER(CreditBlocked,
              issue_slot && count_q != '0 && 32'(out_count_q) + 32'(inflight_q) >= OutDepth, clk_i,
              rst_ni)
-
-  // every update leaves by its deadline
-  `CSH_ASSERT_NEVER(UpdateLate, upd_fire && late_now, clk_i, rst_ni)
 
   `CSH_ASSERT_STATIC(LatencyFits, PipeDepth == 47)
 

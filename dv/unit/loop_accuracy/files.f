@@ -13,5 +13,6 @@ rtl/csh_loop_aid.sv
 rtl/csh_loop_disc.sv
 rtl/csh_loop_filter.sv
 rtl/csh_loop_regs.sv
+rtl/csh_loop_out.sv
 rtl/csh_loop_engine.sv
 dv/unit/loop_accuracy/tb_loop_accuracy.sv

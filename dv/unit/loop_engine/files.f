@@ -13,6 +13,7 @@ rtl/csh_loop_aid.sv
 rtl/csh_loop_disc.sv
 rtl/csh_loop_filter.sv
 rtl/csh_loop_regs.sv
+rtl/csh_loop_out.sv
 rtl/csh_loop_engine.sv
 dv/unit/loop_engine/loop_model_pkg.sv
 dv/unit/loop_engine/tb_loop_engine.sv

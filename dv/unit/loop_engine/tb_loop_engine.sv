@@ -474,7 +474,7 @@ module tb_loop_engine;
     logic [31:0] data;
     int unsigned irq_pulses;
     int unsigned late_before;
-    $assertoff(0, tb_loop_engine.dut.UpdateLate);
+    $assertoff(0, tb_loop_engine.dut.u_out.UpdateLate);
     ready_percent = 0;
     late_before = late_seen;
     for (int c = 0; c < 4; c++) begin
@@ -501,7 +501,7 @@ module tb_loop_engine;
     reg_write(Global + 'h004, 1);
     reg_read(Global + 'h004, data);
     check(data == 0, "ERROR.LATE cleared by a write of 1");
-    $asserton(0, tb_loop_engine.dut.UpdateLate);
+    $asserton(0, tb_loop_engine.dut.u_out.UpdateLate);
   endtask
 
   initial begin
