@@ -38,7 +38,9 @@ module csh_corr_lane
 );
 
   localparam chan_t LaneBase = chan_t'(LaneIndex * SLOTS);
-  localparam int unsigned MiscReadStage = 7;
+  localparam int unsigned MiscReadStage = 8;
+  localparam int unsigned IncStage = 9;
+  localparam int unsigned DecideStage = 10;
 
   // everything a pass carries from its head to its write-back
   typedef struct packed {
@@ -66,6 +68,7 @@ module csh_corr_lane
     logic [NCO_W-1:0]      carr_freq;
     logic [NCO_W-1:0]      code_freq;
     upd_outcome_t          upd;
+    nco_out_t              nco;
     logic [31:0]           period_count_inc;
     logic [DUMP_LEN_W-1:0] samples_inc;
     logic [PERIODS_W-1:0]  periods_inc;
@@ -87,15 +90,26 @@ module csh_corr_lane
     meas_events_t          events;
   } pass_t;
 
-  pass_t [LANE_WB-1:0] pipe_d;
-  pass_t [LANE_WB:1] pipe_q;
+  pass_t       [   LANE_WB-1:0] pipe_d;
+  pass_t       [     LANE_WB:1] pipe_q;
 
-  sample3_t [NumBands-1:0] s1_samples_q;
-  sample3_t [NumBands-1:0] s2_samples_q;
+  sample3_t    [  NumBands-1:0] s1_samples_q;
+  sample3_t    [  NumBands-1:0] s2_samples_q;
+
+  // NCO results
+  nco_out_t                     nco;
+  logic        [          31:0] nco_carr_cycles;
+  logic        [     NCO_W-1:0] nco_carr_frac;
+  logic        [    CHIP_W-1:0] nco_chip;
+  logic        [     NCO_W-1:0] nco_code_frac;
+  logic signed [SLEW_REM_W-1:0] nco_slew_rem;
+  logic                         nco_slew_busy;
+  logic                         nco_advance;
+  logic                         nco_wrap;
 
   // measurement epoch, decided once at the round start for all lanes alike
-  logic meas_round_q;
-  logic meas_now;
+  logic                         meas_round_q;
+  logic                         meas_now;
 
   assign meas_now = round_i.start ? round_i.meas_epoch && !meas_hold_i : meas_round_q;
 
@@ -196,7 +210,7 @@ module csh_corr_lane
 
   csh_lane_update #(
       .LaneIndex(LaneIndex),
-      .TakeStage(9)
+      .TakeStage(DecideStage)
   ) u_update (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -214,26 +228,37 @@ module csh_corr_lane
   codegen_req_t codegen_req;
   codegen_rsp_t codegen_rsp;
 
+  logic req_commit;
+  logic req_start;
+
+  assign req_commit = pipe_q[REQ_STAGE].ctl.arm && pipe_q[REQ_STAGE].running && nco_wrap;
+  assign req_start = nco_wrap && (pipe_q[REQ_STAGE].start_run
+                                  || (pipe_q[REQ_STAGE].ctl.state == ChPreroll
+                                      && !pipe_q[REQ_STAGE].ctl.dnow));
+
+  // the request carries the fraction of this sample and the advance of this pass
   assign codegen_req = '{
           slot: pipe_q[REQ_STAGE].slot,
-          bank: pipe_q[REQ_STAGE].ctl.bank,
-          advance: pipe_q[REQ_STAGE].code.step.advance,
-          epoch: pipe_q[REQ_STAGE].code.step.epoch,
-          start: pipe_q[REQ_STAGE].code.step.start,
-          reseed: pipe_q[REQ_STAGE].code.step.reseed,
-          chip: pipe_q[REQ_STAGE].code.chip,
+          bank: pipe_q[REQ_STAGE].ctl.bank ^ (pipe_q[REQ_STAGE].start || req_commit),
+          advance: nco_advance,
+          epoch: nco_wrap,
+          start: req_start,
+          reseed: req_commit,
+          chip: nco_chip,
           frac: pipe_q[REQ_STAGE].code.code_frac[NCO_W-1-:TAP_FRAC_W]
       };
 
-  csh_code_gen #(
-      .LaneIndex(LaneIndex)
-  ) u_code_gen (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .wr_valid_i(codegen_wr_valid),
-      .wr_i      (codegen_wr),
-      .req_i     (codegen_req),
-      .rsp_o     (codegen_rsp)
+  logic codegen_rsp_valid;
+
+  csh_code_gen u_code_gen (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .wr_valid_i (codegen_wr_valid),
+      .wr_i       (codegen_wr),
+      .req_valid_i(pipe_q[REQ_STAGE].valid),
+      .req_i      (codegen_req),
+      .rsp_valid_o(codegen_rsp_valid),
+      .rsp_o      (codegen_rsp)
   );
 
   // band of a pass
@@ -271,7 +296,7 @@ module csh_corr_lane
       .sample_i  (pick_sample(s1_samples_q, pipe_q[1].active_band)),
       .acc_en_i  (pipe_q[3].tracking),
       .taps_i    (codegen_rsp.taps),
-      .acc_slot_i(pipe_q[9].slot),
+      .acc_slot_i(pipe_q[LANE_WB-1].slot),
       .wb_valid_i(pipe_q[LANE_WB].valid),
       .wb_slot_i (pipe_q[LANE_WB].slot),
       .wb_keep_i (pipe_q[LANE_WB].acc_keep),
@@ -279,14 +304,16 @@ module csh_corr_lane
   );
 
   // NCOs
-  logic        [          31:0] nco_carr_cycles;
-  logic        [     NCO_W-1:0] nco_carr_frac;
-  logic        [    CHIP_W-1:0] nco_chip;
-  logic        [     NCO_W-1:0] nco_code_frac;
-  logic signed [SLEW_REM_W-1:0] nco_slew_rem;
-  logic                         nco_slew_busy;
-  logic                         nco_advance;
-  logic                         nco_wrap;
+  assign nco = '{
+          carr_cycles: nco_carr_cycles,
+          carr_frac: nco_carr_frac,
+          chip: nco_chip,
+          code_frac: nco_code_frac,
+          slew_rem: nco_slew_rem,
+          slew_busy: nco_slew_busy,
+          advance: nco_advance,
+          wrap: nco_wrap
+      };
 
   csh_lane_nco u_nco (
       .clk_i(clk_i),
@@ -390,9 +417,16 @@ module csh_corr_lane
     end
   end
 
-  // stages 4 to 6 carry, stage 7 reads the integration state
+  // stages 4, 5 and 7 carry, stage 6 takes the NCO results, stage 8 reads the integration state
   for (genvar s = 4; s < MiscReadStage; s++) begin : g_carry
-    assign pipe_d[s] = pipe_q[s];
+    if (s == REQ_STAGE) begin : g_nco
+      always_comb begin
+        pipe_d[s] = pipe_q[s];
+        pipe_d[s].nco = nco;
+      end
+    end else begin : g_plain
+      assign pipe_d[s] = pipe_q[s];
+    end
   end
 
   always_comb begin
@@ -400,195 +434,186 @@ module csh_corr_lane
     pipe_d[MiscReadStage].misc = misc_rd[1];
   end
 
-  // stage 8: counter increments
+  // stage 9: counter increments
   always_comb begin
-    pipe_d[8] = pipe_q[8];
-    pipe_d[8].period_count_inc = pipe_q[8].misc.period_count + 32'd1;
-    pipe_d[8].samples_inc = pipe_q[8].misc.samples + DUMP_LEN_W'(1);
-    pipe_d[8].periods_inc = pipe_q[8].misc.periods + PERIODS_W'(1);
-    pipe_d[8].blanked_inc = pipe_q[8].misc.blanked + 32'd1;
-    pipe_d[8].slew_count_inc = pipe_q[8].misc.slew_count
-                             + SLEW_CNT_W'(pipe_q[8].upd.code_slew_apply)
-                             + SLEW_CNT_W'(pipe_q[8].upd.carr_slew_apply);
-    pipe_d[8].gen_inc = pipe_q[8].ctl.gen + GEN_W'(1);
+    pipe_d[IncStage] = pipe_q[IncStage];
+    pipe_d[IncStage].period_count_inc = pipe_q[IncStage].misc.period_count + 32'd1;
+    pipe_d[IncStage].samples_inc = pipe_q[IncStage].misc.samples + DUMP_LEN_W'(1);
+    pipe_d[IncStage].periods_inc = pipe_q[IncStage].misc.periods + PERIODS_W'(1);
+    pipe_d[IncStage].blanked_inc = pipe_q[IncStage].misc.blanked + 32'd1;
+    pipe_d[IncStage].slew_count_inc = pipe_q[IncStage].misc.slew_count
+                             + SLEW_CNT_W'(pipe_q[IncStage].upd.code_slew_apply)
+                             + SLEW_CNT_W'(pipe_q[IncStage].upd.carr_slew_apply);
+    pipe_d[IncStage].gen_inc = pipe_q[IncStage].ctl.gen + GEN_W'(1);
   end
 
-  // stage 9: epochs, dumps, commits and the write-back values
-  pass_t        s9;
-  logic         s9_ran;
-  logic         s9_preroll;
-  logic         s9_commit;
-  logic         s9_int_close;
-  logic         s9_natural;
-  logic         s9_epoch_dump;
-  logic         s9_now_dump;
-  logic         s9_truncated;
-  logic         s9_blank;
-  meas_events_t s9_events;
+  // stage 10: epochs, dumps, commits and the write-back values
+  pass_t        dec;
+  logic         dec_ran;
+  logic         dec_preroll;
+  logic         dec_commit;
+  logic         dec_int_close;
+  logic         dec_natural;
+  logic         dec_epoch_dump;
+  logic         dec_now_dump;
+  logic         dec_truncated;
+  logic         dec_blank;
+  meas_events_t dec_events;
 
-  assign s9 = pipe_q[9];
-  assign s9_ran = s9.running || s9.start_run;
-  assign s9_preroll = s9.start_run || (s9.ctl.state == ChPreroll && !s9.ctl.dnow);
-  assign s9_commit = s9.ctl.arm && s9.running && nco_wrap;
-  assign intctl_take = s9.upd.intctl_ready && nco_wrap;
-  assign s9_int_close = intctl_take && s9.upd.intctl.int_vld && s9.tracking;
-  assign s9_natural = s9.periods_inc >= s9.misc.int_periods;
-  assign s9_epoch_dump = s9.tracking && nco_wrap && (s9_natural || s9_commit || s9_int_close);
-  assign s9_now_dump = s9.ctl.state == ChTracking && s9.ctl.dnow;
-  assign s9_truncated = s9_now_dump || !s9_natural;
-  assign s9_blank = s9_ran && s9.sample_valid && s9.sample_blanked;
+  assign dec = pipe_q[DecideStage];
+  assign dec_ran = dec.running || dec.start_run;
+  assign dec_preroll = dec.start_run || (dec.ctl.state == ChPreroll && !dec.ctl.dnow);
+  assign dec_commit = dec.ctl.arm && dec.running && dec.nco.wrap;
+  assign intctl_take = dec.upd.intctl_ready && dec.nco.wrap;
+  assign dec_int_close = intctl_take && dec.upd.intctl.int_vld && dec.tracking;
+  assign dec_natural = dec.periods_inc >= dec.misc.int_periods;
+  assign dec_epoch_dump = dec.tracking && dec.nco.wrap && (dec_natural || dec_commit || dec_int_close);
+  assign dec_now_dump = dec.ctl.state == ChTracking && dec.ctl.dnow;
+  assign dec_truncated = dec_now_dump || !dec_natural;
+  assign dec_blank = dec_ran && dec.sample_valid && dec.sample_blanked;
 
-  assign s9_events = '{
-          late_start: s9.late_start,
-          slew_active: s9_ran && nco_slew_busy,
-          band_fault: s9_ran && !s9.sample_valid,
-          late_update: s9.upd.late,
-          discarded: s9.upd.discarded
+  assign dec_events = '{
+          late_start: dec.late_start,
+          slew_active: dec_ran && dec.nco.slew_busy,
+          band_fault: dec_ran && !dec.sample_valid,
+          late_update: dec.upd.late,
+          discarded: dec.upd.discarded
       };
 
   always_comb begin
-    pipe_d[9] = s9;
+    pipe_d[DecideStage] = dec;
 
     // control
-    pipe_d[9].wb_state = s9.ctl.state;
-    pipe_d[9].wb_gen = s9.ctl.gen;
-    pipe_d[9].wb_flip = 1'b0;
-    pipe_d[9].wb_arm_clear = 1'b0;
-    pipe_d[9].wb_dnow_clear = 1'b0;
-    if (s9.ctl.dnow) begin
-      pipe_d[9].wb_state = ChIdle;
-      pipe_d[9].wb_arm_clear = 1'b1;
-      pipe_d[9].wb_dnow_clear = 1'b1;
-    end else if (s9.start) begin
-      pipe_d[9].wb_flip = 1'b1;
-      pipe_d[9].wb_arm_clear = 1'b1;
-      pipe_d[9].wb_gen = s9.gen_inc;
-      if (!s9.start_run) begin
-        pipe_d[9].wb_state = ChIdle;
-      end else if (nco_wrap) begin
-        pipe_d[9].wb_state = ChTracking;
+    pipe_d[DecideStage].wb_state = dec.ctl.state;
+    pipe_d[DecideStage].wb_gen = dec.ctl.gen;
+    pipe_d[DecideStage].wb_flip = 1'b0;
+    pipe_d[DecideStage].wb_arm_clear = 1'b0;
+    pipe_d[DecideStage].wb_dnow_clear = 1'b0;
+    if (dec.ctl.dnow) begin
+      pipe_d[DecideStage].wb_state = ChIdle;
+      pipe_d[DecideStage].wb_arm_clear = 1'b1;
+      pipe_d[DecideStage].wb_dnow_clear = 1'b1;
+    end else if (dec.start) begin
+      pipe_d[DecideStage].wb_flip = 1'b1;
+      pipe_d[DecideStage].wb_arm_clear = 1'b1;
+      pipe_d[DecideStage].wb_gen = dec.gen_inc;
+      if (!dec.start_run) begin
+        pipe_d[DecideStage].wb_state = ChIdle;
+      end else if (dec.nco.wrap) begin
+        pipe_d[DecideStage].wb_state = ChTracking;
       end else begin
-        pipe_d[9].wb_state = ChPreroll;
+        pipe_d[DecideStage].wb_state = ChPreroll;
       end
-    end else if (s9.running && nco_wrap) begin
-      if (s9_preroll) begin
-        pipe_d[9].wb_state = ChTracking;
+    end else if (dec.running && dec.nco.wrap) begin
+      if (dec_preroll) begin
+        pipe_d[DecideStage].wb_state = ChTracking;
       end
-      if (s9_commit) begin
-        pipe_d[9].wb_flip = 1'b1;
-        pipe_d[9].wb_arm_clear = 1'b1;
-        pipe_d[9].wb_gen = s9.gen_inc;
-        if (s9.standby.disable_ch) begin
-          pipe_d[9].wb_state = ChIdle;
+      if (dec_commit) begin
+        pipe_d[DecideStage].wb_flip = 1'b1;
+        pipe_d[DecideStage].wb_arm_clear = 1'b1;
+        pipe_d[DecideStage].wb_gen = dec.gen_inc;
+        if (dec.standby.disable_ch) begin
+          pipe_d[DecideStage].wb_state = ChIdle;
         end
       end
     end
 
     // NCO state
-    pipe_d[9].wb_carr = '{
-        carr_cycles: nco_carr_cycles,
-        carr_frac: nco_carr_frac,
-        carr_freq: s9.carr_freq,
-        code_freq: s9.code_freq
+    pipe_d[DecideStage].wb_carr = '{
+        carr_cycles: dec.nco.carr_cycles,
+        carr_frac: dec.nco.carr_frac,
+        carr_freq: dec.carr_freq,
+        code_freq: dec.code_freq
     };
-    if (s9_commit && s9.standby.load_freq) begin
-      pipe_d[9].wb_carr.carr_freq = s9.standby.carr_freq;
-      pipe_d[9].wb_carr.code_freq = s9.standby.code_freq;
+    if (dec_commit && dec.standby.load_freq) begin
+      pipe_d[DecideStage].wb_carr.carr_freq = dec.standby.carr_freq;
+      pipe_d[DecideStage].wb_carr.code_freq = dec.standby.code_freq;
     end
 
-    pipe_d[9].wb_code.chip = nco_chip;
-    pipe_d[9].wb_code.code_frac = nco_code_frac;
-    pipe_d[9].wb_code.slew_rem = nco_slew_rem;
-    pipe_d[9].wb_code.step = '0;
-    if (pipe_d[9].wb_state == ChTracking) begin
-      pipe_d[9].wb_code.step = '{
-          advance: nco_advance,
-          epoch: nco_wrap,
-          start: nco_wrap && s9_preroll,
-          reseed: s9_commit
-      };
-    end
+    pipe_d[DecideStage].wb_code.chip = dec.nco.chip;
+    pipe_d[DecideStage].wb_code.code_frac = dec.nco.code_frac;
+    pipe_d[DecideStage].wb_code.slew_rem = dec.nco.slew_rem;
 
     // dump
-    pipe_d[9].dump = s9_epoch_dump || s9_now_dump;
-    pipe_d[9].acc_keep = s9.tracking && !pipe_d[9].dump;
-    pipe_d[9].dump_head = '{
-        chan: LaneBase + chan_t'(s9.slot),
-        gen: s9.ctl.gen,
-        index: s9_now_dump ? s9.index : s9.next_index,
-        samples: s9.tracking ? s9.samples_inc : s9.misc.samples,
+    pipe_d[DecideStage].dump = dec_epoch_dump || dec_now_dump;
+    pipe_d[DecideStage].acc_keep = dec.tracking && !pipe_d[DecideStage].dump;
+    pipe_d[DecideStage].dump_head = '{
+        chan: LaneBase + chan_t'(dec.slot),
+        gen: dec.ctl.gen,
+        index: dec_now_dump ? dec.index : dec.next_index,
+        samples: dec.tracking ? dec.samples_inc : dec.misc.samples,
         flags: '{
-            reseed: s9.misc.reseed,
-            slew: s9.misc.slew || (s9.tracking && nco_slew_busy),
-            first: s9.misc.first,
-            invalid: s9.misc.invalid || (s9.tracking && !s9.sample_valid),
-            truncated: s9_truncated
+            reseed: dec.misc.reseed,
+            slew: dec.misc.slew || (dec.tracking && dec.nco.slew_busy),
+            first: dec.misc.first,
+            invalid: dec.misc.invalid || (dec.tracking && !dec.sample_valid),
+            truncated: dec_truncated
         },
-        period_count: s9_now_dump ? s9.misc.period_count : s9.period_count_inc,
-        carr_freq: s9.carr_freq,
-        code_freq: s9.code_freq
+        period_count: dec_now_dump ? dec.misc.period_count : dec.period_count_inc,
+        carr_freq: dec.carr_freq,
+        code_freq: dec.code_freq
     };
 
     // integration, loop and measurement state
-    pipe_d[9].wb_misc = s9.misc;
-    if (s9.tracking) begin
-      pipe_d[9].wb_misc.samples = s9.samples_inc;
-      pipe_d[9].wb_misc.invalid = s9.misc.invalid || !s9.sample_valid;
-      pipe_d[9].wb_misc.slew = s9.misc.slew || nco_slew_busy;
-      if (nco_wrap) begin
-        pipe_d[9].wb_misc.period_count = s9.period_count_inc;
-        pipe_d[9].wb_misc.periods = s9.periods_inc;
+    pipe_d[DecideStage].wb_misc = dec.misc;
+    if (dec.tracking) begin
+      pipe_d[DecideStage].wb_misc.samples = dec.samples_inc;
+      pipe_d[DecideStage].wb_misc.invalid = dec.misc.invalid || !dec.sample_valid;
+      pipe_d[DecideStage].wb_misc.slew = dec.misc.slew || dec.nco.slew_busy;
+      if (dec.nco.wrap) begin
+        pipe_d[DecideStage].wb_misc.period_count = dec.period_count_inc;
+        pipe_d[DecideStage].wb_misc.periods = dec.periods_inc;
       end
     end
-    if (s9.start_run) begin
-      pipe_d[9].wb_misc.int_periods = PERIODS_W'(1);
-      pipe_d[9].wb_misc.reseed_gen = s9.gen_inc;
-      pipe_d[9].wb_misc.reseed = 1'b1;
+    if (dec.start_run) begin
+      pipe_d[DecideStage].wb_misc.int_periods = PERIODS_W'(1);
+      pipe_d[DecideStage].wb_misc.reseed_gen = dec.gen_inc;
+      pipe_d[DecideStage].wb_misc.reseed = 1'b1;
     end
-    if (s9_preroll && nco_wrap) begin
-      pipe_d[9].wb_misc.period_count = '0;
-      pipe_d[9].wb_misc.periods = '0;
-      pipe_d[9].wb_misc.samples = '0;
-      pipe_d[9].wb_misc.invalid = 1'b0;
-      pipe_d[9].wb_misc.slew = 1'b0;
-      pipe_d[9].wb_misc.first = 1'b1;
+    if (dec_preroll && dec.nco.wrap) begin
+      pipe_d[DecideStage].wb_misc.period_count = '0;
+      pipe_d[DecideStage].wb_misc.periods = '0;
+      pipe_d[DecideStage].wb_misc.samples = '0;
+      pipe_d[DecideStage].wb_misc.invalid = 1'b0;
+      pipe_d[DecideStage].wb_misc.slew = 1'b0;
+      pipe_d[DecideStage].wb_misc.first = 1'b1;
     end
-    if (pipe_d[9].dump) begin
-      pipe_d[9].wb_misc.periods = '0;
-      pipe_d[9].wb_misc.samples = '0;
-      pipe_d[9].wb_misc.invalid = 1'b0;
-      pipe_d[9].wb_misc.slew = 1'b0;
-      pipe_d[9].wb_misc.first = 1'b0;
-      if (!s9_truncated) begin
-        pipe_d[9].wb_misc.reseed = 1'b0;
+    if (pipe_d[DecideStage].dump) begin
+      pipe_d[DecideStage].wb_misc.periods = '0;
+      pipe_d[DecideStage].wb_misc.samples = '0;
+      pipe_d[DecideStage].wb_misc.invalid = 1'b0;
+      pipe_d[DecideStage].wb_misc.slew = 1'b0;
+      pipe_d[DecideStage].wb_misc.first = 1'b0;
+      if (!dec_truncated) begin
+        pipe_d[DecideStage].wb_misc.reseed = 1'b0;
       end
     end
-    if (s9_commit && (s9.standby.load_freq || s9.standby.loop_reset)) begin
-      pipe_d[9].wb_misc.reseed_gen = s9.gen_inc;
-      pipe_d[9].wb_misc.reseed = 1'b1;
+    if (dec_commit && (dec.standby.load_freq || dec.standby.loop_reset)) begin
+      pipe_d[DecideStage].wb_misc.reseed_gen = dec.gen_inc;
+      pipe_d[DecideStage].wb_misc.reseed = 1'b1;
     end
-    if (intctl_take && s9.upd.intctl.int_vld) begin
-      pipe_d[9].wb_misc.int_periods = s9.upd.intctl.int_periods;
+    if (intctl_take && dec.upd.intctl.int_vld) begin
+      pipe_d[DecideStage].wb_misc.int_periods = dec.upd.intctl.int_periods;
     end
-    if (intctl_take && s9.upd.intctl.sec_vld) begin
-      pipe_d[9].wb_misc.sec_index = s9.upd.intctl.sec_index;
+    if (intctl_take && dec.upd.intctl.sec_vld) begin
+      pipe_d[DecideStage].wb_misc.sec_index = dec.upd.intctl.sec_index;
     end
-    if (s9.upd.status_apply && s9.upd.status.cn0_vld) begin
-      pipe_d[9].wb_misc.cn0 = s9.upd.status.cn0;
+    if (dec.upd.status_apply && dec.upd.status.cn0_vld) begin
+      pipe_d[DecideStage].wb_misc.cn0 = dec.upd.status.cn0;
     end
-    if (s9.upd.status_apply && s9.upd.status.lock_vld) begin
-      pipe_d[9].wb_misc.lock = s9.upd.status.lock;
+    if (dec.upd.status_apply && dec.upd.status.lock_vld) begin
+      pipe_d[DecideStage].wb_misc.lock = dec.upd.status.lock;
     end
-    pipe_d[9].wb_misc.slew_count = s9.slew_count_inc;
+    pipe_d[DecideStage].wb_misc.slew_count = dec.slew_count_inc;
 
     // measurement counters restart at a latched epoch, with this pass's sample
-    pipe_d[9].events = s9_events;
-    if (s9.meas) begin
-      pipe_d[9].wb_misc.blanked = 32'(s9_blank);
-      pipe_d[9].wb_misc.events  = s9_events;
+    pipe_d[DecideStage].events = dec_events;
+    if (dec.meas) begin
+      pipe_d[DecideStage].wb_misc.blanked = 32'(dec_blank);
+      pipe_d[DecideStage].wb_misc.events  = dec_events;
     end else begin
-      pipe_d[9].wb_misc.blanked = s9_blank ? s9.blanked_inc : s9.misc.blanked;
-      pipe_d[9].wb_misc.events  = s9.misc.events | s9_events;
+      pipe_d[DecideStage].wb_misc.blanked = dec_blank ? dec.blanked_inc : dec.misc.blanked;
+      pipe_d[DecideStage].wb_misc.events  = dec.misc.events | dec_events;
     end
   end
 
@@ -683,15 +708,29 @@ module csh_corr_lane
   `CSH_ASSERT(RoundAdvances, pipe_q[1].valid |-> round_i.slot == ($past(round_i.slot)
                              == slot_t'(SLOTS - 1) ? '0 : $past(round_i.slot) + 1'b1), clk_i,
               rst_ni)
-  `CSH_ASSERT(WriteBackSlot, pipe_q[LANE_WB].valid |-> pipe_q[LANE_WB].slot == $past(round_i.slot,
-                                                                                     LANE_WB),
-              clk_i, rst_ni)
+`ifdef CSH_SVA_ON
+  slot_t [LANE_WB-1:0] sva_head_slot_q;
+
+  always_ff @(posedge clk_i) begin
+    sva_head_slot_q <= {sva_head_slot_q[LANE_WB-2:0], round_i.slot};
+  end
+
+  `CSH_ASSERT(WriteBackSlot,
+              pipe_q[LANE_WB].valid |-> pipe_q[LANE_WB].slot == sva_head_slot_q[LANE_WB-1], clk_i,
+              rst_ni)
+`else
+  // the response slot and valid are only checked
+  logic unused_codegen_rsp;
+  assign unused_codegen_rsp = ^{codegen_rsp_valid, codegen_rsp.slot};
+`endif
   for (genvar s = 1; s <= LANE_WB; s++) begin : g_no_bypass
     `CSH_ASSERT_NEVER(HeadSlotInFlight, pipe_q[s].valid && pipe_q[s].slot == round_i.slot, clk_i,
                       rst_ni)
   end
-  `CSH_ASSERT(CodegenResponseSlot,
-              pipe_q[RSP_STAGE].valid |-> codegen_rsp.slot == pipe_q[RSP_STAGE].slot, clk_i, rst_ni)
+  `CSH_ASSERT(
+      CodegenResponseSlot,
+      pipe_q[RSP_STAGE].valid |-> codegen_rsp_valid && codegen_rsp.slot == pipe_q[RSP_STAGE].slot,
+      clk_i, rst_ni)
 
   // commit atomicity: a flip is written back only by the pass that read the arm bit
   `CSH_ASSERT_NEVER(

@@ -3,10 +3,10 @@ package csh_corr_lane_pkg;
   import csh_pkg::*;
 
   // pipeline depth: a pass is read in cycle 0 and written back in cycle LANE_WB
-  localparam int unsigned LANE_WB = 10;
+  localparam int unsigned LANE_WB = 11;
 
-  // stage in which the code generator request is presented
-  localparam int unsigned REQ_STAGE = 1;
+  // the code generator request carries the code advance of the pass, known in stage 6
+  localparam int unsigned REQ_STAGE = 6;
   localparam int unsigned RSP_STAGE = REQ_STAGE + CODEGEN_LAT;
 
   // code slew remainder, signed, in units of 2^-32 chip
@@ -55,14 +55,6 @@ package csh_corr_lane_pkg;
     logic        dnow;
   } slot_ctl_t;
 
-  // code generator step flags for the slot's next request
-  typedef struct packed {
-    logic advance;
-    logic epoch;
-    logic start;
-    logic reseed;
-  } code_step_t;
-
   // live NCO state
   typedef struct packed {
     logic [31:0]      carr_cycles;
@@ -75,8 +67,19 @@ package csh_corr_lane_pkg;
     logic [CHIP_W-1:0]            chip;
     logic [NCO_W-1:0]             code_frac;
     logic signed [SLEW_REM_W-1:0] slew_rem;
-    code_step_t                   step;
   } code_state_t;
+
+  // NCO results of a pass
+  typedef struct packed {
+    logic [31:0]                  carr_cycles;
+    logic [NCO_W-1:0]             carr_frac;
+    logic [CHIP_W-1:0]            chip;
+    logic [NCO_W-1:0]             code_frac;
+    logic signed [SLEW_REM_W-1:0] slew_rem;
+    logic                         slew_busy;
+    logic                         advance;
+    logic                         wrap;
+  } nco_out_t;
 
   typedef struct packed {
     logic late_start;

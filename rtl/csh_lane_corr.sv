@@ -14,13 +14,13 @@ module csh_lane_corr
     // stage 3
     input logic acc_en_i,
 
-    // stage 4, from the code generator
+    // stage 9, from the code generator
     input tap_val_t [TAPS-1:0] taps_i,
 
-    // stage 9
+    // stage 10
     input slot_t acc_slot_i,
 
-    // stage 10, write-back
+    // stage 11, write-back
     input  logic                 wb_valid_i,
     input  slot_t                wb_slot_i,
     input  logic                 wb_keep_i,
@@ -112,25 +112,53 @@ module csh_lane_corr
     end
   end
 
-  // tap products, held until the sums are read
-  localparam int unsigned ProdStages = 5;
+  // wiped-off sample, held until the taps arrive
+  localparam int unsigned WipeStages = 5;
 
   typedef struct packed {
     wipe_t i;
     wipe_t q;
   } prod_t;
 
-  prod_t [TAPS-1:0] s5_prod;
-  prod_t [ProdStages-1:0][TAPS-1:0] prod_q;
+  prod_t [WipeStages-1:0] wipe_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wipe_q <= '0;
+    end else begin
+      wipe_q[0] <= '{i: s4_iw_q, q: s4_qw_q};
+      for (int s = 1; s < WipeStages; s++) begin
+        wipe_q[s] <= wipe_q[s-1];
+      end
+    end
+  end
+
+  // tap products
+  prod_t            wipe;
+  prod_t [TAPS-1:0] prod;
+  prod_t [TAPS-1:0] prod_q;
+
+  assign wipe = wipe_q[WipeStages-1];
+
+  // taps of a pass that does not accumulate are never looked at
+  logic [WipeStages:0] use_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      use_q <= '0;
+    end else begin
+      use_q <= {use_q[WipeStages-1:0], acc_en_i};
+    end
+  end
 
   for (genvar k = 0; k < TAPS; k++) begin : g_tap
     always_comb begin
-      if (!taps_i[k].on) begin
-        s5_prod[k] = '0;
+      if (!use_q[WipeStages] || !taps_i[k].on) begin
+        prod[k] = '0;
       end else if (taps_i[k].neg) begin
-        s5_prod[k] = '{i: -s4_iw_q, q: -s4_qw_q};
+        prod[k] = '{i: -wipe.i, q: -wipe.q};
       end else begin
-        s5_prod[k] = '{i: s4_iw_q, q: s4_qw_q};
+        prod[k] = wipe;
       end
     end
   end
@@ -139,10 +167,7 @@ module csh_lane_corr
     if (!rst_ni) begin
       prod_q <= '0;
     end else begin
-      prod_q[0] <= s5_prod;
-      for (int s = 1; s < ProdStages; s++) begin
-        prod_q[s] <= prod_q[s-1];
-      end
+      prod_q <= prod;
     end
   end
 
@@ -190,13 +215,13 @@ module csh_lane_corr
       sum_o <= '0;
     end else begin
       for (int k = 0; k < TAPS; k++) begin
-        sum_o[k].i <= acc_i_rd[k] + widen(prod_q[ProdStages-1][k].i);
-        sum_o[k].q <= acc_q_rd[k] + widen(prod_q[ProdStages-1][k].q);
+        sum_o[k].i <= acc_i_rd[k] + widen(prod_q[k].i);
+        sum_o[k].q <= acc_q_rd[k] + widen(prod_q[k].q);
       end
     end
   end
 
-  `CSH_ASSERT_KNOWN(TapsKnown, taps_i, clk_i, rst_ni)
+  `CSH_ASSERT(TapsKnown, use_q[WipeStages] |-> !$isunknown(taps_i), clk_i, rst_ni)
   `CSH_ASSERT(WipeoffInRange,
               s4_iw_q >= -210 && s4_iw_q <= 210 && s4_qw_q >= -210 && s4_qw_q <= 210, clk_i, rst_ni)
 

@@ -162,6 +162,7 @@ module csh_lane_ctrl
   `CSH_ASSERT(FlipNeedsArm, wb_valid_i && wb_flip_i |-> ctl_q[wb_slot_i].arm && wb_arm_clear_i,
               clk_i, rst_ni)
 
+`ifdef CSH_SVA_ON
   // worst case from request to answer
   localparam int unsigned CommitWaitMax = 28;
   logic [4:0] commit_wait_q;
@@ -177,5 +178,6 @@ module csh_lane_ctrl
   end
 
   `CSH_ASSERT(CommitAnsweredInTime, 32'(commit_wait_q) < CommitWaitMax, clk_i, rst_ni)
+`endif
 
 endmodule

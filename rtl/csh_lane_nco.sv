@@ -22,7 +22,7 @@ module csh_lane_nco
     input logic        [          31:0] code_slew_i,
     input logic        [    CHIP_W-1:0] len_m1_i,
 
-    // stage 9 of the pass
+    // stage 6 of the pass
     output logic        [          31:0] carr_cycles_o,
     output logic        [     NCO_W-1:0] carr_frac_o,
     output logic        [    CHIP_W-1:0] chip_o,
@@ -33,141 +33,162 @@ module csh_lane_nco
     output logic                         wrap_o
 );
 
-  localparam logic [SLEW_REM_W-1:0] ExtraMax = SLEW_REM_W'(1) << SLEW_EXTRA_MAX_LOG2;
+  localparam logic signed [SLEW_REM_W-1:0] ExtraMax = SLEW_REM_W'(1) << SLEW_EXTRA_MAX_LOG2;
 
-  typedef struct packed {
-    logic                         hold;
-    logic [31:0]                  carr_cycles;
-    logic [NCO_W-1:0]             carr_frac;
-    logic [NCO_W:0]               carr_inc;
-    logic                         carr_carry;
-    logic [CHIP_W-1:0]            chip;
-    logic                         last_chip;
-    logic [NCO_W-1:0]             code_frac;
-    logic [NCO_W-1:0]             code_freq;
-    logic signed [SLEW_REM_W-1:0] slew_rem;
-    logic                         rem_pos;
-    logic                         rem_neg;
-    logic [NCO_W-1:0]             extra;
-    logic [SLEW_REM_W-1:0]        rem_mag;
-    logic [NCO_W-1:0]             reduce;
-    logic [NCO_W-1:0]             step;
-    logic                         code_carry;
-    logic                         wrap;
-  } nco_pipe_t;
+  // carrier increment, slew remainder and the next chip index
+  logic                         s4_hold_q;
+  logic        [          31:0] s4_carr_cycles_q;
+  logic        [     NCO_W-1:0] s4_carr_frac_q;
+  logic        [       NCO_W:0] s4_carr_inc_q;
+  logic        [    CHIP_W-1:0] s4_chip_q;
+  logic        [    CHIP_W-1:0] s4_chip_next_q;
+  logic                         s4_last_q;
+  logic        [     NCO_W-1:0] s4_code_frac_q;
+  logic        [     NCO_W-1:0] s4_code_freq_q;
+  logic signed [SLEW_REM_W-1:0] s4_rem_q;
 
-  nco_pipe_t s4_d, s4_q;
-  nco_pipe_t s5_d, s5_q;
-  nco_pipe_t s6_d, s6_q;
-  nco_pipe_t s7_d, s7_q;
-  nco_pipe_t s8_d, s8_q;
-  nco_pipe_t s9_d, s9_q;
+  logic        [       NCO_W:0] s3_carr_inc;
+  logic signed [SLEW_REM_W-1:0] s3_rem;
 
-  // carrier increment and slew remainder
   always_comb begin
-    s4_d = '0;
-    s4_d.hold = hold_i;
-    s4_d.carr_cycles = carr_cycles_i;
-    s4_d.carr_frac = carr_frac_i;
-    s4_d.chip = chip_i;
-    s4_d.last_chip = chip_i == len_m1_i;
-    s4_d.code_frac = code_frac_i;
-    s4_d.code_freq = code_freq_i;
-    s4_d.slew_rem = slew_rem_i;
+    s3_carr_inc = '0;
+    s3_rem = slew_rem_i;
     if (!hold_i) begin
-      s4_d.carr_inc = {carr_freq_i[NCO_W-1], carr_freq_i};
+      s3_carr_inc = {carr_freq_i[NCO_W-1], carr_freq_i};
       if (carr_slew_apply_i) begin
-        s4_d.carr_inc = {carr_freq_i[NCO_W-1], carr_freq_i} + {carr_slew_i[31], carr_slew_i};
+        s3_carr_inc = {carr_freq_i[NCO_W-1], carr_freq_i} + {carr_slew_i[31], carr_slew_i};
       end
       if (code_slew_apply_i) begin
-        s4_d.slew_rem = slew_rem_i + {code_slew_i, 8'd0};
+        s3_rem = slew_rem_i + {code_slew_i, 8'd0};
       end
-    end
-  end
-
-  // carrier fraction, slew limits
-  always_comb begin
-    s5_d = s4_q;
-    {s5_d.carr_carry, s5_d.carr_frac} = {1'b0, s4_q.carr_frac} + {1'b0, s4_q.carr_inc[NCO_W-1:0]};
-    s5_d.rem_neg = s4_q.slew_rem < 0;
-    s5_d.rem_pos = s4_q.slew_rem > 0;
-    s5_d.rem_mag = SLEW_REM_W'(-s4_q.slew_rem);
-    if (SLEW_REM_W'(s4_q.slew_rem) >= ExtraMax) begin
-      s5_d.extra = NCO_W'(ExtraMax);
-    end else begin
-      s5_d.extra = NCO_W'(s4_q.slew_rem);
-    end
-  end
-
-  // carrier cycles, backward slew limit
-  always_comb begin
-    s6_d = s5_q;
-    s6_d.carr_cycles = s5_q.carr_cycles + {NCO_W{s5_q.carr_inc[NCO_W]}} + NCO_W'(s5_q.carr_carry);
-    if (s5_q.rem_mag[SLEW_REM_W-1:NCO_W] != '0 || s5_q.rem_mag[NCO_W-1:0] > s5_q.code_freq) begin
-      s6_d.reduce = s5_q.code_freq;
-    end else begin
-      s6_d.reduce = s5_q.rem_mag[NCO_W-1:0];
-    end
-  end
-
-  // code step and remainder
-  always_comb begin
-    s7_d = s6_q;
-    s7_d.step = s6_q.hold ? '0 : s6_q.code_freq;
-    if (!s6_q.hold && s6_q.rem_pos) begin
-      s7_d.step = s6_q.code_freq + s6_q.extra;
-      s7_d.slew_rem = s6_q.slew_rem - SLEW_REM_W'(s6_q.extra);
-    end else if (!s6_q.hold && s6_q.rem_neg) begin
-      s7_d.step = s6_q.code_freq - s6_q.reduce;
-      s7_d.slew_rem = s6_q.slew_rem + SLEW_REM_W'(s6_q.reduce);
-    end
-  end
-
-  // code fraction
-  always_comb begin
-    s8_d = s7_q;
-    {s8_d.code_carry, s8_d.code_frac} = {1'b0, s7_q.code_frac} + {1'b0, s7_q.step};
-  end
-
-  // chip and epoch
-  always_comb begin
-    s9_d = s8_q;
-    s9_d.wrap = s8_q.code_carry && s8_q.last_chip;
-    if (s8_q.code_carry) begin
-      s9_d.chip = s8_q.last_chip ? '0 : s8_q.chip + CHIP_W'(1);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s4_q <= '0;
-      s5_q <= '0;
-      s6_q <= '0;
-      s7_q <= '0;
-      s8_q <= '0;
-      s9_q <= '0;
+      s4_hold_q <= 1'b1;
+      s4_carr_cycles_q <= '0;
+      s4_carr_frac_q <= '0;
+      s4_carr_inc_q <= '0;
+      s4_chip_q <= '0;
+      s4_chip_next_q <= '0;
+      s4_last_q <= 1'b0;
+      s4_code_frac_q <= '0;
+      s4_code_freq_q <= '0;
+      s4_rem_q <= '0;
     end else begin
-      s4_q <= s4_d;
-      s5_q <= s5_d;
-      s6_q <= s6_d;
-      s7_q <= s7_d;
-      s8_q <= s8_d;
-      s9_q <= s9_d;
+      s4_hold_q <= hold_i;
+      s4_carr_cycles_q <= carr_cycles_i;
+      s4_carr_frac_q <= carr_frac_i;
+      s4_carr_inc_q <= s3_carr_inc;
+      s4_chip_q <= chip_i;
+      s4_chip_next_q <= chip_i == len_m1_i ? '0 : chip_i + CHIP_W'(1);
+      s4_last_q <= chip_i == len_m1_i;
+      s4_code_frac_q <= code_frac_i;
+      s4_code_freq_q <= code_freq_i;
+      s4_rem_q <= s3_rem;
     end
   end
 
-  assign carr_cycles_o = s9_q.carr_cycles;
-  assign carr_frac_o = s9_q.carr_frac;
-  assign chip_o = s9_q.chip;
-  assign code_frac_o = s9_q.code_frac;
-  assign slew_rem_o = s9_q.slew_rem;
-  assign slew_busy_o = !s9_q.hold && (s9_q.rem_pos || s9_q.rem_neg);
-  assign advance_o = s9_q.code_carry;
-  assign wrap_o = s9_q.wrap;
+  // code step
+  // A backward slew takes min(-rem, code_freq) from the step, which is max(code_freq + rem, 0),
+  // so one add gives both the step and the new remainder.
+  logic signed [SLEW_REM_W-1:0] s4_back;
+  logic        [     NCO_W-1:0] s4_extra;
+  logic        [     NCO_W-1:0] s4_step;
+  logic signed [SLEW_REM_W-1:0] s4_rem_next;
+  logic        [       NCO_W:0] s4_carr_low;
+
+  assign s4_back = s4_rem_q + SLEW_REM_W'(s4_code_freq_q);
+  assign s4_extra = s4_rem_q >= ExtraMax ? NCO_W'(ExtraMax) : NCO_W'(s4_rem_q);
+  assign s4_carr_low = {1'b0, s4_carr_frac_q} + {1'b0, s4_carr_inc_q[NCO_W-1:0]};
+
+  always_comb begin
+    if (s4_hold_q) begin
+      s4_step = '0;
+      s4_rem_next = s4_rem_q;
+    end else if (s4_rem_q > 0) begin
+      s4_step = s4_code_freq_q + s4_extra;
+      s4_rem_next = s4_rem_q - SLEW_REM_W'(s4_extra);
+    end else if (s4_rem_q < 0) begin
+      s4_step = s4_back[SLEW_REM_W-1] ? '0 : NCO_W'(s4_back);
+      s4_rem_next = s4_back[SLEW_REM_W-1] ? s4_back : '0;
+    end else begin
+      s4_step = s4_code_freq_q;
+      s4_rem_next = '0;
+    end
+  end
+
+  logic        [          31:0] s5_carr_cycles_q;
+  logic                         s5_carr_sign_q;
+  logic                         s5_carr_carry_q;
+  logic        [     NCO_W-1:0] s5_carr_frac_q;
+  logic        [    CHIP_W-1:0] s5_chip_q;
+  logic        [    CHIP_W-1:0] s5_chip_next_q;
+  logic                         s5_last_q;
+  logic        [     NCO_W-1:0] s5_code_frac_q;
+  logic        [     NCO_W-1:0] s5_step_q;
+  logic signed [SLEW_REM_W-1:0] s5_rem_q;
+  logic                         s5_busy_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s5_carr_cycles_q <= '0;
+      s5_carr_sign_q <= 1'b0;
+      s5_carr_carry_q <= 1'b0;
+      s5_carr_frac_q <= '0;
+      s5_chip_q <= '0;
+      s5_chip_next_q <= '0;
+      s5_last_q <= 1'b0;
+      s5_code_frac_q <= '0;
+      s5_step_q <= '0;
+      s5_rem_q <= '0;
+      s5_busy_q <= 1'b0;
+    end else begin
+      s5_carr_cycles_q <= s4_carr_cycles_q;
+      s5_carr_sign_q <= s4_carr_inc_q[NCO_W];
+      s5_carr_carry_q <= s4_carr_low[NCO_W];
+      s5_carr_frac_q <= s4_carr_low[NCO_W-1:0];
+      s5_chip_q <= s4_chip_q;
+      s5_chip_next_q <= s4_chip_next_q;
+      s5_last_q <= s4_last_q;
+      s5_code_frac_q <= s4_code_frac_q;
+      s5_step_q <= s4_step;
+      s5_rem_q <= s4_rem_next;
+      s5_busy_q <= !s4_hold_q && s4_rem_q != '0;
+    end
+  end
+
+  // code fraction, chip and carrier cycles
+  logic [NCO_W:0] s5_code_sum;
+
+  assign s5_code_sum = {1'b0, s5_code_frac_q} + {1'b0, s5_step_q};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      carr_cycles_o <= '0;
+      carr_frac_o <= '0;
+      chip_o <= '0;
+      code_frac_o <= '0;
+      slew_rem_o <= '0;
+      slew_busy_o <= 1'b0;
+      advance_o <= 1'b0;
+      wrap_o <= 1'b0;
+    end else begin
+      carr_cycles_o <= s5_carr_cycles_q + {NCO_W{s5_carr_sign_q}} + NCO_W'(s5_carr_carry_q);
+      carr_frac_o <= s5_carr_frac_q;
+      chip_o <= s5_code_sum[NCO_W] ? s5_chip_next_q : s5_chip_q;
+      code_frac_o <= s5_code_sum[NCO_W-1:0];
+      slew_rem_o <= s5_rem_q;
+      slew_busy_o <= s5_busy_q;
+      advance_o <= s5_code_sum[NCO_W];
+      wrap_o <= s5_code_sum[NCO_W] && s5_last_q;
+    end
+  end
 
   // the step never carries past one chip
-  `CSH_ASSERT_NEVER(StepOverflow, !s6_q.hold && s6_q.rem_pos && s7_d.step < s6_q.code_freq, clk_i,
+  `CSH_ASSERT_NEVER(StepOverflow, !s4_hold_q && s4_rem_q > 0 && s4_step < s4_code_freq_q, clk_i,
                     rst_ni)
-  `CSH_ASSERT(HoldNoAdvance, s9_q.hold |-> !s9_q.code_carry && s9_q.carr_inc == '0, clk_i, rst_ni)
+  `CSH_ASSERT(HoldNoAdvance, s4_hold_q |-> s4_step == '0 && s4_carr_inc_q == '0, clk_i, rst_ni)
 
 endmodule

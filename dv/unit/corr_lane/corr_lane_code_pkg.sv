@@ -1,4 +1,4 @@
-// code sequences of a bank, shared by the reference model and the stand-in generator
+// code sequences of a bank, for the reference model
 package corr_lane_code_pkg;
 
   import csh_pkg::*;
@@ -37,7 +37,8 @@ package corr_lane_code_pkg;
     a = cfg.lfsr[0].init0;
     b = cfg.lfsr[1].init0;
     for (int unsigned k = 0; k < len; k++) begin
-      if (cfg.seg_en && k == cfg.seg_chip) begin
+      // chip 0 always takes the first initial states, even when seg_chip is 0
+      if (cfg.seg_en && k == cfg.seg_chip && k != 0) begin
         a = cfg.lfsr[0].init1;
         b = cfg.lfsr[1].init1;
       end

@@ -10,8 +10,8 @@ rtl/csh_lane_nco.sv
 rtl/csh_lane_corr.sv
 rtl/csh_lane_meas.sv
 rtl/csh_lane_dump_fifo.sv
+rtl/csh_code_gen.sv
 rtl/csh_corr_lane.sv
 dv/unit/corr_lane/corr_lane_code_pkg.sv
-dv/unit/corr_lane/csh_code_gen_standin.sv
 dv/unit/corr_lane/corr_lane_model_pkg.sv
 dv/unit/corr_lane/tb_corr_lane.sv
