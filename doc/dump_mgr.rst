@@ -37,7 +37,8 @@ upd_ready_i             in     logic            The update arbiter takes the rec
 irq_prompt_dropped_o    out    logic            One-cycle pulse for every prompt record dropped
 ======================  =====  ===============  ===================================================
 
-A lane must hold its dump stable until it is taken. The lock unit sees every
+A lane must hold its dump stable until it is taken. Nothing is taken from a
+lane in reset or in the first cycle after it. The lock unit sees every
 dump that the loop engine takes, so ``dump_ready_i`` alone decides the flow.
 
 Collection
@@ -155,3 +156,5 @@ against its own model of the lanes and of the posting rule above
   them.
 * Register reset values, masks, refused ``INTCFG`` writes, read-only
   registers, unaligned and unused offsets.
+* A core reset in the middle of a burst: no handshake while it lasts, a
+  register read in the first cycle after it, then a full burst again.

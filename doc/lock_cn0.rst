@@ -34,7 +34,8 @@ upd_ready_i            in     logic           The update arbiter takes the recor
 irq_lock_change_o      out    logic           One-cycle pulse when a channel's lock flags change
 =====================  =====  ==============  ==================================================
 
-``dump_ready_o`` is tied to 1 and the unit never stalls. Two dumps of one
+``dump_ready_o`` is tied to 1, in reset as well, and the unit never stalls.
+The loop engine, which decides the flow, takes no dump in reset. Two dumps of one
 channel must be at least five cycles apart. This always holds, because a code
 period lasts at least two samples (28 cycles), and an assertion checks it.
 
@@ -252,12 +253,12 @@ is taken over 84 channels of 1 ms dumps (40,920 samples).
 ==========  ==========  ==========  ===========  ===========  ========
 True C/N0   Window      Windows     Mean         Bias         Spread
 ==========  ==========  ==========  ===========  ===========  ========
-30 dB-Hz    32 dumps    672         29.88 dB-Hz  -0.12 dB     2.19 dB
-35 dB-Hz    32 dumps    672         35.10 dB-Hz  +0.10 dB     1.36 dB
-40 dB-Hz    32 dumps    672         40.14 dB-Hz  +0.14 dB     1.23 dB
-45 dB-Hz    32 dumps    672         45.06 dB-Hz  +0.06 dB     1.10 dB
-50 dB-Hz    32 dumps    672         50.10 dB-Hz  +0.10 dB     1.10 dB
-30 dB-Hz    128 dumps   168         29.90 dB-Hz  -0.10 dB     0.86 dB
+30 dB-Hz    32 dumps    672         29.86 dB-Hz  -0.14 dB     2.18 dB
+35 dB-Hz    32 dumps    672         35.15 dB-Hz  +0.15 dB     1.43 dB
+40 dB-Hz    32 dumps    672         40.22 dB-Hz  +0.22 dB     1.27 dB
+45 dB-Hz    32 dumps    672         45.13 dB-Hz  +0.13 dB     1.20 dB
+50 dB-Hz    32 dumps    672         50.09 dB-Hz  +0.09 dB     1.05 dB
+30 dB-Hz    128 dumps   168         30.01 dB-Hz  +0.01 dB     1.16 dB
 ==========  ==========  ==========  ===========  ===========  ========
 
 The spread is the standard deviation of the window estimates. It is set by
@@ -277,7 +278,9 @@ formula with the simulator's real arithmetic and shares no code with the RTL.
 The comparison runs over 14 phases of random dumps, with windows of 1 to 128
 dumps, random thresholds and lock counts, skipped and restart dumps, saturated
 and near-zero prompts, sample counts from 1 to 1,048,575, and update
-backpressure (ready 70% of the time). The testbench then checks the lock flags
+backpressure (ready 70% of the time). A core reset in the middle of a burst
+is followed by a register read in the first cycle after it and by more random
+dumps, with the model started over. The testbench then checks the lock flags
 of all 84 channels:
 
 =================================================  ============================
@@ -293,7 +296,7 @@ Noise only, 12 windows                             all 0
 Known issues
 ------------
 
-* C/N0 spread of 2.19 dB at 30 dB-Hz with 32-dump windows, over the
+* C/N0 spread of 2.18 dB at 30 dB-Hz with 32-dump windows, over the
   testbench's limit of 1.5 dB. Longer windows reduce it.
 * The estimate needs the carrier phase to be tracked. A channel held by its
   frequency loop alone reads a low C/N0 and loses its code lock flag.

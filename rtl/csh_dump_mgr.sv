@@ -105,6 +105,7 @@ module csh_dump_mgr
   logic [LaneW-1:0] grant;
   logic [2**LaneW-1:0] valid_padded;
   logic any_valid;
+  logic active_q;
   logic can_accept;
   logic accept;
   dump_t taken;
@@ -128,7 +129,8 @@ module csh_dump_mgr
   end
 
   assign can_accept = !dump_valid_o || dump_ready_i;
-  assign accept = can_accept && any_valid;
+  // nothing is taken from a lane until the first cycle after reset
+  assign accept = active_q && can_accept && any_valid;
   always_comb begin
     taken = '0;
     for (int unsigned l = 0; l < NumLanes; l++) begin
@@ -150,14 +152,16 @@ module csh_dump_mgr
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      active_q <= 1'b0;
       pointer_q <= '0;
       dump_valid_o <= 1'b0;
     end else begin
+      active_q <= 1'b1;
       if (accept) begin
         pointer_q <= 32'(grant) == NumLanes - 1 ? '0 : grant + 1'b1;
       end
       if (can_accept) begin
-        dump_valid_o <= any_valid;
+        dump_valid_o <= accept;
       end
     end
   end

@@ -79,7 +79,9 @@ module tb_dump_mgr;
     if (cycle > WatchdogCycles) $fatal(1, "watchdog: %0d cycles", cycle);
     if (rst_n) begin
       for (int l = 0; l < NumLanes; l++) begin
-        if (lane_valid[l] && lane_ready[l]) void'(lane_queue[l].pop_front());
+        if (lane_valid[l] && lane_ready[l] && lane_queue[l].size() != 0) begin
+          void'(lane_queue[l].pop_front());
+        end
       end
       if (dump_valid && dump_ready) begin
         forwarded.push_back(dump);
@@ -677,6 +679,46 @@ module tb_dump_mgr;
     updates.delete();
   endtask
 
+  // core reset in the middle of a burst, then a register read in the first cycle after it
+  task automatic reset_test();
+    logic [31:0] value;
+    bit err;
+    int unsigned taken_in_reset = 0;
+    for (int l = 0; l < NumLanes; l++) begin
+      for (int s = 0; s < SLOTS; s++) lane_queue[l].push_back(random_dump(l * SLOTS + s, next_tag++));
+    end
+    idle(30);
+    rst_n <= 1'b0;
+    // the lanes are in the same reset, so their dumps are gone
+    for (int l = 0; l < NumLanes; l++) lane_queue[l].delete();
+    for (int n = 0; n < 20; n++) begin
+      @(posedge clk);
+      for (int l = 0; l < NumLanes; l++) lane_queue[l].push_back(random_dump(l * SLOTS, next_tag++));
+      if (lane_ready != '0 || dump_valid || prompt_valid || upd_valid || reg_rsp.ready) taken_in_reset++;
+      for (int l = 0; l < NumLanes; l++) lane_queue[l].delete();
+    end
+    check(taken_in_reset == 0, $sformatf("%0d cycles of handshakes in reset", taken_in_reset));
+    forwarded.delete();
+    prompts.delete();
+    updates.delete();
+    mask_all();
+    reg_req <= '{valid: 1'b1, write: 1'b0, addr: WIN_DUMP + REG_ADDR_W'('h028), wdata: '0,
+                 wstrb: '0};
+    rst_n <= 1'b1;
+    do @(posedge clk); while (!reg_rsp.ready);
+    check(!reg_rsp.err && reg_rsp.rdata == 32'h000f_ffff, $sformatf(
+          "first read after reset: err %0d data 0x%08x", reg_rsp.err, reg_rsp.rdata));
+    reg_req <= '0;
+    reg_read('h008, value);
+    check(value == 0, $sformatf("DUMPS_FORWARDED %0d after reset", value));
+    reg_write('h000, 1);
+    burst_test(1'b0);
+  endtask
+
+  function automatic void mask_all();
+    for (int c = 0; c < NumChannels; c++) mask[c] = 1'b1;
+  endfunction
+
   initial begin
     for (int c = 0; c < NumChannels; c++) mask[c] = 1'b1;
     round = '0;
@@ -719,6 +761,7 @@ module tb_dump_mgr;
     residue_test(40);
     lead_test();
     deferred_test();
+    reset_test();
 
     $display("%0d passed, %0d failed", checks - errors, errors);
     if (errors == 0) $display("TEST PASSED");

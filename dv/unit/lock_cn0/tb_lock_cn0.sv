@@ -529,6 +529,50 @@ module tb_lock_cn0;
              want);
   endtask
 
+  // core reset in the middle of a burst, then a register read in the first cycle after it
+  task automatic reset_test();
+    int unsigned busy_in_reset = 0;
+    int order[NumChannels];
+    for (int c = 0; c < NumChannels; c++) order[c] = c;
+    order.shuffle();
+    for (int n = 0; n < 40; n++) begin
+      drive(make_dump(order[n], 40920, 40.0, 0.0, 1, '0));
+    end
+    rst_n <= 1'b0;
+    repeat (20) begin
+      @(posedge clk);
+      if (upd_valid || irq_lock_change || reg_rsp.ready) busy_in_reset++;
+    end
+    check(busy_in_reset == 0, $sformatf("%0d cycles of outputs in reset", busy_in_reset));
+    // the model starts over with the design
+    expected.delete();
+    foreach (known[c]) begin
+      known[c] = 1'b0;
+      win[c] = '{default: 0};
+      rep[c] = '{cn0: 0, count: '{0, 0, 0}, flag: '{0, 0, 0}};
+      lock_now[c] = '0;
+    end
+    model_updates = 0;
+    model_skipped = 0;
+    model_changes = 0;
+    irq_seen = 0;
+    reg_window_log2 = 5;
+    reg_lock_count = 3;
+    reg_cn0_thresh = 'h1C00;
+    reg_carr_thresh = 64;
+    reg_freq_thresh = 64;
+    reg_req <= '{valid: 1'b1, write: 1'b0, addr: WIN_LOCK, wdata: '0, wstrb: '0};
+    rst_n <= 1'b1;
+    do @(posedge clk); while (!reg_rsp.ready);
+    check(!reg_rsp.err && reg_rsp.rdata == 32'h0000_0305, $sformatf(
+          "first read after reset: err %0d data 0x%08x", reg_rsp.err, reg_rsp.rdata));
+    reg_req <= '0;
+    idle(MinSpacing);
+    random_bursts(30, 1'b0, 10);
+    drain();
+    compare_status();
+  endtask
+
   // C/N0 accuracy at a phase-locked signal with data bits
   real bias_limit = 0.5;
   real spread_limit = 1.5;
@@ -615,6 +659,8 @@ module tb_lock_cn0;
     end
     $display("random phase: %0d records, %0d full scale, %0d without signal, %0d restarts alone",
              model_updates, hit_full_scale, hit_no_signal, hit_restart_record);
+
+    reset_test();
 
     // lock flags with signal and with noise alone
     ready_percent = 100;
