@@ -14,24 +14,35 @@ rtl/csh_timebase.sv
 rtl/csh_band_if.sv
 rtl/csh_chan_mgr.sv
 rtl/csh_code_gen.sv
+rtl/csh_corr_lane_pkg.sv
+rtl/csh_lane_carrier_table.sv
+rtl/csh_lane_ctrl.sv
+rtl/csh_lane_update.sv
+rtl/csh_lane_nco.sv
+rtl/csh_lane_corr.sv
+rtl/csh_lane_meas.sv
+rtl/csh_lane_dump_fifo.sv
+rtl/csh_corr_lane.sv
+rtl/csh_dump_mgr.sv
 rtl/csh_update_arb.sv
 rtl/csh_loop_pkg.sv
+rtl/csh_loop_delay.sv
+rtl/csh_loop_add48.sv
+rtl/csh_loop_norm.sv
 rtl/csh_cordic.sv
 rtl/csh_recip.sv
-rtl/csh_loop_add48.sv
 rtl/csh_loop_aid.sv
-rtl/csh_loop_delay.sv
-rtl/csh_loop_norm.sv
 rtl/csh_loop_disc.sv
 rtl/csh_loop_filter.sv
 rtl/csh_loop_regs.sv
+rtl/csh_loop_out.sv
 rtl/csh_loop_engine.sv
 rtl/csh_lock_log2_rom.sv
 rtl/csh_rec_fifo.sv
 rtl/csh_lock_cn0.sv
-rtl/csh_ring_burst.sv
 rtl/csh_ring_fifo.sv
-rtl/csh_ring_meas.sv
 rtl/csh_ring_ptr.sv
+rtl/csh_ring_meas.sv
+rtl/csh_ring_burst.sv
 rtl/csh_ring_dma.sv
 rtl/csh_gnss.sv
