@@ -17,6 +17,7 @@ module csh_code_gen
   localparam int unsigned CFG_DEPTH = SLOTS * BANKS;
   localparam int unsigned CFG_ADDR_W = $clog2(CFG_DEPTH);
   localparam int unsigned TAP_SUM_W = TAP_OFF_W + 1;
+
   localparam logic signed [TAP_OFF_W-1:0] TAP_LIMIT_HI = TAP_OFF_W'(256);
   localparam logic signed [TAP_OFF_W-1:0] TAP_LIMIT_LO = -$signed(TAP_OFF_W'(256));
 
@@ -56,11 +57,39 @@ module csh_code_gen
     logic [TAPS-1:0][TAP_OFF_W-1:0] tap_off;
   } tap_cfg_t;
 
+  // one register of the bank as stage 2 needs it, initial states already masked
   typedef struct packed {
-    lfsr_pair_t           regs;
-    logic [SEC_IDX_W-1:0] sec_index;
-    logic                 value;
-  } gen_t;
+    logic                  galois;
+    logic [LFSR_LEN_W-1:0] len_m1;
+    logic [LFSR_W-1:0]     taps;
+    logic [LFSR_W-1:0]     out_mask;
+    logic [LFSR_W-1:0]     init0;
+    logic [LFSR_W-1:0]     init1;
+  } stage_lfsr_t;
+
+  typedef struct packed {
+    logic [LFSR_W-1:0] state;
+    logic              out;
+  } lfsr_gen_t;
+
+  typedef struct packed {
+    slot_t                          slot;
+    logic                           bank;
+    logic                           advance;
+    logic                           start;
+    logic                           seed;
+    logic [TAP_FRAC_W-1:0]          frac;
+    chip_t [2:0]                    chips;
+    lfsr_pair_t                     regs;
+    stage_lfsr_t [1:0]              lfsr;
+    logic                           load0;
+    logic                           load1;
+    logic [SEC_IDX_W-1:0]           sec_index;
+    logic                           ahead_sec;
+    logic                           prompt_sec;
+    logic                           boc;
+    logic [TAPS-1:0][TAP_OFF_W-1:0] tap_off;
+  } stage2_t;
 
   // register helpers
 
@@ -91,47 +120,24 @@ module csh_code_gen
     return next & mask;
   endfunction
 
-  function automatic logic lfsr_out(logic [LFSR_W-1:0] out_mask, logic [LFSR_W-1:0] state);
-    return ^(state & out_mask);
-  endfunction
-
-  function automatic logic sec_bit(logic sec_en, logic [SEC_W-1:0] code,
-                                   logic [SEC_IDX_W-1:0] index);
-    return sec_en & code[index];
-  endfunction
-
-  function automatic logic [SEC_IDX_W-1:0] sec_next(logic [SEC_IDX_W-1:0] sec_len_m1,
-                                                    logic [SEC_IDX_W-1:0] index);
-    return (index == sec_len_m1) ? '0 : index + 1'b1;
-  endfunction
-
-  // the chip after `prompt`, from the registers and period of the chip at `prompt`
-  function automatic gen_t gen_chip(lfsr_cfg_t cfg_a, lfsr_cfg_t cfg_b, seq_cfg_t seq,
-                                    logic [SEC_W-1:0] code, lfsr_pair_t regs,
-                                    logic [SEC_IDX_W-1:0] sec_index, logic [CHIP_W-1:0] prompt);
-    gen_t              gen;
-    logic [CHIP_W-1:0] chip;
-    logic              first;
-    logic              second;
-    chip   = (prompt == seq.len_m1) ? '0 : prompt + 1'b1;
-    first  = chip == '0;
-    second = seq.seg_en && chip == seq.seg_chip;
-    if (first) begin
-      gen.regs.a = cfg_a.init0 & stage_mask(cfg_a.len_m1);
-      gen.regs.b = cfg_b.init0 & stage_mask(cfg_b.len_m1);
-      gen.sec_index = sec_next(seq.sec_len_m1, sec_index);
-    end else if (second) begin
-      gen.regs.a = cfg_a.init1 & stage_mask(cfg_a.len_m1);
-      gen.regs.b = cfg_b.init1 & stage_mask(cfg_b.len_m1);
-      gen.sec_index = sec_index;
+  // load at chip 0 and at the segment chip, step otherwise
+  function automatic lfsr_gen_t lfsr_next(stage_lfsr_t cfg, logic load0, logic load1,
+                                          logic [LFSR_W-1:0] state);
+    lfsr_gen_t gen;
+    if (load0) begin
+      gen.state = cfg.init0;
+    end else if (load1) begin
+      gen.state = cfg.init1;
     end else begin
-      gen.regs.a = lfsr_step(cfg_a.galois, cfg_a.len_m1, cfg_a.taps, regs.a);
-      gen.regs.b = lfsr_step(cfg_b.galois, cfg_b.len_m1, cfg_b.taps, regs.b);
-      gen.sec_index = sec_index;
+      gen.state = lfsr_step(cfg.galois, cfg.len_m1, cfg.taps, state);
     end
-    gen.value = lfsr_out(cfg_a.out_mask, gen.regs.a) ^ lfsr_out(cfg_b.out_mask, gen.regs.b) ^
-        sec_bit(seq.sec_en, code, gen.sec_index);
+    gen.out = ^(gen.state & cfg.out_mask);
     return gen;
+  endfunction
+
+  function automatic logic sec_next_wraps(logic [SEC_IDX_W-1:0] sec_len_m1,
+                                          logic [SEC_IDX_W-1:0] index);
+    return index == sec_len_m1;
   endfunction
 
   function automatic logic signed [TAP_OFF_W-1:0] clamp_offset(logic signed [TAP_OFF_W-1:0] offset);
@@ -268,8 +274,10 @@ module csh_code_gen
       .rdata_o(cfg_tap)
   );
 
-  // slot state
+  // slot state, read in stage 1 and written back at the end of stage 2
 
+  logic       s2_valid_q;
+  stage2_t    s2_q;
   logic       state_we;
   window_t    window_q;
   window_t    window_d;
@@ -286,7 +294,7 @@ module csh_code_gen
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .we_i   (state_we),
-      .waddr_i(s1_req_q.slot),
+      .waddr_i(s2_q.slot),
       .wdata_i(window_d),
       .raddr_i(s1_req_q.slot),
       .rdata_o(window_q)
@@ -300,125 +308,169 @@ module csh_code_gen
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .we_i   (state_we),
-      .waddr_i(s1_req_q.slot),
+      .waddr_i(s2_q.slot),
       .wdata_i(regs_d),
       .raddr_i(s1_req_q.slot),
       .rdata_o(regs_q)
   );
 
-  // next lookahead chip
+  // stage 1: chip index, period and tap offsets of the next chip
 
-  logic       seed;
-  lfsr_pair_t init_regs;
-  gen_t       step_gen;
-  gen_t       seed_gen;
-  chip_t      seed_prompt;
-  chip_t      new_ahead;
+  logic                     s1_seed;
+  logic     [   CHIP_W-1:0] s1_prompt;
+  logic     [   CHIP_W-1:0] s1_ahead;
+  logic                     s1_load0;
+  logic     [SEC_IDX_W-1:0] s1_base_sec;
+  logic                     s1_prompt_bank;
+  tap_cfg_t                 s1_tap;
+  stage2_t                  s2_d;
 
-  assign seed = s1_req_q.start | s1_req_q.reseed;
+  assign s1_seed = s1_req_q.start | s1_req_q.reseed;
 
-  assign init_regs.a = cfg_a.init0 & stage_mask(cfg_a.len_m1);
-  assign init_regs.b = cfg_b.init0 & stage_mask(cfg_b.len_m1);
+  // a seed generates chip 1 after chip 0, an advance the chip after the lane's prompt of r+1
+  assign s1_prompt = s1_seed ? '0 : s1_req_q.chip;
+  assign s1_ahead = (s1_prompt == cfg_seq.len_m1) ? '0 : s1_prompt + 1'b1;
+  assign s1_load0 = s1_ahead == '0;
+  assign s1_base_sec = s1_seed ? '0 : window_q.sec_index;
 
-  // a seed takes two steps in this stage: chip 0 from init0, then chip 1
-  assign seed_prompt.known = 1'b1;
-  assign seed_prompt.bank = s1_req_q.bank;
-  assign seed_prompt.value = lfsr_out(
-      cfg_a.out_mask, init_regs.a
-  ) ^ lfsr_out(
-      cfg_b.out_mask, init_regs.b
-  ) ^ sec_bit(
-      cfg_seq.sec_en, cfg_sec, '0
-  );
-
-  // the new lookahead follows the lane's prompt index of sample r+1
-  assign seed_gen = gen_chip(cfg_a, cfg_b, cfg_seq, cfg_sec, init_regs, '0, '0);
-  assign step_gen = gen_chip(
-      cfg_a, cfg_b, cfg_seq, cfg_sec, regs_q, window_q.sec_index, s1_req_q.chip
-  );
+  // tap offsets are those of the bank of chip n
+  assign s1_prompt_bank = window_q.chips[ChipPrompt].bank;
+  assign s1_tap = cfg_tap[s1_prompt_bank];
 
   always_comb begin
-    window_d = window_q;
-    regs_d = regs_q;
-    new_ahead.known = 1'b1;
-    new_ahead.bank = s1_req_q.bank;
-    new_ahead.value = seed_gen.value;
-
-    if (seed) begin
-      window_d.chips[ChipBehind] = window_q.chips[ChipPrompt];
-      if (s1_req_q.start) begin
-        window_d.chips[ChipBehind].known = 1'b0;
-      end
-      window_d.chips[ChipPrompt] = seed_prompt;
-      window_d.chips[ChipAhead] = new_ahead;
-      window_d.sec_index = seed_gen.sec_index;
-      regs_d = seed_gen.regs;
-    end else if (s1_req_q.advance) begin
-      // a chip stays unknown until the slot has been seeded
-      new_ahead.known = window_q.chips[ChipAhead].known;
-      new_ahead.value = step_gen.value;
-      window_d.chips[ChipBehind] = window_q.chips[ChipPrompt];
-      window_d.chips[ChipPrompt] = window_q.chips[ChipAhead];
-      window_d.chips[ChipAhead] = new_ahead;
-      window_d.sec_index = step_gen.sec_index;
-      regs_d = step_gen.regs;
+    s2_d.slot = s1_req_q.slot;
+    s2_d.bank = s1_req_q.bank;
+    s2_d.advance = s1_req_q.advance;
+    s2_d.start = s1_req_q.start;
+    s2_d.seed = s1_seed;
+    s2_d.frac = s1_req_q.frac;
+    s2_d.chips = window_q.chips;
+    s2_d.regs = regs_q;
+    s2_d.lfsr[0].galois = cfg_a.galois;
+    s2_d.lfsr[0].len_m1 = cfg_a.len_m1;
+    s2_d.lfsr[0].taps = cfg_a.taps;
+    s2_d.lfsr[0].out_mask = cfg_a.out_mask;
+    s2_d.lfsr[0].init0 = cfg_a.init0 & stage_mask(cfg_a.len_m1);
+    s2_d.lfsr[0].init1 = cfg_a.init1 & stage_mask(cfg_a.len_m1);
+    s2_d.lfsr[1].galois = cfg_b.galois;
+    s2_d.lfsr[1].len_m1 = cfg_b.len_m1;
+    s2_d.lfsr[1].taps = cfg_b.taps;
+    s2_d.lfsr[1].out_mask = cfg_b.out_mask;
+    s2_d.lfsr[1].init0 = cfg_b.init0 & stage_mask(cfg_b.len_m1);
+    s2_d.lfsr[1].init1 = cfg_b.init1 & stage_mask(cfg_b.len_m1);
+    s2_d.load0 = s1_load0;
+    s2_d.load1 = !s1_load0 && cfg_seq.seg_en && s1_ahead == cfg_seq.seg_chip;
+    s2_d.sec_index = s1_base_sec;
+    if (s1_load0) begin
+      s2_d.sec_index = sec_next_wraps(cfg_seq.sec_len_m1, s1_base_sec) ? '0 : s1_base_sec + 1'b1;
     end
-  end
-
-  assign state_we = s1_valid_q & (s1_req_q.advance | seed);
-
-  // taps of sample r from the window before the update
-
-  tap_val_t [TAPS-1:0] taps;
-  logic                prompt_bank;
-  tap_cfg_t            prompt_tap;
-
-  assign prompt_bank = window_q.chips[ChipPrompt].bank;
-  assign prompt_tap  = cfg_tap[prompt_bank];
-
-  always_comb begin
+    s2_d.ahead_sec = cfg_seq.sec_en & cfg_sec[s2_d.sec_index];
+    s2_d.prompt_sec = cfg_seq.sec_en & cfg_sec[0];
+    s2_d.boc = s1_tap.boc;
     for (int k = 0; k < TAPS; k++) begin
-      logic signed [TAP_OFF_W-1:0] offset;
-      logic signed [TAP_SUM_W-1:0] sum;
-      chip_t                       chip;
-      offset = clamp_offset(prompt_tap.tap_off[k]);
-      sum = $signed({3'b000, s1_req_q.frac}) + TAP_SUM_W'(offset);
-      if (sum[TAP_SUM_W-1]) begin
-        chip = window_q.chips[ChipBehind];
-      end else if (sum[TAP_FRAC_W]) begin
-        chip = window_q.chips[ChipAhead];
-      end else begin
-        chip = window_q.chips[ChipPrompt];
-      end
-      taps[k].on  = chip.known & (chip.bank == prompt_bank);
-      taps[k].neg = taps[k].on & (chip.value ^ (prompt_tap.boc & sum[TAP_FRAC_W-1]));
+      s2_d.tap_off[k] = clamp_offset(s1_tap.tap_off[k]);
     end
   end
-
-  // response pipeline
-
-  logic                s2_valid_q;
-  slot_t               s2_slot_q;
-  tap_val_t [TAPS-1:0] s2_taps_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s2_valid_q  <= 1'b0;
-      rsp_valid_o <= 1'b0;
+      s2_valid_q <= 1'b0;
     end else begin
-      s2_valid_q  <= s1_valid_q;
-      rsp_valid_o <= s2_valid_q;
+      s2_valid_q <= s1_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (s1_valid_q) begin
-      s2_slot_q <= s1_req_q.slot;
-      s2_taps_q <= taps;
+      s2_q <= s2_d;
     end
+  end
+
+  // stage 2: next lookahead chip and state write-back
+
+  lfsr_pair_t s2_init;
+  lfsr_pair_t s2_base;
+  lfsr_gen_t  s2_next_a;
+  lfsr_gen_t  s2_next_b;
+  chip_t      s2_seed_prompt;
+  chip_t      s2_new_ahead;
+
+  assign s2_init.a = s2_q.lfsr[0].init0;
+  assign s2_init.b = s2_q.lfsr[1].init0;
+
+  // a seed steps from chip 0, whose registers are init0
+  assign s2_base = s2_q.seed ? s2_init : s2_q.regs;
+  assign s2_next_a = lfsr_next(s2_q.lfsr[0], s2_q.load0, s2_q.load1, s2_base.a);
+  assign s2_next_b = lfsr_next(s2_q.lfsr[1], s2_q.load0, s2_q.load1, s2_base.b);
+
+  assign s2_seed_prompt.known = 1'b1;
+  assign s2_seed_prompt.bank = s2_q.bank;
+  assign s2_seed_prompt.value = ^(s2_init.a & s2_q.lfsr[0].out_mask) ^
+      ^(s2_init.b & s2_q.lfsr[1].out_mask) ^ s2_q.prompt_sec;
+
+  // an advance keeps a never seeded slot unknown
+  assign s2_new_ahead.known = s2_q.seed | s2_q.chips[ChipAhead].known;
+  assign s2_new_ahead.bank = s2_q.bank;
+  assign s2_new_ahead.value = s2_next_a.out ^ s2_next_b.out ^ s2_q.ahead_sec;
+
+  always_comb begin
+    window_d.chips = s2_q.chips;
+    window_d.sec_index = s2_q.sec_index;
+    regs_d.a = s2_next_a.state;
+    regs_d.b = s2_next_b.state;
+    if (s2_q.seed) begin
+      window_d.chips[ChipBehind] = s2_q.chips[ChipPrompt];
+      if (s2_q.start) begin
+        window_d.chips[ChipBehind].known = 1'b0;
+      end
+      window_d.chips[ChipPrompt] = s2_seed_prompt;
+    end else begin
+      window_d.chips[ChipBehind] = s2_q.chips[ChipPrompt];
+      window_d.chips[ChipPrompt] = s2_q.chips[ChipAhead];
+    end
+    window_d.chips[ChipAhead] = s2_new_ahead;
+  end
+
+  assign state_we = s2_valid_q & (s2_q.advance | s2_q.seed);
+
+  // stage 2: taps of sample r from the window before the update
+
+  tap_val_t [TAPS-1:0] taps;
+  logic                prompt_bank;
+
+  assign prompt_bank = s2_q.chips[ChipPrompt].bank;
+
+  always_comb begin
+    for (int k = 0; k < TAPS; k++) begin
+      logic signed [TAP_SUM_W-1:0] sum;
+      chip_t                       chip;
+      sum = $signed({3'b000, s2_q.frac}) + TAP_SUM_W'($signed(s2_q.tap_off[k]));
+      if (sum[TAP_SUM_W-1]) begin
+        chip = s2_q.chips[ChipBehind];
+      end else if (sum[TAP_FRAC_W]) begin
+        chip = s2_q.chips[ChipAhead];
+      end else begin
+        chip = s2_q.chips[ChipPrompt];
+      end
+      taps[k].on  = chip.known & (chip.bank == prompt_bank);
+      taps[k].neg = taps[k].on & (chip.value ^ (s2_q.boc & sum[TAP_FRAC_W-1]));
+    end
+  end
+
+  // response register
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_valid_o <= 1'b0;
+    end else begin
+      rsp_valid_o <= s2_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
     if (s2_valid_q) begin
-      rsp_o.slot <= s2_slot_q;
-      rsp_o.taps <= s2_taps_q;
+      rsp_o.slot <= s2_q.slot;
+      rsp_o.taps <= taps;
     end
   end
 
@@ -439,10 +491,11 @@ module csh_code_gen
   `CSH_ASSERT(WrSlotInRange, wr_valid_i |-> 32'(wr_i.slot) < SLOTS, clk_i, rst_ni)
 
 `ifdef CSH_SVA_ON
-  // the state is read and written back in the same stage
-  localparam int unsigned WRITE_BACK_DEPTH = 1;
+  // the state is read in stage 1 and written back at the edge that ends stage 2, two cycles
+  // later, so the next request of the slot, a round after the last, always reads its own write
+  localparam int unsigned READ_TO_WRITE = 2;
 
-  `CSH_ASSERT_STATIC(WriteBackInsideRound, WRITE_BACK_DEPTH < SLOTS)
+  `CSH_ASSERT_STATIC(WriteBackInsideRound, READ_TO_WRITE < SLOTS)
 
   // history checks look back only as far as the end of the last reset
   logic  [ SLOT_W:0] sva_age_q;
@@ -479,14 +532,14 @@ module csh_code_gen
                       rst_ni)
   end
 
-  // the state of a slot is written back in the stage that read it
+  // the state written back is that of the slot requested READ_TO_WRITE cycles before
   `CSH_ASSERT(
       WriteBackOwnSlot,
-      state_we |-> s1_valid_q && sva_seen_valid_q[WRITE_BACK_DEPTH-1] && s1_req_q.slot == sva_seen_slot_q[WRITE_BACK_DEPTH-1],
+      state_we |-> s2_valid_q && sva_seen_valid_q[READ_TO_WRITE-1] && s2_q.slot == sva_seen_slot_q[READ_TO_WRITE-1],
       clk_i, rst_ni)
 `endif
 
-  // a bank is written only while no request of its slot is between request and write-back
+  // a bank is written only while no request of its slot is between request and bank read
   `CSH_ASSERT_NEVER(
       WriteToSlotInFlight,
       wr_valid_i && ((req_valid_i && req_i.slot == wr_i.slot) || (s1_valid_q && s1_req_q.slot == wr_i.slot)),
@@ -509,18 +562,18 @@ module csh_code_gen
       clk_i, rst_ni)
   `CSH_ASSERT(
       SeedFillsWindow,
-      s1_valid_q && seed |-> window_d.chips[ChipPrompt].bank == s1_req_q.bank && window_d.chips[ChipAhead].bank == s1_req_q.bank && window_d.sec_index == seed_gen.sec_index,
+      state_we && s2_q.seed |-> window_d.chips[ChipPrompt].known && window_d.chips[ChipAhead].known && window_d.chips[ChipPrompt].bank == s2_q.bank && window_d.chips[ChipAhead].bank == s2_q.bank,
       clk_i, rst_ni)
   `CSH_ASSERT(
       ReseedKeepsOldChip,
-      s1_valid_q && s1_req_q.reseed && !s1_req_q.start |-> window_d.chips[ChipBehind] == window_q.chips[ChipPrompt],
+      state_we && s2_q.seed && !s2_q.start |-> window_d.chips[ChipBehind] == s2_q.chips[ChipPrompt],
       clk_i, rst_ni)
 
-  `CSH_COVER(CoverStart, s1_valid_q && s1_req_q.start, clk_i, rst_ni)
-  `CSH_COVER(CoverReseed, s1_valid_q && s1_req_q.reseed && !s1_req_q.start, clk_i, rst_ni)
+  `CSH_COVER(CoverStart, s2_valid_q && s2_q.start, clk_i, rst_ni)
+  `CSH_COVER(CoverReseed, s2_valid_q && s2_q.seed && !s2_q.start, clk_i, rst_ni)
   `CSH_COVER(
       CoverSegmentAtWrap,
-      s1_valid_q && s1_req_q.advance && cfg_seq.seg_en && cfg_seq.seg_chip == cfg_seq.len_m1 && s1_req_q.chip + 1'b1 == cfg_seq.len_m1,
+      s1_valid_q && s1_req_q.advance && cfg_seq.seg_en && s1_ahead == cfg_seq.seg_chip && s1_ahead == cfg_seq.len_m1,
       clk_i, rst_ni)
 
 endmodule
