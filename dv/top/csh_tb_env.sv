@@ -278,6 +278,17 @@ package csh_tb_env_pkg;
       bands[b].start();
     endtask
 
+    task automatic set_prompts(bit enable);
+      host.write_ok(20'h05000, 32'(enable));
+    endtask
+
+    task automatic set_intcfg(int c, int periods, int phase, bit enable);
+      host.write_ok(20'h05100 + 20'(4 * c), 32'(periods) | (32'(phase) << 8) | (32'(enable) << 16));
+      model.int_enable[c] = enable;
+      model.int_length[c] = periods;
+      model.int_phase[c] = phase;
+    endtask
+
     task automatic set_lock(int window_log2, int lock_count);
       host.write_ok(csh_regs::lock_ctrl(), 32'(window_log2) | (32'(lock_count) << 8));
       model.lock_cfg.window_log2 = window_log2;
@@ -316,6 +327,27 @@ package csh_tb_env_pkg;
       service();
       board.final_check(model.next_round);
     endtask
+
+    function void summary();
+      int lines;
+      foreach (board.per_chan_prompts[c]) begin
+        if (board.per_chan_prompts[c] > 0) begin
+          $display("channel %0d: %0d prompt records compared", c, board.per_chan_prompts[c]);
+        end
+      end
+      // the last records of the run, for the log
+      lines = 0;
+      for (int k = board.seen_prompts.size() - 1; k >= 0 && lines < 8; k--, lines++) begin
+        $display("last prompt %s", prompt_str(board.seen_prompts[k]));
+      end
+      lines = 0;
+      for (int k = board.seen_entries.size() - 1; k >= 0 && lines < 8; k--) begin
+        if (board.seen_entries[k].state != ChIdle) begin
+          $display("last entry %s", entry_str(board.seen_entries[k]));
+          lines++;
+        end
+      end
+    endfunction
 
     function int report(int minimum_prompts, int minimum_meas);
       $display("compared: %0d prompt records, %0d measurement entries in %0d records",

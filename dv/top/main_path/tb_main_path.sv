@@ -5,7 +5,7 @@ module tb_main_path;
   import csh_tb_env_pkg::*;
 
   localparam int Channels = 28;
-  localparam int RunMs = 6;
+  localparam int RunMs = 12;
 
   csh_tb_harness #(
     .LargeBuild (1'b0)
@@ -58,6 +58,9 @@ module tb_main_path;
     env.start_background();
 
     env.set_lock(2, 3);
+    env.set_prompts(1'b1);
+    env.set_intcfg(0, 2, 0, 1'b1);
+    env.set_intcfg(6, 4, 3, 1'b1);
     env.setup_ring(0, env.meas_ring);
     env.setup_ring(1, env.prompt_ring);
     env.host.write_ok(csh_regs::irq_enable(), 32'h3FFF);
@@ -84,7 +87,8 @@ module tb_main_path;
 
     env.run_rounds(longint'(RunMs) * 40920);
     env.drain();
-    void'(env.report(env.plan.size() * (RunMs - 1), Channels * (RunMs - 1) * 4));
+    env.summary();
+    void'(env.report(env.plan.size() * 3, Channels * (RunMs - 1) * 4));
     $finish;
   end
 endmodule

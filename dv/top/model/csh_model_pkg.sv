@@ -342,6 +342,11 @@ package csh_model_pkg;
 
     pending_update_t upd_lock;
     pending_update_t upd_loop;
+    pending_update_t upd_int;
+    bit              dm_known;
+    logic [7:0]      dm_gen;
+    int              dm_len;
+    int              dm_phase;
     csh_loop_state   loop_state;
 
     // expectations
@@ -386,6 +391,11 @@ package csh_model_pkg;
       lock_state = new();
       loop_state = new();
       upd_loop.valid = 1'b0;
+      upd_int.valid = 1'b0;
+      dm_known = 1'b0;
+      dm_gen = '0;
+      dm_len = 1;
+      dm_phase = 0;
       clear_acc();
     endfunction
 
@@ -418,7 +428,8 @@ package csh_model_pkg;
       c.dump_invalid = dump_invalid; c.dump_first = dump_first; c.dump_slew = dump_slew;
       c.integrating = integrating;
       c.cn0 = cn0; c.lock = lock; c.slew_count = slew_count; c.blanked = blanked;
-      c.flags_seen = flags_seen; c.upd_lock = upd_lock; c.upd_loop = upd_loop;
+      c.flags_seen = flags_seen; c.upd_lock = upd_lock; c.upd_loop = upd_loop; c.upd_int = upd_int;
+      c.dm_known = dm_known; c.dm_gen = dm_gen; c.dm_len = dm_len; c.dm_phase = dm_phase;
       c.loop_state = loop_state.clone();
       c.prompt_q = prompt_q; c.dump_q = dump_q; c.meas_q = meas_q;
       c.lock_state = lock_state.clone();
@@ -570,6 +581,9 @@ package csh_model_pkg;
     csh_requant      requant[];
     csh_lock_cfg     lock_cfg;
     csh_loop_cfg     loop_cfg[];
+    bit              int_enable[];
+    int              int_length[];
+    int              int_phase[];
     csh_chan_model   cand[][$];
     int              cos_table[64];
     int              sin_table[64];
@@ -598,6 +612,10 @@ package csh_model_pkg;
       lock_cfg = new();
       loop_cfg = new[channels];
       foreach (loop_cfg[c]) loop_cfg[c] = new();
+      int_enable = new[channels];
+      int_length = new[channels];
+      int_phase = new[channels];
+      foreach (int_length[c]) int_length[c] = 1;
       cand = new[channels];
       foreach (cand[c]) begin
         csh_chan_model m = new(c);
@@ -738,6 +756,7 @@ package csh_model_pkg;
       m.dump_q.push_back(d);
       lock_dump(m, d);
       loop_dump(m, d);
+      dump_mgr_dump(m, d);
       m.clear_acc();
       m.periods_in_int = 0;
     endfunction
@@ -890,6 +909,48 @@ package csh_model_pkg;
         m.carr_phase = m.carr_phase + longint'($signed(u.carr_slew));
         m.slew_count = m.slew_count + 8'd1;
       end
+    endfunction
+
+    // integration control of the dump manager
+    function void dump_mgr_dump(csh_chan_model m, dump_t d);
+      int n;
+      int phase;
+      int post;
+      longint wait_rounds;
+      update_t u;
+      if (d.flags.first) begin
+        m.dm_known = 1'b1;
+        m.dm_len = 1;
+        m.dm_phase = 0;
+      end else if (d.gen != m.dm_gen) begin
+        m.dm_known = 1'b0;
+      end
+      m.dm_gen = d.gen;
+      n = int_length[m.chan];
+      phase = int_phase[m.chan];
+      if (!int_enable[m.chan]) return;
+      if (m.dm_known && m.dm_len == n && m.dm_phase == phase) return;
+      post = 0;
+      if (m.dm_known && m.dm_len == 1) begin
+        if (longint'(d.period_count) % n == (phase - 1 + n) % n) post = n;
+      end else begin
+        post = 1;
+      end
+      if (post == 0) return;
+      wait_rounds = longint'(d.samples) / 2;
+      if (wait_rounds < 1) wait_rounds = 1;
+      if (wait_rounds > 256) wait_rounds = 256;
+      u = '0;
+      u.chan = d.chan;
+      u.gen = d.gen;
+      u.apply_index = INDEX_W'(longint'(d.index) + wait_rounds);
+      u.intctl_vld = 1'b1;
+      u.int_periods = PERIODS_W'(post);
+      m.upd_int.valid = 1'b1;
+      m.upd_int.upd = u;
+      m.dm_known = 1'b1;
+      m.dm_len = post;
+      m.dm_phase = (post == 1) ? 0 : phase;
     endfunction
 
     // loop engine on one dump; its record applies T_APPLY rounds later
@@ -1052,6 +1113,7 @@ package csh_model_pkg;
     // code epoch at the start of the pass in round r
     function void code_epoch(csh_chan_model m, longint r, bit apply_commit);
       bit disable_now;
+      bit intctl;
       if (m.state == ChPreroll) begin
         m.state = ChTracking;
         m.period_count = '0;
@@ -1068,9 +1130,22 @@ package csh_model_pkg;
       m.sec_period = m.sec_period + 1;
       m.periods_in_int++;
       disable_now = apply_commit && m.commit_cfg.disable_ch;
-      if (m.periods_in_int >= m.int_periods || apply_commit) begin
+      intctl = 1'b0;
+      if (m.upd_int.valid && (r - longint'(m.upd_int.upd.apply_index)) >= 0) begin
+        byte age;
+        age = byte'(m.upd_int.upd.gen - m.reseed_gen);
+        m.upd_int.valid = 1'b0;
+        if (age < 0) begin
+          m.flags_seen.discarded = 1'b1;
+        end else begin
+          intctl = 1'b1;
+          m.pending_int_periods = int'(m.upd_int.upd.int_periods);
+        end
+      end
+      if (m.periods_in_int >= m.int_periods || apply_commit || intctl) begin
         close_dump(m, r, m.periods_in_int < m.int_periods);
       end
+      if (intctl) m.int_periods = m.pending_int_periods;
       if (apply_commit) begin
         m.gen = m.gen + 8'd1;
         m.commit_valid = 1'b0;
