@@ -74,9 +74,10 @@ class Reg:
 
 class Code:
     def __init__(self, name, a, b, length, seg_chip=None, sec=None, boc=False, taps=(0, 0, 0, 0, 0),
-                 stray_seg_chip=0):
+                 stray_seg_chip=0, stray_sec=0):
         self.name = name
         self.stray_seg_chip = stray_seg_chip
+        self.stray_sec = stray_sec
         self.a = a
         self.b = b
         self.length = length
@@ -168,7 +169,7 @@ def config_line(index, code):
         fields += [f"{int(reg.galois):x}", f"{reg.n - 1:x}", f"{reg.taps:x}", f"{reg.out_mask:x}",
                    f"{reg.init0:x}", f"{reg.init1:x}"]
     sec = code.sec or []
-    sec_value = sum(bit << i for i, bit in enumerate(sec))
+    sec_value = sum(bit << i for i, bit in enumerate(sec)) | (code.stray_sec << len(sec))
     fields += [f"{code.length - 1:x}", f"{int(code.seg_chip is not None):x}",
                f"{code.stray_seg_chip if code.seg_chip is None else code.seg_chip:x}",
                f"{int(bool(sec)):x}", f"{max(len(sec), 1) - 1:x}", f"{sec_value:x}", f"{int(code.boc):x}"]
@@ -248,6 +249,11 @@ def main():
                            Reg(4, stage_taps((4, 1, 0)), 1 << 1, 0x9, 0x6), 20, seg_chip=1,
                            sec=random_sec(128), taps=(-255, -129, 0, 129, 255)),
         "gps_prn2_after": gps(2, name="gps_prn2_after", taps=(-256, -1, 0, 1, 256)),
+        # bits of sec_code past the secondary length are never used
+        "short_sec5": Code("short_sec5", Reg(5, stage_taps((5, 2, 0)), 1 << 4, 0x13, 0x0E),
+                           Reg(4, stage_taps((4, 1, 0)), 1 << 1, 0x9, 0x6), 20, seg_chip=7,
+                           sec=[1, 0, 1, 1, 0], stray_sec=int(rng.integers(1, 1 << 62)),
+                           taps=(-200, -100, 0, 100, 200)),
     }
     names = list(codes)
     index = {name: i for i, name in enumerate(names)}
@@ -327,7 +333,7 @@ def main():
     plan.append(f"probe {after}")
     start(0, "gps_prn2_after", 1, after + 4, 1000, 0.49)
     start(5, "e2_segwrap", 1, after + 6, 2040, 0.49)
-    start(13, "short_seg1", 0, after + 8, 17, 0.6)
+    start(13, "short_sec5", 0, after + 8, 17, 0.6)
     plan.append(f"end {after + 4500}")
     (out / "plan.txt").write_text("\n".join(plan) + "\n")
 
