@@ -103,13 +103,13 @@ module tb_dump_mgr;
   // register access
   task automatic reg_access(bit write, int unsigned offset, logic [31:0] wdata, logic [3:0] wstrb,
                             output logic [31:0] rdata, output bit err);
-    @(posedge clk);
-    reg_req <= '{valid: 1'b1, write: write, addr: WIN_DUMP + REG_ADDR_W'(offset), wdata: wdata,
+    @(negedge clk);
+    reg_req = '{valid: 1'b1, write: write, addr: WIN_DUMP + REG_ADDR_W'(offset), wdata: wdata,
                  wstrb: wstrb};
-    do @(posedge clk); while (!reg_rsp.ready);
+    do @(negedge clk); while (!reg_rsp.ready);
     rdata = reg_rsp.rdata;
     err = reg_rsp.err;
-    reg_req <= '0;
+    reg_req = '0;
   endtask
 
   task automatic reg_write(int unsigned offset, logic [31:0] wdata, bit expect_err = 1'b0);
@@ -127,16 +127,18 @@ module tb_dump_mgr;
   endtask
 
   task automatic idle(int unsigned cycles);
-    repeat (cycles) @(posedge clk);
+    repeat (cycles) @(negedge clk);
   endtask
 
   task automatic wait_lanes_empty();
-    int unsigned guard = 0;
-    bit busy = 1'b1;
+    int unsigned guard;
+    bit busy;
+    guard = 0;
+    busy = 1'b1;
     while (busy && guard < 200_000) begin
       busy = 1'b0;
       for (int l = 0; l < NumLanes; l++) if (lane_queue[l].size() != 0) busy = 1'b1;
-      @(posedge clk);
+      @(negedge clk);
       guard++;
     end
     check(!busy, "lane queues never drained");
@@ -162,7 +164,8 @@ module tb_dump_mgr;
   endfunction
 
   function automatic prompt_rec_t prompt_of(dump_t d);
-    prompt_rec_t r = '0;
+    prompt_rec_t r;
+    r = '0;
     r.index = d.index;
     r.gen = d.gen;
     r.rtype = RecPrompt;
@@ -184,7 +187,8 @@ module tb_dump_mgr;
     int unsigned seen[longint unsigned];
     foreach (sent[n]) by_tag[sent[n].index] = sent[n];
     foreach (forwarded[n]) begin
-      longint unsigned tag = forwarded[n].index;
+      longint unsigned tag;
+      tag = forwarded[n].index;
       if (!by_tag.exists(tag)) begin
         check(1'b0, $sformatf("%s: unknown dump with tag %0d", what, tag));
       end else begin
@@ -194,7 +198,8 @@ module tb_dump_mgr;
       end
     end
     foreach (sent[n]) begin
-      longint unsigned tag = sent[n].index;
+      longint unsigned tag;
+      tag = sent[n].index;
       check(seen.exists(tag) && seen[tag] == 1, $sformatf("%s: dump %0d forwarded %0d times", what,
                                                           tag, seen.exists(tag) ? seen[tag] : 0));
     end
@@ -205,14 +210,16 @@ module tb_dump_mgr;
     dump_t sent[$];
     longint unsigned first;
     longint unsigned last;
-    int unsigned enabled = 0;
+    int unsigned enabled;
     prompt_rec_t want[$];
+    enabled = 0;
     forwarded.delete();
     forwarded_cycle.delete();
     prompts.delete();
     for (int l = 0; l < NumLanes; l++) begin
       for (int s = 0; s < SLOTS; s++) begin
-        dump_t d = random_dump(l * SLOTS + s, next_tag++);
+        dump_t d;
+        d = random_dump(l * SLOTS + s, next_tag++);
         lane_queue[l].push_back(d);
         sent.push_back(d);
       end
@@ -229,7 +236,8 @@ module tb_dump_mgr;
     check_forwarded(sent, "burst");
     // round robin: every run of six dumps in a full burst takes one from each lane
     for (int n = 0; n + NumLanes <= forwarded.size(); n += NumLanes) begin
-      bit [NumLanes-1:0] lanes = '0;
+      bit [NumLanes-1:0] lanes;
+      lanes = '0;
       for (int m = n; m < n + NumLanes; m++) lanes[forwarded[m].chan / SLOTS] = 1'b1;
       check(&lanes, $sformatf("burst: dumps %0d to %0d came from lanes %b", n, n + NumLanes - 1,
                               lanes));
@@ -278,8 +286,10 @@ module tb_dump_mgr;
     foreach (slot[l]) slot[l] = 0;
     // a lane holds one dump per slot, so its slots come round in turn
     for (int n = 0; n < total; n++) begin
-      int l = $urandom_range(NumLanes - 1);
-      dump_t d = random_dump(l * SLOTS + slot[l], next_tag++);
+      int l;
+      dump_t d;
+      l = $urandom_range(NumLanes - 1);
+      d = random_dump(l * SLOTS + slot[l], next_tag++);
       slot[l] = slot[l] == SLOTS - 1 ? 0 : slot[l] + 1;
       lane_queue[l].push_back(d);
       lane_of[d.index] = l;
@@ -294,8 +304,10 @@ module tb_dump_mgr;
     check_forwarded(sent, "backpressure");
     foreach (last_tag[l]) last_tag[l] = 0;
     foreach (forwarded[n]) begin
-      longint unsigned tag = forwarded[n].index;
-      int l = lane_of.exists(tag) ? lane_of[tag] : 0;
+      longint unsigned tag;
+      int l;
+      tag = forwarded[n].index;
+      l = lane_of.exists(tag) ? lane_of[tag] : 0;
       check(tag > last_tag[l], $sformatf("lane %0d order broken at tag %0d", l, tag));
       last_tag[l] = tag;
     end
@@ -304,7 +316,8 @@ module tb_dump_mgr;
   // registers
 
   task automatic set_mask(int unsigned seed_bits);
-    logic [95:0] bits = {$urandom, $urandom, $urandom};
+    logic [95:0] bits;
+    bits = {$urandom, $urandom, $urandom};
     if (seed_bits == 0) bits = '1;
     for (int w = 0; w < 3; w++) reg_write('h020 + 4 * w, bits[32*w+:32]);
     for (int c = 0; c < NumChannels; c++) mask[c] = bits[c];
@@ -315,7 +328,8 @@ module tb_dump_mgr;
     reg_read('h000, value);
     check(value == 0, $sformatf("DUMP_CTRL reset 0x%08x", value));
     for (int w = 0; w < 3; w++) begin
-      logic [31:0] want = w < 2 ? '1 : 32'(20'hfffff);
+      logic [31:0] want;
+      want = w < 2 ? '1 : 32'(20'hfffff);
       reg_read('h020 + 4 * w, value);
       check(value == want, $sformatf("PROMPT_MASK%0d reset 0x%08x", w, value));
     end
@@ -383,11 +397,16 @@ module tb_dump_mgr;
 
   // the posting rule of the dump manager chapter
   function automatic void model_post(dump_t d);
-    int c = d.chan;
-    posted_m cur = posted[c];
-    int unsigned n = chan_state[c].cfg_periods;
-    int unsigned ph = chan_state[c].cfg_phase;
-    int unsigned post_periods = 0;
+    int c;
+    posted_m cur;
+    int unsigned n;
+    int unsigned ph;
+    int unsigned post_periods;
+    c = d.chan;
+    cur = posted[c];
+    n = chan_state[c].cfg_periods;
+    ph = chan_state[c].cfg_phase;
+    post_periods = 0;
     if (d.flags.first) begin
       cur = '{known: 1'b1, gen: d.gen, periods: 1, phase: 0};
     end else if (cur.gen != d.gen) begin
@@ -402,8 +421,10 @@ module tb_dump_mgr;
       end
     end
     if (post_periods != 0) begin
-      update_t u = '0;
-      int unsigned lead = d.samples / 2;
+      update_t u;
+      int unsigned lead;
+      u = '0;
+      lead = d.samples / 2;
       if (lead == 0) lead = 1;
       if (lead > T_APPLY) lead = T_APPLY;
       u.chan = d.chan;
@@ -433,12 +454,17 @@ module tb_dump_mgr;
   task automatic lane_step(int unsigned step, int unsigned commit_per_mille);
     forwarded.delete();
     for (int c = 0; c < NumChannels; c++) begin
-      lane_chan_t s = chan_state[c];
+      lane_chan_t s;
       longint unsigned epoch;
-      bit close = 1'b0;
-      bit truncated = 1'b0;
-      bit commit = $urandom_range(999) < commit_per_mille;
-      bit reseed_commit = commit && $urandom_range(1);
+      bit close;
+      bit truncated;
+      bit commit;
+      bit reseed_commit;
+      s = chan_state[c];
+      close = 1'b0;
+      truncated = 1'b0;
+      commit = $urandom_range(999) < commit_per_mille;
+      reseed_commit = commit && $urandom_range(1);
       s.p++;
       s.in_integration++;
       epoch = s.base + longint'(s.p) * s.period;
@@ -474,7 +500,8 @@ module tb_dump_mgr;
       end
       if (s.in_integration >= s.lane_periods) close = 1'b1;
       if (close) begin
-        dump_t d = random_dump(c, 0);
+        dump_t d;
+        d = random_dump(c, 0);
         d.gen = s.gen;
         d.index = epoch;
         d.period_count = s.p;
@@ -497,12 +524,15 @@ module tb_dump_mgr;
     idle(30);
     // the lane takes the records, a newer one replaces an older one
     while (updates.size() != 0) begin
-      update_t u = updates.pop_front();
-      int c = u.chan;
+      update_t u;
+      int c;
+      u = updates.pop_front();
+      c = u.chan;
       if (expected_updates.size() == 0) begin
         check(1'b0, $sformatf("unexpected update for channel %0d", c));
       end else begin
-        update_t want = expected_updates.pop_front();
+        update_t want;
+        want = expected_updates.pop_front();
         check(u === want, $sformatf(
               "update for channel %0d: periods %0d apply %0d gen %0d, model channel %0d periods %0d apply %0d gen %0d",
               c, u.int_periods, u.apply_index, u.gen, want.chan, want.int_periods, want.apply_index,
@@ -544,7 +574,8 @@ module tb_dump_mgr;
     for (int step = 0; step < 260; step++) begin
       if (step == 3 || step == 90 || step == 170) begin
         for (int c = 0; c < NumChannels; c++) begin
-          int unsigned n = $urandom_range(1, 20);
+          int unsigned n;
+          n = $urandom_range(1, 20);
           configure(c, n, $urandom_range(0, n - 1), $urandom_range(9) != 0, step);
         end
       end
@@ -584,16 +615,19 @@ module tb_dump_mgr;
 
   // period counts modulo every length: a start dump with a random count posts only before the phase
   task automatic residue_test(int unsigned rounds);
-    int unsigned posts_before = model_posts;
+    int unsigned posts_before;
+    posts_before = model_posts;
     for (int r = 0; r < rounds; r++) begin
       forwarded.delete();
       updates.delete();
       for (int c = 0; c < NumChannels; c++) begin
-        int unsigned n = $urandom_range(2, 20);
+        int unsigned n;
+        n = $urandom_range(2, 20);
         configure(c, n, $urandom_range(0, n - 1), 1'b1, 0);
       end
       for (int c = 0; c < NumChannels; c++) begin
-        dump_t d = random_dump(c, 0);
+        dump_t d;
+        d = random_dump(c, 0);
         d.flags = '0;
         d.flags.first = 1'b1;
         d.samples = DUMP_LEN_W'(1000);
@@ -607,7 +641,8 @@ module tb_dump_mgr;
         end
         // the largest sums of all, for the lengths that reach 16 * n, in the first round
         if (r == 0 && c < 8) begin
-          int unsigned n = c % 4 == 0 ? 3 : c % 4 == 1 ? 5 : c % 4 == 2 ? 17 : 19;
+          int unsigned n;
+          n = c % 4 == 0 ? 3 : c % 4 == 1 ? 5 : c % 4 == 2 ? 17 : 19;
           d.period_count = '1;
           configure(c, n, c < 4 ? (d.period_count % n + 1) % n : d.period_count % n, 1'b1, 0);
         end
@@ -619,8 +654,10 @@ module tb_dump_mgr;
       check(updates.size() == expected_updates.size(), $sformatf(
             "residues: %0d records, model %0d", updates.size(), expected_updates.size()));
       while (updates.size() != 0 && expected_updates.size() != 0) begin
-        update_t u = updates.pop_front();
-        update_t want = expected_updates.pop_front();
+        update_t u;
+        update_t want;
+        u = updates.pop_front();
+        want = expected_updates.pop_front();
         check(u === want, $sformatf("residues: record for channel %0d, model channel %0d", u.chan,
                                     want.chan));
       end
@@ -635,7 +672,8 @@ module tb_dump_mgr;
     int unsigned lengths[5] = '{0, 1, 3, 600, 100_000};
     updates.delete();
     for (int n = 0; n < 5; n++) begin
-      dump_t d = random_dump(n * SLOTS, 0);
+      dump_t d;
+      d = random_dump(n * SLOTS, 0);
       d.flags = '0;
       d.gen = chan_state[n * SLOTS].gen + 8'd50 + 8'(n);
       d.samples = DUMP_LEN_W'(lengths[n]);
@@ -646,7 +684,8 @@ module tb_dump_mgr;
       check(updates.size() == 1, $sformatf("%0d records for a dump of %0d samples", updates.size(),
                                            lengths[n]));
       if (updates.size() == 1) begin
-        longint unsigned lead = lengths[n] / 2;
+        longint unsigned lead;
+        lead = lengths[n] / 2;
         if (lead < 1) lead = 1;
         if (lead > T_APPLY) lead = T_APPLY;
         check(updates[0].apply_index == d.index + lead && updates[0].int_periods == 1, $sformatf(
@@ -663,7 +702,8 @@ module tb_dump_mgr;
     upd_ready_percent = 0;
     for (int c = 0; c < NumChannels; c++) configure(c, 4, 1, 1'b1, 0);
     for (int c = 0; c < NumChannels; c++) begin
-      dump_t d = random_dump(c, 0);
+      dump_t d;
+      d = random_dump(c, 0);
       d.flags = '0;
       d.gen = chan_state[c].gen + 8'd100;
       lane_queue[c / SLOTS].push_back(d);
@@ -683,16 +723,17 @@ module tb_dump_mgr;
   task automatic reset_test();
     logic [31:0] value;
     bit err;
-    int unsigned taken_in_reset = 0;
+    int unsigned taken_in_reset;
+    taken_in_reset = 0;
     for (int l = 0; l < NumLanes; l++) begin
       for (int s = 0; s < SLOTS; s++) lane_queue[l].push_back(random_dump(l * SLOTS + s, next_tag++));
     end
     idle(30);
-    rst_n <= 1'b0;
+    rst_n = 1'b0;
     // the lanes are in the same reset, so their dumps are gone
     for (int l = 0; l < NumLanes; l++) lane_queue[l].delete();
     for (int n = 0; n < 20; n++) begin
-      @(posedge clk);
+      @(negedge clk);
       for (int l = 0; l < NumLanes; l++) lane_queue[l].push_back(random_dump(l * SLOTS, next_tag++));
       if (lane_ready != '0 || dump_valid || prompt_valid || upd_valid || reg_rsp.ready) taken_in_reset++;
       for (int l = 0; l < NumLanes; l++) lane_queue[l].delete();
@@ -702,13 +743,13 @@ module tb_dump_mgr;
     prompts.delete();
     updates.delete();
     mask_all();
-    reg_req <= '{valid: 1'b1, write: 1'b0, addr: WIN_DUMP + REG_ADDR_W'('h028), wdata: '0,
+    reg_req = '{valid: 1'b1, write: 1'b0, addr: WIN_DUMP + REG_ADDR_W'('h028), wdata: '0,
                  wstrb: '0};
-    rst_n <= 1'b1;
-    do @(posedge clk); while (!reg_rsp.ready);
+    rst_n = 1'b1;
+    do @(negedge clk); while (!reg_rsp.ready);
     check(!reg_rsp.err && reg_rsp.rdata == 32'h000f_ffff, $sformatf(
           "first read after reset: err %0d data 0x%08x", reg_rsp.err, reg_rsp.rdata));
-    reg_req <= '0;
+    reg_req = '0;
     reg_read('h008, value);
     check(value == 0, $sformatf("DUMPS_FORWARDED %0d after reset", value));
     reg_write('h000, 1);
@@ -730,7 +771,7 @@ module tb_dump_mgr;
     upd_ready = 1'b1;
     rst_n = 1'b0;
     idle(5);
-    rst_n <= 1'b1;
+    rst_n = 1'b1;
     idle(3);
 
     register_checks();

@@ -120,7 +120,8 @@ module tb_lock_cn0;
   int unsigned hit_window[8] = '{default: 0};
 
   function automatic int msb(longint unsigned x);
-    int position = 0;
+    int position;
+    position = 0;
     for (int b = 0; b < 64; b++) begin
       if (x[b]) position = b;
     end
@@ -128,8 +129,10 @@ module tb_lock_cn0;
   endfunction
 
   function automatic longint log_fixed(longint unsigned x);
-    int e = msb(x);
-    longint unsigned j = ((x << 8) >> e) - 256;
+    int e;
+    longint unsigned j;
+    e = msb(x);
+    j = ((x << 8) >> e) - 256;
     return longint'(e) * 65536 + table_value[j];
   endfunction
 
@@ -140,18 +143,24 @@ module tb_lock_cn0;
   endfunction
 
   function automatic int unsigned step_count(int unsigned c, int unsigned limit, bit pass);
-    int unsigned held = c > limit ? limit : c;
+    int unsigned held;
+    held = c > limit ? limit : c;
     if (pass) return held == limit ? limit : held + 1;
     return held == 0 ? 0 : held - 1;
   endfunction
 
   function automatic void model_dump(dump_t d);
-    int c = d.chan;
-    bit restart = d.flags.first || d.flags.reseed || !known[c];
-    bit skip = d.flags.truncated || d.flags.invalid;
-    bit complete = 1'b0;
-    bit [3:0] old_lock = {1'b0, rep[c].flag[2], rep[c].flag[1], rep[c].flag[0]};
+    int c;
+    bit restart;
+    bit skip;
+    bit complete;
+    bit [3:0] old_lock;
     record_m rec;
+    c = d.chan;
+    restart = d.flags.first || d.flags.reseed || !known[c];
+    skip = d.flags.truncated || d.flags.invalid;
+    complete = 1'b0;
+    old_lock = {1'b0, rep[c].flag[2], rep[c].flag[1], rep[c].flag[0]};
     known[c] = 1'b1;
     if (restart) begin
       win[c] = '{default: 0};
@@ -170,8 +179,10 @@ module tb_lock_cn0;
       i = sat16(longint'(d.acc[TapP].i) >>> win[c].sh);
       q = sat16(longint'(d.acc[TapP].q) >>> win[c].sh);
       if (win[c].prev) begin
-        longint dot_product = win[c].ip * i + win[c].qp * q;
-        longint cross_product = win[c].ip * q - win[c].qp * i;
+        longint dot_product;
+        longint cross_product;
+        dot_product = win[c].ip * i + win[c].qp * q;
+        cross_product = win[c].ip * q - win[c].qp * i;
         win[c].fc += dot_product >= 0 ? cross_product : -cross_product;
         win[c].fd += dot_product >= 0 ? dot_product : -dot_product;
       end
@@ -194,7 +205,8 @@ module tb_lock_cn0;
           cn0 = 65535;
           hit_full_scale++;
         end else begin
-          longint dl = log_fixed(win[c].si - win[c].sq) - log_fixed(win[c].sq) -
+          longint dl;
+          dl = log_fixed(win[c].si - win[c].sq) - log_fixed(win[c].sq) -
               log_fixed(win[c].ns) + longint'(win[c].k - 1) * 65536 + 1657163;
           cn0 = (dl * 12330 + (longint'(1) << 19)) >>> 20;
           if (cn0 < 0) cn0 = 0;
@@ -277,13 +289,13 @@ module tb_lock_cn0;
   // register access
   task automatic reg_access(bit write, int unsigned offset, logic [31:0] wdata, logic [3:0] wstrb,
                             output logic [31:0] rdata, output bit err);
-    @(posedge clk);
-    reg_req <= '{valid: 1'b1, write: write, addr: WIN_LOCK + REG_ADDR_W'(offset), wdata: wdata,
+    @(negedge clk);
+    reg_req = '{valid: 1'b1, write: write, addr: WIN_LOCK + REG_ADDR_W'(offset), wdata: wdata,
                  wstrb: wstrb};
-    do @(posedge clk); while (!reg_rsp.ready);
+    do @(negedge clk); while (!reg_rsp.ready);
     rdata = reg_rsp.rdata;
     err = reg_rsp.err;
-    reg_req <= '0;
+    reg_req = '0;
   endtask
 
   task automatic reg_write(int unsigned offset, logic [31:0] wdata, bit expect_err = 1'b0);
@@ -315,24 +327,26 @@ module tb_lock_cn0;
   endtask
 
   // stimulus
+  // testbench processes change inputs on falling edges, the design samples them on rising ones
   task automatic drive(dump_t d);
     model_dump(d);
-    dump <= d;
-    dump_valid <= 1'b1;
-    @(posedge clk);
-    dump_valid <= 1'b0;
-    dump <= 'x;
+    dump = d;
+    dump_valid = 1'b1;
+    @(negedge clk);
   endtask
 
   task automatic idle(int unsigned cycles);
-    repeat (cycles) @(posedge clk);
+    dump_valid = 1'b0;
+    dump = 'x;
+    repeat (cycles) @(negedge clk);
   endtask
 
   task automatic drain();
-    int unsigned guard = 0;
+    int unsigned guard;
+    guard = 0;
     idle(16);
     while (expected.size() != 0 && guard < 100_000) begin
-      @(posedge clk);
+      @(negedge clk);
       guard++;
     end
     check(expected.size() == 0, $sformatf("%0d updates never came out", expected.size()));
@@ -341,7 +355,8 @@ module tb_lock_cn0;
 
   // wait until a burst of this size fits the update FIFO
   task automatic wait_room(int unsigned burst);
-    while (expected.size() + burst > FifoDepth - 8) @(posedge clk);
+    dump_valid = 1'b0;
+    while (expected.size() + burst > FifoDepth - 8) @(negedge clk);
   endtask
 
   index_t      next_index[NumChannels];
@@ -350,8 +365,10 @@ module tb_lock_cn0;
   int          data_sign[NumChannels];
 
   function automatic real gauss();
-    real u1 = (real'($urandom_range(1_000_000)) + 1.0) / 1_000_001.0;
-    real u2 = real'($urandom_range(1_000_000)) / 1_000_001.0;
+    real u1;
+    real u2;
+    u1 = (real'($urandom_range(1_000_000)) + 1.0) / 1_000_001.0;
+    u2 = real'($urandom_range(1_000_000)) / 1_000_001.0;
     return $sqrt(-2.0 * $ln(u1)) * $cos(2.0 * 3.14159265358979 * u2);
   endfunction
 
@@ -364,9 +381,12 @@ module tb_lock_cn0;
   // a prompt from a given C/N0 (dB-Hz), phase error and data sign; cn0_db below 0 means noise only
   function automatic dump_t make_dump(int c, int unsigned samples, real cn0_db, real phi, int sign,
                                       dump_flags_t flags);
-    dump_t d = '0;
-    real sigma = NoisePerSample * $sqrt(real'(samples));
-    real amp = 0.0;
+    dump_t d;
+    real sigma;
+    real amp;
+    d = '0;
+    sigma = NoisePerSample * $sqrt(real'(samples));
+    amp = 0.0;
     if (cn0_db >= 0.0) begin
       amp = $sqrt(2.0 * sigma * sigma * (10.0 ** (cn0_db / 10.0)) * real'(samples) / SampleRate);
     end
@@ -393,15 +413,19 @@ module tb_lock_cn0;
     int order[NumChannels];
     for (int c = 0; c < NumChannels; c++) order[c] = c;
     for (int b = 0; b < bursts; b++) begin
-      int unsigned count = full ? NumChannels : $urandom_range(1, NumChannels);
+      int unsigned count;
+      count = full ? NumChannels : $urandom_range(1, NumChannels);
       order.shuffle();
       wait_room(count);
       for (int n = 0; n < count; n++) begin
-        int c = order[n];
+        int c;
         dump_t d;
-        dump_flags_t flags = '0;
+        dump_flags_t flags;
         int unsigned samples;
-        int unsigned kind = $urandom_range(99);
+        int unsigned kind;
+        c = order[n];
+        flags = '0;
+        kind = $urandom_range(99);
         flags.truncated = $urandom_range(99) < 4;
         flags.invalid = $urandom_range(99) < 3;
         flags.first = $urandom_range(999) < restart_per_mille;
@@ -488,8 +512,9 @@ module tb_lock_cn0;
 
   // steady dumps on every channel at one condition
   task automatic steady(int unsigned windows, real cn0_db, real freq_hz, int unsigned samples);
-    int unsigned dumps = windows * (1 << reg_window_log2);
+    int unsigned dumps;
     int order[NumChannels];
+    dumps = windows * (1 << reg_window_log2);
     // a phase-locked signal starts at zero phase error, an offset one rotates from there
     for (int c = 0; c < NumChannels; c++) begin
       order[c] = c;
@@ -499,7 +524,8 @@ module tb_lock_cn0;
       order.shuffle();
       wait_room(NumChannels);
       for (int n = 0; n < NumChannels; n++) begin
-        int c = order[n];
+        int c;
+        c = order[n];
         if ($urandom_range(19) == 0) data_sign[c] = -data_sign[c];
         phase[c] += 2.0 * 3.14159265358979 * freq_hz * real'(samples) / SampleRate;
         drive(make_dump(c, samples, cn0_db, phase[c], data_sign[c], '0));
@@ -509,7 +535,8 @@ module tb_lock_cn0;
   endtask
 
   task automatic restart_all();
-    dump_flags_t flags = '0;
+    dump_flags_t flags;
+    flags = '0;
     flags.first = 1'b1;
     flags.truncated = 1'b1;
     for (int c = 0; c < NumChannels; c++) begin
@@ -520,7 +547,8 @@ module tb_lock_cn0;
   endtask
 
   task automatic check_flags(string what, bit [3:0] want);
-    int unsigned bad = 0;
+    int unsigned bad;
+    bad = 0;
     for (int c = 0; c < NumChannels; c++) begin
       if (lock_now[c] != want) bad++;
     end
@@ -531,16 +559,18 @@ module tb_lock_cn0;
 
   // core reset in the middle of a burst, then a register read in the first cycle after it
   task automatic reset_test();
-    int unsigned busy_in_reset = 0;
+    int unsigned busy_in_reset;
     int order[NumChannels];
+    busy_in_reset = 0;
     for (int c = 0; c < NumChannels; c++) order[c] = c;
     order.shuffle();
     for (int n = 0; n < 40; n++) begin
       drive(make_dump(order[n], 40920, 40.0, 0.0, 1, '0));
     end
-    rst_n <= 1'b0;
+    dump_valid = 1'b0;
+    rst_n = 1'b0;
     repeat (20) begin
-      @(posedge clk);
+      @(negedge clk);
       if (upd_valid || irq_lock_change || reg_rsp.ready) busy_in_reset++;
     end
     check(busy_in_reset == 0, $sformatf("%0d cycles of outputs in reset", busy_in_reset));
@@ -561,12 +591,12 @@ module tb_lock_cn0;
     reg_cn0_thresh = 'h1C00;
     reg_carr_thresh = 64;
     reg_freq_thresh = 64;
-    reg_req <= '{valid: 1'b1, write: 1'b0, addr: WIN_LOCK, wdata: '0, wstrb: '0};
-    rst_n <= 1'b1;
-    do @(posedge clk); while (!reg_rsp.ready);
+    reg_req = '{valid: 1'b1, write: 1'b0, addr: WIN_LOCK, wdata: '0, wstrb: '0};
+    rst_n = 1'b1;
+    do @(negedge clk); while (!reg_rsp.ready);
     check(!reg_rsp.err && reg_rsp.rdata == 32'h0000_0305, $sformatf(
           "first read after reset: err %0d data 0x%08x", reg_rsp.err, reg_rsp.rdata));
-    reg_req <= '0;
+    reg_req = '0;
     idle(MinSpacing);
     random_bursts(30, 1'b0, 10);
     drain();
@@ -578,11 +608,14 @@ module tb_lock_cn0;
   real spread_limit = 1.5;
 
   task automatic accuracy(real cn0_db, int unsigned windows, bit listed = 1'b0);
-    real sum = 0.0;
-    real sum_sq = 0.0;
-    int unsigned n = 0;
+    real sum;
+    real sum_sq;
+    int unsigned n;
     real mean;
     real spread;
+    sum = 0.0;
+    sum_sq = 0.0;
+    n = 0;
     restart_all();
     drain();
     for (int c = 0; c < NumChannels; c++) cn0_log[c].delete();
@@ -590,7 +623,8 @@ module tb_lock_cn0;
     drain();
     for (int c = 0; c < NumChannels; c++) begin
       for (int w = 0; w < cn0_log[c].size(); w++) begin
-        real v = real'(cn0_log[c][w]) / 256.0;
+        real v;
+        v = real'(cn0_log[c][w]) / 256.0;
         sum += v;
         sum_sq += v * v;
         n++;
@@ -631,7 +665,7 @@ module tb_lock_cn0;
     upd_ready = 1'b1;
     rst_n = 1'b0;
     idle(5);
-    rst_n <= 1'b1;
+    rst_n = 1'b1;
     idle(3);
 
     register_checks();
@@ -639,7 +673,8 @@ module tb_lock_cn0;
     // bit-exact comparison over random dumps and settings
     ready_percent = 70;
     for (int phase_number = 0; phase_number < 14; phase_number++) begin
-      int unsigned window_log2 = phase_number < 8 ? phase_number : $urandom_range(0, 7);
+      int unsigned window_log2;
+      window_log2 = phase_number < 8 ? phase_number : $urandom_range(0, 7);
       drain();
       set_window(window_log2, $urandom_range(1, 7));
       set_thresholds($urandom_range('h1000, 'h3000), $urandom_range(0, 255), $urandom_range(0, 255));
