@@ -330,7 +330,6 @@ def main():
     reset_at = 46000
     plan.append(f"reset {reset_at}")
     after = reset_at + 1
-    plan.append(f"probe {after}")
     start(0, "gps_prn2_after", 1, after + 4, 1000, 0.49)
     start(5, "e2_segwrap", 1, after + 6, 2040, 0.49)
     start(13, "short_sec5", 0, after + 8, 17, 0.6)

@@ -22,7 +22,6 @@ module tb_code_gen;
     EvCommit,
     EvStop,
     EvReset,
-    EvProbe,
     EvEnd
   } event_e;
 
@@ -325,19 +324,10 @@ module tb_code_gen;
           plan[num_events] = '{EvStop, b, a, 0, 0, 0, '0, '0};
           num_events++;
         end
-        "reset", "probe", "end": begin
+        "reset", "end": begin
           count = $sscanf(line, "%s %d", kind, a);
           if (count != 2) $fatal(1, "plan line unreadable: %s", line);
-          plan[num_events] = '{
-              kind == "reset" ? EvReset : (kind == "probe" ? EvProbe : EvEnd),
-              a,
-              0,
-              0,
-              0,
-              0,
-              '0,
-              '0
-          };
+          plan[num_events] = '{kind == "reset" ? EvReset : EvEnd, a, 0, 0, 0, 0, '0, '0};
           if (kind == "end") end_round = a;
           num_events++;
         end
@@ -413,11 +403,9 @@ module tb_code_gen;
     bank_code[s][bank] = code;
   endtask
 
-  task automatic apply_events(int round, int s, output logic do_reset, output logic do_end,
-                              output logic probe);
+  task automatic apply_events(int round, int s, output logic do_reset, output logic do_end);
     do_reset = 1'b0;
-    do_end = 1'b0;
-    probe = 1'b0;
+    do_end   = 1'b0;
     for (int i = 0; i < num_events; i++) begin
       if (plan[i].round != round) continue;
       case (plan[i].kind)
@@ -444,7 +432,6 @@ module tb_code_gen;
           pending[s] = 1'b0;
         end
         EvReset: if (s == 5) do_reset = 1'b1;
-        EvProbe: probe = 1'b1;
         EvEnd:   do_end = 1'b1;
         default: ;
       endcase
@@ -452,7 +439,7 @@ module tb_code_gen;
   endtask
 
   // one sample of slot s: expected taps, code NCO advance and the request
-  task automatic serve_slot(int s, logic probe, logic started_this_round, output logic valid,
+  task automatic serve_slot(int s, logic started_this_round, output logic valid,
                             output codegen_req_t request, output expect_t entry);
     logic [   NCO_W:0] sum;
     logic              carry;
@@ -467,13 +454,11 @@ module tb_code_gen;
 
     if (lane_state[s] == LaneIdle || started_this_round) begin
       // a slot not started since reset must read zero taps
-      if (!ever_started[s] || probe) begin
+      if (!ever_started[s]) begin
         valid = 1'b1;
-        request.bank = 1'b0;
-        request.chip = '0;
-        entry.check = !ever_started[s];
+        entry.check = 1'b1;
         entry.taps = '0;
-        if (entry.check) zero_checks++;
+        zero_checks++;
       end
       entry.valid = valid;
       return;
@@ -581,7 +566,6 @@ module tb_code_gen;
     int                        s;
     logic                      do_reset;
     logic                      do_end;
-    logic                      probe;
     logic                      started        [SLOTS];
     logic                      valid;
     codegen_req_t              request;
@@ -621,7 +605,6 @@ module tb_code_gen;
     s = 0;
     last_slot = '0;
     do_end = 1'b0;
-    probe = 1'b0;
     while (!do_end) begin
       cycle++;
       if (cycle > watchdog_limit) $fatal(1, "watchdog: %0d cycles without reaching the end", cycle);
@@ -635,9 +618,8 @@ module tb_code_gen;
 
       if (s == 0) begin
         for (int k = 0; k < SLOTS; k++) started[k] = 1'b0;
-        probe = 1'b0;
       end
-      apply_events(round, s, do_reset, do_end, probe);
+      apply_events(round, s, do_reset, do_end);
       if (do_end) break;
       if (do_reset) begin
         // reset in the middle of a round, then the round count goes on from slot 0
@@ -653,7 +635,7 @@ module tb_code_gen;
         round++;
         s = 0;
         for (int k = 0; k < SLOTS; k++) started[k] = 1'b0;
-        apply_events(round, s, do_reset, do_end, probe);
+        apply_events(round, s, do_reset, do_end);
       end
       // a start only queues its bank write in its own round
       for (int i = 0; i < num_events; i++) begin
@@ -662,7 +644,7 @@ module tb_code_gen;
         end
       end
 
-      serve_slot(s, probe, started[s], valid, request, entry);
+      serve_slot(s, started[s], valid, request, entry);
       req_valid = valid;
       req = request;
       expect_queue.push_back(entry);
