@@ -73,7 +73,8 @@ For every used dump of the window, the prompt sums are scaled and saturated to
 
 ``>>>`` is an arithmetic shift (rounding toward minus infinity). The shift
 depends on the integration length, so the noise in ``i`` and ``q`` has about
-the same size (70 to 90 at the front end's AGC level) for 1 to 20 ms dumps.
+the same size for 1 to 20 ms dumps (70 to 90 at the noise level of the
+accuracy measurement below).
 
 Window sums
 -----------
