@@ -23,6 +23,8 @@ rtl/csh_lane_corr.sv
 rtl/csh_lane_meas.sv
 rtl/csh_lane_dump_fifo.sv
 rtl/csh_corr_lane.sv
+rtl/csh_lock_log2_rom.sv
+rtl/csh_rec_fifo.sv
 rtl/csh_dump_mgr.sv
 rtl/csh_update_arb.sv
 rtl/csh_loop_pkg.sv
@@ -37,8 +39,6 @@ rtl/csh_loop_filter.sv
 rtl/csh_loop_regs.sv
 rtl/csh_loop_out.sv
 rtl/csh_loop_engine.sv
-rtl/csh_lock_log2_rom.sv
-rtl/csh_rec_fifo.sv
 rtl/csh_lock_cn0.sv
 rtl/csh_ring_fifo.sv
 rtl/csh_ring_ptr.sv
