@@ -370,8 +370,64 @@ task automatic scenario_disable();
   end_scenario();
 endtask
 
+// core reset with channels tracking, records pending and dumps queued, then a commit and an
+// update in the first cycle after the reset ends
+task automatic scenario_reset();
+  update_t u;
+  start_scenario("reset", 300);
+  epoch_period = 90;
+  epoch_phase = 5;
+  ready_permille = 300;
+  loop_on = '1;
+  for (int s = 0; s < SLOTS; s++) begin
+    send_commit(s, CmdCommit, random_cfg(s % Bands, 37 + s, 0.3, 300 + 16 + s));
+  end
+  wait_rounds(500);
+  loop_on = '0;
+  wait_rounds(4);
+  wait (epoch_entries.size() == 0 && !meas_hold);
+  check(!upd_valid && !commit_valid, "reset: no transfer open at the reset");
+
+  @(negedge clk);
+  monitor_on = 1'b0;
+  rst_n = 1'b0;
+  model = new(Lane, Bands);
+  seen_dumps.delete();
+  meas_round = 1'b0;
+  dut_late_start = 0;
+  dut_discarded = 0;
+  dut_late_update = 0;
+  dut_dumps = 0;
+  repeat (3) @(negedge clk);
+  rst_n = 1'b1;
+  monitor_on = 1'b1;
+  commit_valid = 1'b1;
+  commit.slot = slot_t'(2);
+  commit.cmd = CmdCommit;
+  commit.cfg = random_cfg(2, 41, 0.33, 300 + 12);
+  u = blank_update(3, 300 + 2);
+  u.cn0_vld = 1'b1;
+  upd_valid = 1'b1;
+  upd = u;
+  @(posedge clk);
+  check(commit_ready, "reset: commit taken in the first cycle after the reset");
+  @(negedge clk);
+  commit_valid = 1'b0;
+  upd_valid = 1'b0;
+  check(model.count_discarded == 0, "reset: idle record waits for its pass");
+  wait_rounds(2);
+  check(model.count_discarded == 1, "reset: record for an idle channel discarded");
+  for (int s = 4; s < SLOTS; s++) begin
+    send_commit(s, CmdCommit, random_cfg(s % Bands, 45, 0.27, 300 + 40 + s));
+  end
+  ready_permille = 700;
+  wait_rounds(600);
+  end_scenario();
+endtask
+
 task automatic run_scenarios();
   scenario_all_slots();
   scenario_directed();
   scenario_disable();
+  scenario_reset();
 endtask

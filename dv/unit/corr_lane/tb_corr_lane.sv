@@ -123,7 +123,11 @@ module tb_corr_lane;
   int unsigned     dut_dumps;
   longint unsigned cycles = 0;
   dump_t           seen_dumps[$];
-  meas_entry_t     epoch_entries[$][SLOTS];
+  class meas_set;
+    meas_entry_t entry[SLOTS];
+  endclass
+
+  meas_set         epoch_entries[$];
   int unsigned     mismatch_reports = 0;
 
   always @(posedge clk) begin
@@ -151,7 +155,12 @@ module tb_corr_lane;
       band_samples = new[Bands];
       for (int b = 0; b < Bands; b++) band_samples[b] = samples[b];
       model.pass(k, round_index, band_samples, latch);
-      if (latch && k == SLOTS - 1) epoch_entries.push_back(model.meas);
+      if (latch && k == SLOTS - 1) begin
+        meas_set set;
+        set = new();
+        set.entry = model.meas;
+        epoch_entries.push_back(set);
+      end
 
       if (commit_valid && commit_ready) model.commit(commit);
       if (upd_valid) model.update(upd);
@@ -187,7 +196,7 @@ module tb_corr_lane;
 
   initial begin
     forever begin
-      meas_entry_t expected[SLOTS];
+      meas_set expected;
       wait (epoch_entries.size() != 0);
       expected = epoch_entries.pop_front();
       @(negedge clk);
@@ -197,12 +206,12 @@ module tb_corr_lane;
         meas_rd_slot = slot_t'(s);
         @(posedge clk);
         #0.1;
-        if (meas_rd_data !== expected[s] && mismatch_reports < 20) begin
+        if (meas_rd_data !== expected.entry[s] && mismatch_reports < 20) begin
           mismatch_reports++;
-          $display("expected %p", expected[s]);
+          $display("expected %p", expected.entry[s]);
           $display("got      %p", meas_rd_data);
         end
-        check(meas_rd_data === expected[s], $sformatf("measurement entry of slot %0d", s));
+        check(meas_rd_data === expected.entry[s], $sformatf("measurement entry of slot %0d", s));
         @(negedge clk);
       end
       meas_rd_en = 1'b0;
