@@ -349,7 +349,7 @@ package csh_tb_env_pkg;
       end
     endfunction
 
-    function int report(int minimum_prompts, int minimum_meas);
+    function void report(int minimum_prompts, int minimum_meas);
       $display("compared: %0d prompt records, %0d measurement entries in %0d records",
                board.prompt_compared, board.meas_compared, board.header_compared);
       $display("rings: %0d measurement records, %0d prompt records, %0d bursts, %0d beats",
@@ -358,9 +358,6 @@ package csh_tb_env_pkg;
             $sformatf("only %0d prompt records compared", board.prompt_compared));
       check(board.meas_compared >= minimum_meas,
             $sformatf("only %0d measurement entries compared", board.meas_compared));
-      $display("%0d passed, %0d failed", checks - errors, errors);
-      if (errors == 0) $display("TEST PASSED");
-      return errors;
     endfunction
 
     localparam int RING_BASE_LO = 'h00;

@@ -1,5 +1,6 @@
 module csh_tb_harness #(
-  parameter bit LargeBuild = 1'b0
+  parameter bit LargeBuild = 1'b0,
+  parameter bit Timekeeper = 1'b1
 );
   import csh_pkg::*;
   import csh_tb_pkg::*;
@@ -45,22 +46,25 @@ module csh_tb_harness #(
   end
 
   // cycle count and the round grid after each core reset
-  initial begin
-    csh_tb_pkg::cycle = 0;
-    csh_tb_pkg::core_up = 1'b0;
-  end
+  // one harness keeps the shared cycle count; a second copy runs in step with it
+  if (Timekeeper) begin : g_time
+    initial begin
+      csh_tb_pkg::cycle = 0;
+      csh_tb_pkg::core_up = 1'b0;
+    end
 
-  always @(posedge clk) begin
-    csh_tb_pkg::cycle <= csh_tb_pkg::cycle + 1;
-  end
+    always @(posedge clk) begin
+      csh_tb_pkg::cycle <= csh_tb_pkg::cycle + 1;
+    end
 
-  // the block releases its reset two cycles after rst_ni rises and starts round 0 then
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      csh_tb_pkg::core_up <= 1'b0;
-      csh_tb_pkg::round0_cycle <= csh_tb_pkg::cycle + 3;
-    end else begin
-      csh_tb_pkg::core_up <= 1'b1;
+    // the block releases its reset two cycles after rst_ni rises and starts round 0 then
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        csh_tb_pkg::core_up <= 1'b0;
+        csh_tb_pkg::round0_cycle <= csh_tb_pkg::cycle + 3;
+      end else begin
+        csh_tb_pkg::core_up <= 1'b1;
+      end
     end
   end
 

@@ -28,6 +28,13 @@ package csh_tb_pkg;
     if (!ok) fail(msg);
   endfunction
 
+  // the closing lines of every test
+  function automatic void finish_test();
+    if (checks == 0) fail("no check ran");
+    $display("%0d passed, %0d failed", checks - errors, errors);
+    if (errors == 0) $display("TEST PASSED");
+  endfunction
+
   function automatic longint round_now();
     return (cycle - round0_cycle) / SLOTS;
   endfunction

@@ -318,10 +318,10 @@ def main():
             handle.write(f"{sat_id:x} {band:x} {code_id:x} {code_word:x} {carr_word:x} "
                          f"{phase0:x} {boc:x}\n")
 
-    # channel plan: chan sat start_ms tap offsets (signed) boc
+    # channel plan: chan sat start_us, then tap offsets VE, E, P, L, VL (early taps positive)
     with open(os.path.join(args.out, "chans.txt"), "w", encoding="utf-8") as handle:
         for chan in case.get("channels", []):
-            offsets = chan.get("tap_off", [-128, -64, 0, 64, 128])
+            offsets = chan.get("tap_off", [128, 64, 0, -64, -128])
             handle.write(f"{chan['chan']} {sat_ids[chan['sat']]} {int(chan['start_us'])} "
                          + " ".join(str(o) for o in offsets) + "\n")
 

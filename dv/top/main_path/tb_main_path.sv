@@ -88,7 +88,8 @@ module tb_main_path;
     env.run_rounds(longint'(RunMs) * 40920);
     env.drain();
     env.summary();
-    void'(env.report(env.plan.size() * 3, Channels * (RunMs - 1) * 4));
+    env.report(env.plan.size() * 3, Channels * (RunMs - 1) * 4);
+    finish_test();
     $finish;
   end
 endmodule
