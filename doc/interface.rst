@@ -218,9 +218,9 @@ Code sequence and taps
 
 The code of a bank is the chip sequence ``c[0]`` to ``c[L-1]`` with
 ``L = len_m1 + 1``. Two registers, A (``lfsr[0]``) and B (``lfsr[1]``), each of
-``n = len_m1 + 1`` bits (at most 25), are loaded with their ``init0`` values at
-chip 0. At chip ``seg_chip``, when ``seg_en`` is set, both are loaded with their
-``init1`` values instead of stepping into that chip. Chip ``k`` is
+``n = lfsr[i].len_m1 + 1`` bits (at most 25), are loaded with their ``init0`` values at
+chip 0. At chip ``seg_chip``, when ``seg_en`` is set and ``seg_chip`` is not 0, both
+are loaded with their ``init1`` values instead of stepping into that chip. Chip ``k`` is
 ``parity(A & out_mask_A) ^ parity(B & out_mask_B)``, and then both registers
 step. A register whose output mask is zero contributes nothing, so a single
 register code leaves the other mask at zero.
@@ -308,6 +308,7 @@ int_periods, sec_index    Apply at the first code epoch at or after the apply in
 A record applies at the channel's pass in round ``apply_index``. A record that
 reaches the lane after that pass applies at the next pass and sets the
 measurement flag ``late_update``, and the ``loop_late`` interrupt is raised.
+Integration-control fields wait for a code epoch, so they are never late.
 The loop engine and the lock unit set ``apply_index`` to the dump index plus
 T_apply, and T_apply is 256 rounds.
 
