@@ -320,6 +320,90 @@ package csh_tb_env_pkg;
                       host.last_resp_cycle - host.last_hs_cycle));
     endtask
 
+    // the usual start: bands, rings, lock windows, epochs, then every planned channel
+    task automatic standard_start(longint epoch_period = 10230);
+      start_band(0);
+      if (num_bands > 1) start_band(1);
+      start_background();
+      set_requant(0, 12, 26, 40);
+      set_lock(2, 3);
+      set_prompts(1'b1);
+      setup_ring(0, meas_ring);
+      setup_ring(1, prompt_ring);
+      host.write_ok(csh_regs::irq_enable(), 32'h3FFF);
+      for (int b = 0; b < num_bands; b++) tie_band(b, 0);
+      set_epochs(start_index[0] + 6000, epoch_period);
+      foreach (plan[p]) begin
+        chan_cfg_t cfg;
+        longint start_round;
+        start_round = start_index[sats[plan[p].sat].band] + longint'(plan[p].start_us) * 4092 / 100;
+        cfg = sat_config(plan[p].sat, start_round, plan[p].tap_off);
+        commit(plan[p].chan, cfg);
+      end
+    endtask
+
+    // a configuration of the same length with another code, for re-code commits
+    function chan_cfg_t recode(chan_cfg_t cfg, int step = 1);
+      int candidates[$];
+      int pick;
+      foreach (codes[k]) begin
+        if (codes[k].len_m1 == cfg.code.len_m1 && codes[k].lfsr != cfg.code.lfsr) candidates.push_back(k);
+      end
+      if (candidates.size() == 0) $fatal(1, "no second code of length %0d", cfg.code.len_m1 + 1);
+      pick = candidates[step % candidates.size()];
+      cfg.code.lfsr = codes[pick].lfsr;
+      cfg.code.seg_en = codes[pick].seg_en;
+      cfg.code.seg_chip = codes[pick].seg_chip;
+      cfg.load_freq = 1'b0;
+      cfg.loop_reset = 1'b0;
+      return cfg;
+    endfunction
+
+    // the configuration a planned channel was started with
+    function chan_cfg_t planned(int c);
+      foreach (plan[p]) begin
+        if (plan[p].chan == c) return sat_config(plan[p].sat, start_index[sats[plan[p].sat].band],
+                                                 plan[p].tap_off);
+      end
+      $fatal(1, "channel %0d is not in the plan", c);
+    endfunction
+
+    // round of the next code epoch of an open-loop channel, from the model
+    function longint next_epoch(int c);
+      csh_chan_model m;
+      longint remaining;
+      longint steps;
+      m = model.cand[c][0];
+      remaining = ((longint'(m.active.code.len_m1) + 1 - m.chip) <<< 32) - longint'(m.code_frac);
+      steps = (remaining + longint'(m.code_freq) - 1) / longint'(m.code_freq);
+      return model.next_round + steps;
+    endfunction
+
+    // commit whose write handshake falls offset cycles from the channel's pass in round r
+    task automatic commit_at(int c, chan_cfg_t cfg, longint r, int offset);
+      longint target;
+      logic [1:0] resp;
+      write_shadow(c, cfg);
+      target = cycle_of_round(r) + (c % SLOTS) + offset;
+      if (cycle >= target - 2) begin
+        fail($sformatf("commit of channel %0d for round %0d set up too late", c, r));
+        return;
+      end
+      while (cycle < target - 1) @(posedge host.vif.clk);
+      host.write(csh_regs::commit(), 32'(c), resp, 4'hF, 1'b1);
+      check(resp == RESP_OKAY, $sformatf("commit of channel %0d answered %0d", c, resp));
+      model.commit(c, CmdCommit, cfg, host.last_hs_cycle - round0_cycle,
+                   host.last_resp_cycle - round0_cycle);
+      $display("commit of channel %0d: handshake %0d cycles from its pass in round %0d", c,
+               host.last_hs_cycle - (cycle_of_round(r) + (c % SLOTS)), r);
+    endtask
+
+    // stops the ring reader and lets a read in progress finish
+    task automatic quiet_bus();
+      poll_rings = 1'b0;
+      wait_cycles(4000);
+    endtask
+
     // settles the model and rings, then checks that nothing expected is missing
     task automatic drain(int rounds = 2000);
       run_rounds(rounds);

@@ -82,7 +82,7 @@ package csh_tb_env2_pkg;
       b = int'(m.active.band);
       if (b >= num_bands) return 1'b0;
       first = dump_first_sample(p);
-      foreach (model.bands[b].fuzzy_from[k]) begin
+      for (int k = 0; k < model.bands[b].fuzzy_from.size(); k++) begin
         if (first <= model.bands[b].fuzzy_to[k] && longint'(p.index) > model.bands[b].fuzzy_from[k])
           return 1'b1;
       end
