@@ -3,16 +3,9 @@
 
 usage: gen_codes.py ROOT SEED
 
-Each code is built twice: once by stepping the registers as the interface
-specification describes them, and once from finite-field arithmetic in galois
-(Fibonacci registers as galois.FLFSR sequences, Galois registers as powers of x
-in GF(2^n)). The two must agree before anything is written. The files are:
-
-  codes.txt     one code configuration a line, read by the testbench
-  seq_<id>.mem  primary chips c[0] .. c[L-1] of code <id>, one a line
-  plan.txt      the lane schedule: starts, commits, stops, captures, reset, end
-  bm_expect.txt the minimal polynomial expected for each captured chip stream
-  bm_command    the command the testbench runs on its captures
+Every sequence is built twice, by stepping the registers as the interface
+specification describes them and from finite-field arithmetic in galois, and
+nothing is written unless the two agree.
 """
 import sys
 from pathlib import Path
@@ -25,7 +18,7 @@ CHIP_W = 14
 MAX_CHIPS = 1 << CHIP_W
 TAP_OFF_W = 10
 
-# Neuman-Hoffman code of 20 bits used as the Compass secondary code, bit i on period i
+# 20-bit Neuman-Hoffman secondary code of the Compass (BeiDou) B1I signal, bit i on period i
 NH20 = [0, 0, 0, 0, 0, 1, 0, 0, 1, 1, 0, 1, 0, 1, 0, 0, 1, 1, 1, 0]
 
 # polynomials from "Towards Navigation Based on 120 Satellites: Analyzing the New
@@ -35,7 +28,8 @@ E2_P2 = (11, 9, 8, 5, 4, 3, 2, 1, 0)
 E6_P1 = (13, 12, 10, 9, 7, 6, 5, 1, 0)
 E6_P2 = (13, 4, 3, 1, 0)
 
-# GPS C/A registers and the first ten chips of PRN 1 to 3 in octal (GPS interface specification)
+# GPS C/A registers, G2 output stages and the first ten chips of PRN 1 to 3 in octal, from the
+# code phase assignments of the GPS interface specification IS-GPS-200
 GPS_G1 = (10, 3, 0)
 GPS_G2 = (10, 9, 8, 6, 3, 2, 0)
 GPS_FIRST_CHIPS = {1: (2, 6, 0o1440), 2: (3, 7, 0o1620), 3: (4, 8, 0o1710)}
