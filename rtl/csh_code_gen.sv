@@ -444,7 +444,7 @@ module csh_code_gen
     for (int k = 0; k < TAPS; k++) begin
       logic signed [TAP_SUM_W-1:0] sum;
       chip_t                       chip;
-      sum = $signed({3'b000, s2_q.frac}) + TAP_SUM_W'($signed(s2_q.tap_off[k]));
+      sum = $signed(TAP_SUM_W'(s2_q.frac)) + TAP_SUM_W'($signed(s2_q.tap_off[k]));
       if (sum[TAP_SUM_W-1]) begin
         chip = s2_q.chips[ChipBehind];
       end else if (sum[TAP_FRAC_W]) begin
