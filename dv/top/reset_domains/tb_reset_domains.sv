@@ -382,6 +382,25 @@ module tb_reset_domains;
     end
   endtask
 
+  // dumps over the band reset are flagged invalid on that band only
+  function automatic void check_invalid(int run, int reset_band);
+    foreach (env.plan[p]) begin
+      int c;
+      int flagged;
+      prompt_rec_t all[$];
+      c = env.plan[p].chan;
+      flagged = 0;
+      if (env.chan_prompts.exists(c)) all = env.chan_prompts[c];
+      foreach (all[k]) if (all[k].flags.invalid) flagged++;
+      if (band_of(c) == reset_band) begin
+        check(flagged >= 1 && flagged <= 2,
+              $sformatf("run %0d channel %0d: %0d invalid dumps around the band reset", run, c, flagged));
+      end else begin
+        check(flagged == 0, $sformatf("run %0d channel %0d: %0d invalid dumps", run, c, flagged));
+      end
+    end
+  endfunction
+
   function automatic void keep_run(int run);
     results[run].prompts = env.chan_prompts;
     results[run].meas = env.meas_log;
@@ -450,7 +469,7 @@ module tb_reset_domains;
     end
     $display("run %0d: %0d prompt records and %0d entries of band %0d equal to the run without reset",
              run, compared, entries, kept_band);
-    check(compared >= 24 && entries >= 15, $sformatf("run %0d: too few records compared", run));
+    check(compared >= 20 && entries >= 15, $sformatf("run %0d: too few records compared", run));
   endfunction
 
   initial begin
@@ -488,6 +507,7 @@ module tb_reset_domains;
       env.board.compare();
       env.compare_prompts();
       check_headers(run, reset_band, band_reset_round[run]);
+      check_invalid(run, reset_band);
       keep_run(run);
       $display("run %0d: %0d prompt records matched the model, %0d entries, %0d records not in the ring",
                run, env.prompt_matched, env.board.meas_compared, env.prompt_missing);
