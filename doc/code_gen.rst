@@ -164,7 +164,8 @@ Rules added to the specification
 * Bits of ``sec_code`` above ``sec_len_m1`` are never used.
 * A code of one chip (``len_m1 = 0``) generates chip 0 on every advance and
   advances the secondary index on each.
-* A request with both ``start`` and ``reseed`` acts as a start.
+* A request with both ``start`` and ``reseed`` (a commit armed during
+  pre-roll) acts as a start from the request's bank.
 * The taps of a slot in pre-roll or idle are computed from whatever window the
   slot holds and have no meaning. A slot not seeded since reset reads all taps
   as 0.
@@ -241,7 +242,8 @@ Slot            Code                                              Checks
                 16,384 chips, advance on 15 of 16 samples         secondary code, captured
 11              2,046-chip code with stray bits above the         Stop and restart on another
                 register length, then a C/A code                  bank from a stale window
-12              C/A PRN 3, BOC, offsets of -512 to 511            Clamping, slow code rate
+12              C/A PRN 1 re-coded in pre-roll to PRN 3 with      Start and reseed together,
+                BOC and offsets of -512 to 511                    clamping, slow code rate
 13              20-chip code of 5 and 4 stages, ``seg_chip = 1``  Segment load in a seed, many
                                                                   periods
 ==============  ================================================  ===========================
@@ -299,6 +301,6 @@ Limits of the test
 ~~~~~~~~~~~~~~~~~~
 
 The test does not check the taps of slots in pre-roll or idle, whose values
-have no meaning. It does not cover ``len_m1 = 0``, ``seg_chip = 0``, a
-``len_m1`` of a register above 24, or requests with both ``start`` and
-``reseed``. The lane's own use of the generator is tested with the lane.
+have no meaning. It does not cover ``len_m1 = 0``, ``seg_chip = 0`` or a
+``len_m1`` of a register above 24. The lane's own use of the generator is
+tested with the lane.

@@ -239,6 +239,7 @@ def main():
                           2046, sec=NH20, taps=wide),
         "restart_y": gps(3, name="restart_y", sec=random_sec(20), taps=chip),
         "clamp_boc": gps(3, name="clamp_boc", boc=True, taps=(-512, -300, 0, 300, 511)),
+        "clamp_plain": gps(1, name="clamp_plain", taps=(-400, -257, 0, 257, 400)),
         "short_seg1": Code("short_seg1", Reg(5, stage_taps((5, 2, 0)), 1 << 4, 0x13, 0x0E),
                            Reg(4, stage_taps((4, 1, 0)), 1 << 1, 0x9, 0x6), 20, seg_chip=1,
                            sec=random_sec(128), taps=(-255, -129, 0, 129, 255)),
@@ -311,7 +312,9 @@ def main():
     start(11, "restart_x", 0, 25, 2000, 0.45)
     plan.append("stop 11 7000")
     start(11, "restart_y", 1, 7400, 300, 0.33)
-    start(12, "clamp_boc", 0, 27, 1015, 0.01)
+    start(12, "clamp_plain", 0, 27, 1015, 0.01)
+    # re-coded in pre-roll, so the start seeds from the new bank
+    commit(12, "clamp_boc", 200)
     start(13, "short_seg1", 1, 29, 5, 0.9)
 
     # captures for the minimal polynomial: capture SLOT NAME CHIPS

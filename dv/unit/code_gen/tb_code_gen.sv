@@ -77,38 +77,38 @@ module tb_code_gen;
   end
 
   // codes and plan from the generator
-  code_cfg_t                code_cfg       [             MAX_CODES];
-  string                    code_name      [             MAX_CODES];
-  logic        [       0:0] code_chips     [MAX_CODES * CODE_CHIPS];
+  code_cfg_t                code_cfg           [             MAX_CODES];
+  string                    code_name          [             MAX_CODES];
+  logic        [       0:0] code_chips         [MAX_CODES * CODE_CHIPS];
   int                       num_codes;
-  plan_event_t              plan           [            MAX_EVENTS];
+  plan_event_t              plan               [            MAX_EVENTS];
   int                       num_events;
-  capture_t                 captures       [          MAX_CAPTURES];
-  string                    capture_name   [          MAX_CAPTURES];
+  capture_t                 captures           [          MAX_CAPTURES];
+  string                    capture_name       [          MAX_CAPTURES];
   int                       num_captures;
-  logic                     capture_bits   [          MAX_CAPTURES] [MAX_CAPTURE_CHIPS];
-  logic                     capture_seen   [          MAX_CAPTURES] [MAX_CAPTURE_CHIPS];
+  logic                     capture_bits       [          MAX_CAPTURES] [MAX_CAPTURE_CHIPS];
+  logic                     capture_seen       [          MAX_CAPTURES] [MAX_CAPTURE_CHIPS];
   int                       end_round;
 
   // lane model, one entry per slot
-  lane_state_e              lane_state     [                 SLOTS];
-  logic                     ever_started   [                 SLOTS];
-  logic                     active_bank    [                 SLOTS];
-  int                       bank_code      [                 SLOTS] [                2];
-  logic                     pending        [                 SLOTS];
-  logic        [CHIP_W-1:0] chip_q         [                 SLOTS];
-  logic        [ NCO_W-1:0] frac_q         [                 SLOTS];
-  logic        [ NCO_W-1:0] freq_q         [                 SLOTS];
-  int                       sec_index      [                 SLOTS];
-  int                       period         [                 SLOTS];
-  logic                     prev_valid     [                 SLOTS];
-  logic                     prev_bank      [                 SLOTS];
-  int                       prev_code      [                 SLOTS];
-  int                       prev_sec       [                 SLOTS];
+  lane_state_e              lane_state         [                 SLOTS];
+  logic                     ever_started       [                 SLOTS];
+  logic                     active_bank        [                 SLOTS];
+  int                       bank_code          [                 SLOTS] [                2];
+  logic                     pending            [                 SLOTS];
+  logic        [CHIP_W-1:0] chip_q             [                 SLOTS];
+  logic        [ NCO_W-1:0] frac_q             [                 SLOTS];
+  logic        [ NCO_W-1:0] freq_q             [                 SLOTS];
+  int                       sec_index          [                 SLOTS];
+  int                       period             [                 SLOTS];
+  logic                     prev_valid         [                 SLOTS];
+  logic                     prev_bank          [                 SLOTS];
+  int                       prev_code          [                 SLOTS];
+  int                       prev_sec           [                 SLOTS];
 
   // bank writes waiting for a cycle in which their slot is not in flight
-  codegen_wr_t              wr_queue       [                     $];
-  expect_t                  expect_queue   [                     $];
+  codegen_wr_t              wr_queue           [                     $];
+  expect_t                  expect_queue       [                     $];
 
   int                       passed;
   int                       failed;
@@ -117,6 +117,7 @@ module tb_code_gen;
   int                       zero_checks;
   int                       starts_seen;
   int                       reseeds_seen;
+  int                       start_commits_seen;
   int                       seg_wraps_seen;
   longint                   cycle;
 
@@ -496,10 +497,16 @@ module tb_code_gen;
     request.epoch = epoch;
     request.chip = next_chip;
     request.start = epoch && lane_state[s] == LanePreroll;
-    request.reseed = epoch && lane_state[s] == LaneTrack && pending[s];
+    // a commit armed in pre-roll applies at the epoch that ends it, with both flags set
+    request.reseed = epoch && pending[s];
     request.bank = request.reseed ? !active_bank[s] : active_bank[s];
 
     if (request.start) begin
+      if (request.reseed) begin
+        active_bank[s] = !active_bank[s];
+        pending[s] = 1'b0;
+        start_commits_seen++;
+      end
       lane_state[s] = LaneTrack;
       prev_valid[s] = 1'b0;
       sec_index[s] = 0;
@@ -580,6 +587,7 @@ module tb_code_gen;
     zero_checks = 0;
     starts_seen = 0;
     reseeds_seen = 0;
+    start_commits_seen = 0;
     seg_wraps_seen = 0;
     cycle = 0;
     read_codes();
@@ -682,6 +690,8 @@ module tb_code_gen;
     // the plan exercised what it was written for
     check(starts_seen == SLOTS + 4, $sformatf("%0d starts, expected %0d", starts_seen, SLOTS + 4));
     check(reseeds_seen == 4, $sformatf("%0d re-seeds, expected 4", reseeds_seen));
+    check(start_commits_seen == 1, $sformatf(
+          "%0d commits at the end of pre-roll, expected 1", start_commits_seen));
     check(seg_wraps_seen >= 8, $sformatf("segment switch at the wrap seen %0d times", seg_wraps_seen
           ));
     check(zero_checks >= 2 * SLOTS, $sformatf("only %0d samples of unstarted slots", zero_checks));
