@@ -264,6 +264,44 @@ package csh_tb_env2_pkg;
       host.write_ok(ADDR_DUMP_CTRL, 32'd1);
     endtask
 
+    // after the core reset: bands started and tied, prompts, rings, interrupts and epochs on
+    task automatic bring_up(longint epoch_offset, longint period);
+      fork
+        start_band(0);
+        start_band(1);
+      join
+      enable_prompts();
+      setup_ring(0, meas_ring);
+      setup_ring(1, prompt_ring);
+      host.write_ok(csh_regs::irq_enable(), 32'h3FFF);
+      for (int b = 0; b < num_bands; b++) tie_band(b, bands[b].seg_start.size() - 1);
+      set_epochs(start_index[0] + epoch_offset, period);
+    endtask
+
+    // stops the background ring reads and lets a read in progress finish
+    task automatic pause_polling();
+      poll_rings = 1'b0;
+      wait_cycles(SLOTS * 8);
+    endtask
+
+    task automatic chan_status(int c, output logic [31:0] status);
+      host.read_ok(csh_regs::chan_status(c), status);
+    endtask
+
+    // configuration of a plan entry, as start_plan commits it
+    function chan_cfg_t plan_config(int p);
+      sat_t s;
+      longint start_round;
+      s = sats[plan[p].sat];
+      start_round = start_index[s.band] + longint'(plan[p].start_us) * 4092 / 100;
+      return sat_config(plan[p].sat, start_round, plan[p].tap_off);
+    endfunction
+
+    function int plan_of(int c);
+      foreach (plan[p]) if (plan[p].chan == c) return p;
+      return -1;
+    endfunction
+
     // commits from the plan, every channel started at its plan offset from the band start
     task automatic start_plan(int skip_chan = -1);
       foreach (plan[p]) begin
