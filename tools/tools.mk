@@ -17,4 +17,8 @@ SIM_BUILD_ERROR_RE := ^\S+:[0-9]+: error:
 SYNTH := gatesyn
 ELAB := $(ROOT)/tools/elab.sh
 
+# synthesis and timing of one top at the slow corner, then the summary of all tops
+SYNTH_RUN := $(ROOT)/tools/synth.sh
+SYNTH_SUMMARY := $(ROOT)/tools/synth_summary.py
+
 export SIM_TEMPLATE SIM_RANDOM_INIT SIM_RANDOM_MODULE SIM_LIBRARY_FILE SIM_ERROR_RE SIM_BUILD_ERROR_RE SYNTH
