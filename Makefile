@@ -13,7 +13,21 @@ test_dir = $(filter %/$(1),$(TEST_DIRS))
 
 MUTANT_TABLE := dv/mutants.tsv
 
-.PHONY: all ci lint test elab mutants venv clean list-tests $(addprefix test-,$(TESTS))
+# synthesis and timing at the slow corner of ASAP7 (RVT cells), whole design and unit by unit
+SYN_PLATFORM_DIR ?= $(FLOW_HOME)/platforms/asap7
+SYN_LIB_DIR := $(SYN_PLATFORM_DIR)/lib/NLDM
+SYN_SLOW_LIBS := $(addprefix $(SYN_LIB_DIR)/asap7sc7p5t_,AO_RVT_SS_nldm_211120.lib.gz \
+  INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib \
+  SIMPLE_RVT_SS_nldm_211120.lib.gz)
+SYN_MACRO_LIBS := $(sort $(wildcard $(SYN_LIB_DIR)/fakeram7_*.lib $(SYN_LIB_DIR)/fakeregfile_*.lib))
+SYN_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+SYN_SDC := syn/csh_gnss.sdc
+SYN_LIST := rtl/csh_gnss_large.f
+SYN_UNITS := csh_corr_lane csh_code_gen csh_loop_engine csh_lock_cn0 csh_dump_mgr csh_ring_dma \
+  csh_host_if csh_band_if csh_timebase csh_chan_mgr csh_update_arb
+SYN_TOPS := csh_gnss $(SYN_UNITS)
+
+.PHONY: all ci lint test elab synth mutants venv clean list-tests $(addprefix test-,$(TESTS))
 
 all: ci
 
@@ -51,6 +65,14 @@ list-tests:
 mutants:
 	@$(PYTHON) scripts/mutants.py run --table $(MUTANT_TABLE)
 
+# every top is built even after a failure; the summary fails on any failed run or missed clock
+synth:
+	@export SYN_SLOW_LIBS="$(SYN_SLOW_LIBS)" SYN_MACRO_LIBS="$(SYN_MACRO_LIBS)" SYN_DONT_USE="$(SYN_DONT_USE)"; \
+	for top in $(SYN_TOPS); do \
+	  $(SYNTH_RUN) $(ROOT) build/syn/$$top $$top $(SYN_SDC) $(SYN_LIST); \
+	done; \
+	$(PYTHON) $(SYNTH_SUMMARY) build/syn $(SYN_TOPS)
+
 # python packages for the test generators, pinned in scripts/requirements.txt
 venv: build/venv/.done
 
@@ -60,6 +82,6 @@ build/venv/.done: scripts/requirements.txt
 	touch $@
 
 clean:
-	rm -rf build/test build/lint build/elab build/mutants
+	rm -rf build/test build/lint build/elab build/mutants build/syn
 
 FORCE:
