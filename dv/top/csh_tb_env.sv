@@ -384,7 +384,7 @@ package csh_tb_env_pkg;
       longint target;
       logic [1:0] resp;
       write_shadow(c, cfg);
-      target = cycle_of_round(r) + (c % SLOTS) + offset;
+      target = cycle_of_round(r) + longint'(c % 14) + longint'(offset);
       if (cycle >= target - 2) begin
         fail($sformatf("commit of channel %0d for round %0d set up too late", c, r));
         return;
@@ -395,7 +395,7 @@ package csh_tb_env_pkg;
       model.commit(c, CmdCommit, cfg, host.last_hs_cycle - round0_cycle,
                    host.last_resp_cycle - round0_cycle);
       $display("commit of channel %0d: handshake %0d cycles from its pass in round %0d", c,
-               host.last_hs_cycle - (cycle_of_round(r) + (c % SLOTS)), r);
+               host.last_hs_cycle - (cycle_of_round(r) + longint'(c % 14)), r);
     endtask
 
     // stops the ring reader and lets a read in progress finish

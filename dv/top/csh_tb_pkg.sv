@@ -36,11 +36,11 @@ package csh_tb_pkg;
   endfunction
 
   function automatic longint round_now();
-    return (cycle - round0_cycle) / SLOTS;
+    return (cycle - round0_cycle) / longint'(SLOTS);
   endfunction
 
   function automatic longint cycle_of_round(longint r);
-    return round0_cycle + r * SLOTS;
+    return round0_cycle + r * longint'(SLOTS);
   endfunction
 
   // register addresses from the register tables of the specification

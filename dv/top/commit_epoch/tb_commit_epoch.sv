@@ -15,7 +15,7 @@ module tb_commit_epoch;
   ) u_harness ();
 
   csh_env env;
-  int offsets[] = '{-12, -4, -2, -1, 0, 1, 2, 5};
+  int offsets[] = '{-60, -30, -20, -12, -4, -1, 0, 2, 5};
 
   initial begin
     virtual csh_band_io band_vif[];
@@ -77,6 +77,10 @@ module tb_commit_epoch;
       if (int'(env.board.seen_prompts[i].chan) == Target) begin
         $display("target %s", prompt_str(env.board.seen_prompts[i]));
       end
+    end
+    foreach (env.model.cand[Target][h]) begin
+      $display("model history of the target that matched: %s (y applied at the epoch, n at the next)",
+               env.model.cand[Target][h].tag);
     end
     env.report(30, Channels * 10);
     finish_test();

@@ -306,6 +306,13 @@ package csh_model_pkg;
     longint      commit_hs;
     longint      commit_bresp;
     longint      take_round;
+    // a commit that a newer one replaces, until the lane takes the newer one
+    bit          prev_valid;
+    commit_cmd_e prev_cmd;
+    chan_cfg_t   prev_cfg;
+    longint      prev_hs;
+    longint      prev_bresp;
+    longint      prev_take_round;
 
     // live state
     longint unsigned carr_phase;
@@ -369,6 +376,7 @@ package csh_model_pkg;
       active = '0;
       seq = null;
       commit_valid = 1'b0;
+      prev_valid = 1'b0;
       carr_phase = 0;
       chip = 0;
       code_frac = '0;
@@ -417,6 +425,8 @@ package csh_model_pkg;
       c.active = active; c.seq = seq;
       c.commit_valid = commit_valid; c.commit_cmd = commit_cmd; c.commit_cfg = commit_cfg;
       c.commit_hs = commit_hs; c.commit_bresp = commit_bresp; c.take_round = take_round;
+      c.prev_valid = prev_valid; c.prev_cmd = prev_cmd; c.prev_cfg = prev_cfg; c.prev_hs = prev_hs;
+      c.prev_bresp = prev_bresp; c.prev_take_round = prev_take_round;
       c.carr_phase = carr_phase; c.chip = chip; c.code_frac = code_frac;
       c.carr_freq = carr_freq; c.code_freq = code_freq; c.slew_rem = slew_rem;
       c.epoch_next = epoch_next; c.period_count = period_count; c.sec_period = sec_period;
@@ -651,6 +661,12 @@ package csh_model_pkg;
                          longint bresp_cycle);
       for (int h = 0; h < cand[c].size(); h++) begin
         csh_chan_model m = cand[c][h];
+        m.prev_valid = m.commit_valid;
+        m.prev_cmd = m.commit_cmd;
+        m.prev_cfg = m.commit_cfg;
+        m.prev_hs = m.commit_hs;
+        m.prev_bresp = m.commit_bresp;
+        m.prev_take_round = m.take_round;
         m.commit_valid = 1'b1;
         m.commit_cmd = cmd;
         m.commit_cfg = cfg;
@@ -1170,8 +1186,66 @@ package csh_model_pkg;
       end
     endfunction
 
+    static function void swap_commits(csh_chan_model m);
+      bit          valid;
+      commit_cmd_e cmd;
+      chan_cfg_t   cfg;
+      longint      hs;
+      longint      bresp;
+      longint      take;
+      valid = m.commit_valid; cmd = m.commit_cmd; cfg = m.commit_cfg;
+      hs = m.commit_hs; bresp = m.commit_bresp; take = m.take_round;
+      m.commit_valid = m.prev_valid; m.commit_cmd = m.prev_cmd; m.commit_cfg = m.prev_cfg;
+      m.commit_hs = m.prev_hs; m.commit_bresp = m.prev_bresp; m.take_round = m.prev_take_round;
+      m.prev_valid = valid; m.prev_cmd = cmd; m.prev_cfg = cfg;
+      m.prev_hs = hs; m.prev_bresp = bresp; m.prev_take_round = take;
+    endfunction
+
+    function bit decision_point(csh_chan_model m, longint r);
+      if (m.commit_cmd == CmdDisableNow) return 1'b1;
+      if (m.state == ChIdle || m.state == ChArmed)
+        return (r - longint'(m.commit_cfg.start_index)) >= 0;
+      return m.epoch_next;
+    endfunction
+
+    // a replaced commit still applies at a pass where the lane has not taken its successor
     function void pass(csh_chan_model m, longint r, round_sample_t samples[MAX_BANDS],
                        ref csh_chan_model out[$]);
+      bit swapped;
+      if (m.commit_valid && m.prev_valid) begin
+        int t;
+        t = taken(m, r);
+        if (t == 1) begin
+          m.prev_valid = 1'b0;
+        end else if (t == 2 && decision_point(m, r)) begin
+          csh_chan_model later;
+          later = m.clone("n");
+          later.forks++;
+          m.tag = {m.tag, "y"};
+          m.take_round = r;
+          m.prev_valid = 1'b0;
+          later.take_round = r + 1;
+          pass(later, r, samples, out);
+        end
+      end
+      swapped = 1'b0;
+      if (m.prev_valid && !(m.commit_valid && taken(m, r) == 1)) begin
+        swap_commits(m);
+        swapped = 1'b1;
+      end
+      pass_body(m, r, samples, out);
+      if (swapped) begin
+        if (m.commit_valid) begin
+          swap_commits(m);
+        end else begin
+          swap_commits(m);
+          m.prev_valid = 1'b0;
+        end
+      end
+    endfunction
+
+    function void pass_body(csh_chan_model m, longint r, round_sample_t samples[MAX_BANDS],
+                            ref csh_chan_model out[$]);
       int t;
       round_sample_t s;
       bit epoch;
@@ -1182,13 +1256,8 @@ package csh_model_pkg;
 
       // commit decisions that depend on when the lane took the commit
       if (m.commit_valid) begin
-        bit decision_point;
         t = taken(m, r);
-        if (m.commit_cmd == CmdDisableNow) decision_point = 1'b1;
-        else if (m.state == ChIdle || m.state == ChArmed)
-          decision_point = ((r - longint'(m.commit_cfg.start_index)) >= 0);
-        else decision_point = m.epoch_next;
-        if (t == 2 && decision_point) begin
+        if (t == 2 && decision_point(m, r)) begin
           csh_chan_model later;
           later = m.clone("n");
           later.forks++;

@@ -41,6 +41,8 @@ module tb_reconfig;
 
     // eight re-code commits back to back, the first landing just before an epoch
     env.quiet_bus();
+    $display("round %0d: next epoch of channel %0d in round %0d, model at %0d", round_now(), targets[0],
+             env.next_epoch(targets[0]), env.model.next_round);
     while (env.next_epoch(targets[0]) - round_now() < 400) env.run_rounds(500);
     first = env.next_epoch(targets[0]);
     for (int k = 0; k < CommitCount; k++) begin
@@ -48,6 +50,7 @@ module tb_reconfig;
       old_gen[k] = env.model.cand[targets[k]][0].gen;
       if (k > 0) env.write_shadow(targets[k], cfg[k]);
     end
+    $display("round %0d: rows written", round_now());
     env.commit_at(targets[0], cfg[0], first, -6);
     hs_cycle[0] = env.host.last_hs_cycle;
     for (int k = 1; k < CommitCount; k++) begin
@@ -57,8 +60,10 @@ module tb_reconfig;
       env.model.commit(targets[k], CmdCommit, cfg[k], env.host.last_hs_cycle - round0_cycle,
                        env.host.last_resp_cycle - round0_cycle);
     end
+    $display("round %0d: commits sent", round_now());
     env.poll_rings = 1'b1;
     env.run_rounds(3 * 40920);
+    $display("round %0d: draining", round_now());
     env.drain();
 
     // latency from each handshake to the first sample under the new code
@@ -79,7 +84,7 @@ module tb_reconfig;
         fail($sformatf("commit of channel %0d never applied", targets[k]));
         continue;
       end
-      latency = cycle_of_round(apply_round) + (targets[k] % SLOTS) - hs_cycle[k];
+      latency = cycle_of_round(apply_round) + longint'(targets[k] % 14) - hs_cycle[k];
       $display("channel %0d: commit applied in round %0d, %0d cycles after its handshake",
                targets[k], apply_round, latency);
       check(latency > 0 && latency <= LatencyLimit,
