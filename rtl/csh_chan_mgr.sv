@@ -24,6 +24,7 @@ module csh_chan_mgr
     output logic                                   irq_dump_overflow_o
 );
 
+  localparam int unsigned ChanIdxW = $clog2(NumChannels);
   localparam int unsigned RowW = $bits(chan_cfg_t);
   localparam int unsigned RowWords = (RowW + 31) / 32;
   localparam int unsigned PadW = RowWords * 32;
@@ -177,7 +178,7 @@ module csh_chan_mgr
       .clk_i  (clk_i),
       .en_i   (ram_en),
       .we_i   (ram_we),
-      .addr_i (ram_addr),
+      .addr_i (ChanIdxW'(ram_addr)),
       .wdata_i(ram_wdata),
       .rdata_o(ram_rdata)
   );
@@ -368,7 +369,7 @@ module csh_chan_mgr
 
         StApply: begin
           if (op_q == OpShadowWrite) begin
-            row_written_q[chan_q] <= 1'b1;
+            row_written_q[ChanIdxW'(chan_q)] <= 1'b1;
           end
           state_q <= op_q == OpCommit ? StCommit : StIdle;
         end

@@ -5,8 +5,7 @@ module csh_gnss
 #(
   parameter bit LargeBuild = 1'b1,
   localparam int unsigned NumBands = build_bands(LargeBuild),
-  localparam int unsigned NumLanes = build_lanes(LargeBuild),
-  localparam int unsigned NumChannels = NumLanes * SLOTS
+  localparam int unsigned NumLanes = build_lanes(LargeBuild)
 ) (
   input  logic                                  clk_i,
   input  logic                                  rst_ni,
@@ -148,15 +147,18 @@ module csh_gnss
       .band_q_i     (band_q_i[b]),
       .band_agc_o   (band_agc_o[b]),
       .round_i      (round),
-      .reg_req_i    (reg_req[TgtBand0+b]),
-      .reg_rsp_o    (reg_rsp[TgtBand0+b]),
+      .reg_req_i    (reg_req[int'(TgtBand0)+b]),
+      .reg_rsp_o    (reg_rsp[int'(TgtBand0)+b]),
       .sample_o     (band_sample[b]),
       .fault_o      (band_fault[b])
     );
   end
 
+  // the host interface decodes bands outside the build as unmapped
   for (genvar b = NumBands; b < MAX_BANDS; b++) begin : g_no_band
-    assign reg_rsp[TgtBand0+b] = '0;
+    assign reg_rsp[int'(TgtBand0)+b] = '0;
+
+    `CSH_ASSERT_NEVER(NoAbsentBandAccess, reg_req[int'(TgtBand0)+b].valid, clk_i, core_rst_n)
   end
 
   assign irq_src.band_fault = |band_fault;
