@@ -508,9 +508,15 @@ package csh_tb_env_pkg;
       board.add_meas(h, e);
     endfunction
 
+    bit ring_read_on[2] = '{1'b1, 1'b1};
+
     virtual task automatic poll();
-      read_ring(0, meas_ring);
-      read_ring(1, prompt_ring);
+      if (ring_read_on[0]) read_ring(0, meas_ring);
+      if (ring_read_on[1]) read_ring(1, prompt_ring);
+    endtask
+
+    task automatic ring_reg(int r, int offset, output logic [31:0] value);
+      host.read_ok(csh_regs::ring(r, offset), value);
     endtask
 
     task automatic write_shadow(int c, chan_cfg_t cfg);

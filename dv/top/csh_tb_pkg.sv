@@ -620,6 +620,8 @@ package csh_tb_pkg;
     int            header_compared;
     int            per_chan_prompts[];
     bit            compare_cn0;
+    bit            allow_gaps;
+    int            prompt_gaps;
     bit            compare_freq;
     prompt_rec_t   seen_prompts[$];
     meas_entry_t   seen_entries[$];
@@ -674,6 +676,22 @@ package csh_tb_pkg;
       end
       matched = 1'b0;
       detail = "";
+      // records that the ring dropped are skipped when gaps are allowed
+      if (allow_gaps) begin
+        int skipped;
+        skipped = 0;
+        for (int h = 0; h < model.cand[c].size(); h++) begin
+          csh_chan_model m = model.cand[c][h];
+          int n;
+          n = 0;
+          while (m.prompt_q.size() > 0 && longint'(m.prompt_q[0].index) < longint'(got.index)) begin
+            void'(m.prompt_q.pop_front());
+            n++;
+          end
+          if (h == 0) skipped = n;
+        end
+        prompt_gaps += skipped;
+      end
       for (int h = 0; h < model.cand[c].size(); h++) begin
         csh_chan_model m = model.cand[c][h];
         if (m.prompt_q.size() == 0) begin
