@@ -114,13 +114,20 @@ package csh_tb_env2_pkg;
       detail = "";
       for (int h = 0; h < model.cand[c].size(); h++) begin
         csh_chan_model m = model.cand[c][h];
+        prompt_rec_t skipped[$];
         while (m.prompt_q.size() > 0 && longint'(m.prompt_q[0].index) < longint'(got.index)) begin
-          void'(m.prompt_q.pop_front());
-          if (h == 0) prompt_missing++;
+          skipped.push_back(m.prompt_q.pop_front());
         end
         if (m.prompt_q.size() > 0 && prompt_same(m, m.prompt_q[0], got)) begin
           void'(m.prompt_q.pop_front());
           keep.push_back(m);
+          // records skipped by the first hypothesis that still holds count as missing
+          if (!matched) begin
+            foreach (skipped[k]) begin
+              $display("prompt record expected and not in the ring: %s", prompt_str(skipped[k]));
+            end
+            prompt_missing += skipped.size();
+          end
           matched = 1'b1;
         end else if (m.prompt_q.size() > 0) begin
           detail = {detail, $sformatf("\n  [%s] expected %s", m.tag, prompt_str(m.prompt_q[0]))};
@@ -203,6 +210,36 @@ package csh_tb_env2_pkg;
       check(host.last_resp_cycle - host.last_hs_cycle <= 40 + 8,
             $sformatf("commit of channel %0d answered after %0d cycles", c,
                       host.last_resp_cycle - host.last_hs_cycle));
+    endtask
+
+    // The shared model forks a commit into two neighbouring passes only. A command
+    // that acts at every pass (disable now, a start index in the past) can be taken
+    // at any pass between the write handshake and the answer, so one hypothesis is
+    // made here for every pass of that window, with the model's own margin.
+    function void spread_take(int c, longint hs_cycle, longint bresp_cycle);
+      csh_chan_model spread[$];
+      longint first;
+      longint last;
+      first = (hs_cycle - TAKE_MARGIN - longint'(c % SLOTS) + SLOTS - 1) / SLOTS;
+      last = (bresp_cycle + TAKE_MARGIN - longint'(c % SLOTS)) / SLOTS + 1;
+      foreach (model.cand[c][h]) begin
+        csh_chan_model m;
+        m = model.cand[c][h];
+        for (longint r = first; r <= last; r++) begin
+          csh_chan_model x;
+          x = (r == last) ? m : m.clone($sformatf("t%0d", r - first));
+          x.take_round = r;
+          spread.push_back(x);
+        end
+      end
+      model.cand[c] = spread;
+    endfunction
+
+    // shadow row and COMMIT write, with every pass of the take window a hypothesis
+    task automatic commit_spread(int c, chan_cfg_t cfg, commit_cmd_e cmd = CmdCommit);
+      if (cmd == CmdCommit) write_shadow(c, cfg);
+      commit_write(c, cfg, cmd);
+      spread_take(c, host.last_hs_cycle - round0_cycle, host.last_resp_cycle - round0_cycle);
     endtask
 
     // first code epoch at or after round after, from the model's live state,
