@@ -222,7 +222,7 @@ package csh_tb_env2_pkg;
       longint last;
       first = (hs_cycle - TAKE_MARGIN - longint'(c % SLOTS) + SLOTS - 1) / SLOTS;
       last = (bresp_cycle + TAKE_MARGIN - longint'(c % SLOTS)) / SLOTS + 1;
-      foreach (model.cand[c][h]) begin
+      for (int h = 0; h < model.cand[c].size(); h++) begin
         csh_chan_model m;
         m = model.cand[c][h];
         for (longint r = first; r <= last; r++) begin
