@@ -4,4 +4,3 @@ dv/top/csh_tb_if.sv
 dv/top/csh_tb_pkg.sv
 dv/top/csh_tb_env.sv
 dv/top/csh_tb_harness.sv
-dv/top/common2/csh_tb_env2_pkg.sv

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Writes the sample files and code table of the ring error test into the build folder."""
+"""Writes the sample files and code table into the test's build folder."""
 
 import subprocess
 import sys
@@ -8,5 +8,5 @@ from pathlib import Path
 root = Path(sys.argv[1])
 seed = sys.argv[2]
 subprocess.run([sys.executable, str(root / "dv/top/gen/csh_siggen.py"),
-                "--case", str(root / "dv/tests/cases/short_codes.json"),
+                "--case", str(root / "dv/tests/cases/main_path.json"),
                 "--seed", seed, "--out", "."], check=True)
