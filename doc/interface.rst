@@ -148,7 +148,9 @@ lane. Software writes the shadow row, then writes the channel number to the
 ``COMMIT`` register. The commit copies the whole row into the channel's standby
 bank in one operation and arms the channel. The ``COMMIT`` write is answered
 when the lane has taken the commit, at most 40 core cycles after the write
-handshake. Shadow writes after that belong to the next commit.
+handshake. Shadow writes after that belong to the next commit. A commit whose
+row has ``start_chip`` above ``code.len_m1``, or a ``code_freq`` of 2^31 or
+more, is refused with SLVERR and nothing is sent to the lane.
 
 An armed commit applies as follows.
 
@@ -327,8 +329,9 @@ channel's reseed flag. Every dump carries the flag, and it is cleared when a
 dump that is not truncated has been produced, because that is the dump from
 which the loop engine re-seeds its integrators. A record with ``host`` low whose
 generation is older than the reseed generation (8-bit modular compare) is
-discarded whole and counted, and so is every record for an idle or armed
-channel. Commits without those bits leave the loop running, and its updates are
+discarded whole and counted. A record waiting for a channel that is idle or
+armed at one of its passes, or whose pass starts it or disables it now, is
+discarded at that pass whether or not it is due. Commits without those bits leave the loop running, and its updates are
 applied as usual.
 
 When several records of one field group are waiting for the same channel, the

@@ -170,6 +170,7 @@ module csh_chan_mgr
   logic        [           31:0]          row_word;
   logic        [  2**CHAN_W-1:0]          row_written_pad;
   logic                                   commit_taken;
+  logic                                   row_illegal;
 
   csh_ram_sp #(
       .Depth(NumChannels),
@@ -184,6 +185,10 @@ module csh_chan_mgr
   );
 
   assign row_pad = PadW'(row_q);
+
+  // a start chip past the code or a code rate of half a chip per sample or more is refused
+  assign row_illegal = cmd_q == CmdCommit &&
+      (row_q.start_chip > row_q.code.len_m1 || row_q.code_freq[NCO_W-1]);
   assign row_written_pad = (2 ** CHAN_W)'(row_written_q);
 
   // word of the row, and the row with one word merged under its strobes
@@ -307,6 +312,9 @@ module csh_chan_mgr
         if (op_q != OpCommit) begin
           respond      = 1'b1;
           respond_data = op_q == OpShadowRead ? row_word : '0;
+        end else if (row_illegal) begin
+          respond     = 1'b1;
+          respond_err = 1'b1;
         end
       end
 
@@ -371,7 +379,7 @@ module csh_chan_mgr
           if (op_q == OpShadowWrite) begin
             row_written_q[ChanIdxW'(chan_q)] <= 1'b1;
           end
-          state_q <= op_q == OpCommit ? StCommit : StIdle;
+          state_q <= op_q == OpCommit && !row_illegal ? StCommit : StIdle;
         end
 
         StCommit: begin

@@ -107,6 +107,7 @@ module tb_chan_mgr;
 
   taken_t      commits_taken[$];
   int unsigned commits_checked;
+  int unsigned commits_refused;
   int unsigned lane_delay[NumLanes];
   bit          lane_busy[NumLanes];
   int unsigned max_lane_delay;
@@ -294,14 +295,36 @@ module tb_chan_mgr;
                                      expected));
   endtask
 
+  // rewrite a random row so that its start chip and code rate are ones a commit accepts
+  task automatic legalize_row(int unsigned chan);
+    chan_cfg_t row;
+    logic [19*32-1:0] padded;
+    row = shadow_ref[chan];
+    row.code_freq[31] = 1'b0;
+    if (row.start_chip > row.code.len_m1) row.start_chip = row.code.len_m1;
+    padded = (19 * 32)'(row);
+    for (int w = 0; w < 19; w++) shadow_write(chan, w, padded[w*32+:32], 4'hF);
+  endtask
+
   task automatic commit_channel(int unsigned chan, bit disable_now);
     logic [31:0] rdata;
     logic        err;
     int unsigned taken_before;
+    bit          refuse;
+    chan_cfg_t   row;
     taken_before = commits_taken.size();
     commits_checked++;
+    row = shadow_ref[chan];
+    refuse = !disable_now && (row.start_chip > row.code.len_m1 || row.code_freq[31]);
+    if (refuse) commits_refused++;
     reg_access(1'b1, Commit, {23'h0, disable_now, 1'b0, 7'(chan)}, 4'hF, rdata, err);
-    check(!err, $sformatf("commit of channel %0d refused", chan));
+    check(err == refuse, $sformatf("commit of channel %0d answered err=%0b, expected %0b", chan,
+                                   err, refuse));
+    if (refuse) begin
+      check(commits_taken.size() == taken_before, $sformatf("refused commit of channel %0d sent",
+                                                            chan));
+      return;
+    end
     check(commits_taken.size() == taken_before + 1, $sformatf("commit of channel %0d sent %0d times",
                                                         chan, commits_taken.size() - taken_before));
     if (commits_taken.size() == taken_before + 1) begin
@@ -364,6 +387,7 @@ module tb_chan_mgr;
     cycle = 0;
     max_lane_delay = MaxLaneDelay;
     commits_checked = 0;
+    commits_refused = 0;
     longest_commit = 0;
     events_on = 1'b0;
     event_counts = '{0, 0, 0, 0};
@@ -425,6 +449,7 @@ module tb_chan_mgr;
     for (int k = 0; k < 60; k++) begin
       chan = $urandom_range(NumChannels - 1);
       for (int w = 0; w < 19; w++) shadow_write(chan, w, $urandom(), 4'hF);
+      if ($urandom_range(3) != 0) legalize_row(chan);
       commit_channel(chan, $urandom_range(4) == 0);
     end
     // every lane and slot at least once, with the longest wait
@@ -515,8 +540,10 @@ module tb_chan_mgr;
     shadow_write(30, 2, 32'h1234_5678, 4'hF);
     commit_channel(30, 1'b0);
 
-    $display("%0d commits and %0d slews checked, longest COMMIT answer %0d cycles", commits_checked,
-             updates_taken.size(), longest_commit);
+    $display("%0d commits (%0d refused) and %0d slews checked, longest COMMIT answer %0d cycles",
+             commits_checked, commits_refused, updates_taken.size(), longest_commit);
+    check(commits_refused > 5 && commits_refused < commits_checked / 2,
+          "both refused and accepted commits were exercised");
     $display("%0d passed, %0d failed", passed, failed);
     if (failed == 0) begin
       $display("TEST PASSED");
