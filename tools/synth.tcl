@@ -97,10 +97,10 @@ close $channel
 
 # the worst path of each failing group of registers, by name without bit and cell
 set seen {}
+set worst_ends {}
 set channel [open $out/failing.txt]
 set lines [split [read $channel] \n]
 close $channel
-set reported 0
 foreach line $lines {
   if {![regexp {^Endpoint (\S+), slack (\S+), from (\S+)} $line -> end slack start]} {
     continue
@@ -119,13 +119,11 @@ foreach line $lines {
   if {![llength $object]} {
     set object [get_pins $end]
   }
-  report_checks -to $object >> $out/paths.txt
-  incr reported
-  if {$reported >= 60} {
-    break
-  }
+  lappend worst_ends {*}$object
 }
-if {!$reported} {
+if {[llength $worst_ends]} {
+  report_checks -to $worst_ends -path_count [llength $worst_ends] > $out/paths.txt
+} else {
   set channel [open $out/paths.txt w]
   close $channel
 }
