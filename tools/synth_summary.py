@@ -151,6 +151,10 @@ def parse_paths(folder, top):
         if arc:
             if arc.group(1) != current["start"]:
                 current["levels"] += 1
+            fanout = re.match(r"^\s*[\d.]+\s+[\d.]+\s+[v^]\s+(\d+)\s", line)
+            if not fanout:
+                raise ReportError(f"{folder}/paths.txt: no fan-out in line: {line!r}")
+            current["fanout"] = max(current.get("fanout", 0), int(fanout.group(1)))
             continue
         done = re.match(r"^\s+(\S+)\s+slack \((met|violated)\)$", line)
         if done:
@@ -171,6 +175,17 @@ def parse_paths(folder, top):
     return cases
 
 
+def parse_estimate(folder, top):
+    """Paths that miss the clock by the estimate after layout."""
+    cases = []
+    for line in need(folder / "estimate.txt"):
+        match = re.match(r"^Path from (\S+) to (\S+): starts at \S+, arrives at \S+, is needed at \S+, slack (\S+)$", line)
+        if match and float(match.group(3)) < 0:
+            cases.append({"start": match.group(1), "end": match.group(2).rstrip(":"),
+                          "slack": float(match.group(3)), "unit": unit_of(top, match.group(2))})
+    return cases
+
+
 def fmt(value, digits=1):
     return f"{value:.{digits}f}"
 
@@ -180,7 +195,7 @@ def main():
         sys.exit(__doc__)
     build = Path(sys.argv[1])
     tops = sys.argv[2:]
-    rows, cases, problems, missed = [], [], [], []
+    rows, cases, estimates, problems, missed = [], [], [], [], []
 
     for top in tops:
         folder = build / top
@@ -193,6 +208,7 @@ def main():
             macros, macro_area = parse_macros(folder)
             estimate, relaxed = parse_log(folder)
             top_cases = parse_paths(folder, top)
+            late = parse_estimate(folder, top)
         except ReportError as error:
             problems.append(str(error))
             rows.append((top, "failed", "", "", "", "", "", "", "", "", ""))
@@ -202,6 +218,7 @@ def main():
         if timing["data_worst_slack"] < 0 or estimate < 0:
             missed.append(top)
         cases += [dict(case, top=top) for case in top_cases]
+        estimates += [dict(case, top=top) for case in late]
         rows.append((
             top,
             fmt(timing["data_worst_slack"]),
@@ -229,14 +246,20 @@ def main():
     out = []
     for case in sorted(cases, key=lambda c: (c["top"], c["slack"])):
         out.append(
-            f"{case['top']}\t{case['unit']}\t{group_of(case['start'])}\t{group_of(case['end'])}\t"
-            f"{case['slack']:.1f}\t{case['levels']}\t{case['start']}\t{case['end']}"
+            f"netlist\t{case['top']}\t{case['unit']}\t{group_of(case['start'])}\t{group_of(case['end'])}\t"
+            f"{case['slack']:.1f}\t{case['levels']}\t{case.get('fanout', 0)}\t{case['start']}\t{case['end']}"
         )
-    head = "top\tunit\tfrom\tto\tslack_ps\tlevels\tstart_pin\tend_pin\n"
+    for case in sorted(estimates, key=lambda c: (c["top"], c["slack"])):
+        out.append(
+            f"estimate\t{case['top']}\t{case['unit']}\t{group_of(case['start'])}\t{group_of(case['end'])}\t"
+            f"{case['slack']:.1f}\t-\t-\t{case['start']}\t{case['end']}"
+        )
+    head = "timing\ttop\tunit\tfrom\tto\tslack_ps\tlevels\tmax_fanout\tstart_pin\tend_pin\n"
     (build / "paths.txt").write_text(head + "\n".join(out) + ("\n" if out else ""))
 
     print(summary, end="")
-    print(f"synth: {len(cases)} failing path groups in {build / 'paths.txt'}")
+    print(f"synth: {len(cases)} failing path groups by netlist timing and {len(estimates)} "
+          f"failing paths by the layout estimate in {build / 'paths.txt'}")
     for problem in problems:
         print(f"synth: FAILED: {problem}")
     if missed:
