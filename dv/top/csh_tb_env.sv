@@ -47,16 +47,30 @@ package csh_tb_env_pkg;
     longint              watchdog_limit;
     bit                  poll_rings;
 
+`ifdef VERILATOR
+    // not every tool passes an array of interface handles as an argument, so the bands
+    // are attached one by one after construction
+    function new(virtual csh_axil_if axil, virtual csh_axi_wr_if axi, int band_count,
+                 virtual csh_misc_io pins, int channels);
+      setup(axil, axi, band_count, pins, channels);
+    endfunction
+`else
     function new(virtual csh_axil_if axil, virtual csh_axi_wr_if axi,
                  virtual csh_band_io band_io[], virtual csh_misc_io pins, int channels);
-      num_bands = band_io.size();
+      setup(axil, axi, band_io.size(), pins, channels);
+      foreach (band_io[b]) attach_band(b, band_io[b]);
+    endfunction
+`endif
+
+    function void setup(virtual csh_axil_if axil, virtual csh_axi_wr_if axi, int band_count,
+                        virtual csh_misc_io pins, int channels);
+      num_bands = band_count;
       num_chan = channels;
       host = new(axil);
       memory = new(axi);
       misc = pins;
-      band_vif = band_io;
+      band_vif = new[num_bands];
       bands = new[num_bands];
-      foreach (bands[b]) bands[b] = new(band_io[b], b);
       model = new(channels, num_bands);
       board = new(model);
       start_index = new[num_bands];
@@ -66,6 +80,11 @@ package csh_tb_env_pkg;
       prompt_ring = new("prompt", 40'h20_0000_0000, 16 * 1024, 32);
       watchdog_limit = 64'd50_000_000;
       poll_rings = 1'b1;
+    endfunction
+
+    function void attach_band(int b, virtual csh_band_io io);
+      band_vif[b] = io;
+      bands[b] = new(io, b);
     endfunction
 
     // files written by the sample generator

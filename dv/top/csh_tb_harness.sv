@@ -22,7 +22,12 @@ module csh_tb_harness #(
   logic [NumBands-1:0][7:0] band_q;
   logic [NumBands-1:0][5:0] band_agc;
 
+  // handles for the classes, set here because some tools take no hierarchical
+  // reference to an element of an interface array
+  virtual csh_band_io band_vif[NumBands];
+
   for (genvar b = 0; b < NumBands; b++) begin : g_band
+    initial band_vif[b] = band_io[b];
     assign band_clk[b] = band_io[b].clk;
     assign band_rst_n[b] = band_io[b].rst_n;
     assign band_valid[b] = band_io[b].valid;

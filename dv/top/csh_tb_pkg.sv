@@ -500,16 +500,7 @@ package csh_tb_pkg;
     endfunction
 
     function void load(string path);
-      int fd;
-      int size;
-      fd = $fopen(path, "rb");
-      if (fd == 0) $fatal(1, "cannot open %s", path);
-      void'($fseek(fd, 0, 2));
-      size = $ftell(fd);
-      void'($fseek(fd, 0, 0));
-      data = new[size];
-      void'($fread(data, fd));
-      $fclose(fd);
+      read_bytes(path, data);
     endfunction
 
     task automatic clock();
@@ -603,7 +594,7 @@ package csh_tb_pkg;
   function automatic string entry_str(meas_entry_t e);
     return $sformatf({"chan %0d gen %0d state %0d chip %0d frac %h pc %0d carr %h.%h ",
                       "cf %h kf %h cn0 %h lock %b flags %b slews %0d blanked %0d"},
-                     e.chan, e.gen, e.state, e.chip, e.chip_frac, e.period_count, e.carr_cycles,
+                     e.chan, e.gen, int'(e.state), e.chip, e.chip_frac, e.period_count, e.carr_cycles,
                      e.carr_frac, e.carr_freq, e.code_freq, e.cn0, e.lock, e.flags, e.slew_count,
                      e.blanked);
   endfunction

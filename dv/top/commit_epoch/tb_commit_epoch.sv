@@ -22,9 +22,10 @@ module tb_commit_epoch;
     chan_cfg_t cfg;
     int same;
 
+    #1;
     band_vif = new[2];
-    band_vif[0] = u_harness.band_io[0];
-    band_vif[1] = u_harness.band_io[1];
+    band_vif[0] = u_harness.band_vif[0];
+    band_vif[1] = u_harness.band_vif[1];
     env = new(u_harness.axil, u_harness.axi, band_vif, u_harness.misc, Channels);
     env.load_case();
     env.watchdog_limit = 64'd572_880 * (offsets.size() + 6);

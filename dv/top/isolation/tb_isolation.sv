@@ -127,13 +127,14 @@ module tb_isolation;
     virtual csh_band_io band_vif[];
     longint epoch_first;
 
+    #1;
     band_vif = new[2];
-    band_vif[0] = u_plain.band_io[0];
-    band_vif[1] = u_plain.band_io[1];
+    band_vif[0] = u_plain.band_vif[0];
+    band_vif[1] = u_plain.band_vif[1];
     env[0] = new(u_plain.axil, u_plain.axi, band_vif, u_plain.misc, Channels);
     band_vif = new[2];
-    band_vif[0] = u_changed.band_io[0];
-    band_vif[1] = u_changed.band_io[1];
+    band_vif[0] = u_changed.band_vif[0];
+    band_vif[1] = u_changed.band_vif[1];
     env[1] = new(u_changed.axil, u_changed.axi, band_vif, u_changed.misc, Channels);
     foreach (env[k]) begin
       env[k].load_case();

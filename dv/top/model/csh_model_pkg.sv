@@ -31,6 +31,28 @@ package csh_model_pkg;
     return code[2] ? -magnitude : magnitude;
   endfunction
 
+  // whole file as bytes, read in fixed chunks that every simulator can fill
+  function automatic void read_bytes(string path, ref byte data[]);
+    int fd;
+    int size;
+    int got;
+    int at;
+    byte chunk[4096];
+    fd = $fopen(path, "rb");
+    if (fd == 0) $fatal(1, "cannot open %s", path);
+    void'($fseek(fd, 0, 2));
+    size = $ftell(fd);
+    void'($fseek(fd, 0, 0));
+    data = new[size];
+    at = 0;
+    while (at < size) begin
+      got = $fread(chunk, fd);
+      if (got <= 0) $fatal(1, "short read of %s", path);
+      for (int k = 0; k < got && at < size; k++) data[at++] = chunk[k];
+    end
+    $fclose(fd);
+  endfunction
+
   typedef struct {
     logic       valid;
     logic       blanked;
@@ -516,16 +538,7 @@ package csh_model_pkg;
     endfunction
 
     function void load(string path);
-      int fd;
-      int size;
-      fd = $fopen(path, "rb");
-      if (fd == 0) $fatal(1, "cannot open sample file %s", path);
-      void'($fseek(fd, 0, 2));
-      size = $ftell(fd);
-      void'($fseek(fd, 0, 0));
-      data = new[size];
-      if ($fread(data, fd) != size) $fatal(1, "short read of %s", path);
-      $fclose(fd);
+      read_bytes(path, data);
     endfunction
 
     function longint samples();

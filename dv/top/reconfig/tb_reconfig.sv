@@ -26,9 +26,10 @@ module tb_reconfig;
     int worst_chan;
     logic [1:0] resp;
 
+    #1;
     band_vif = new[2];
-    band_vif[0] = u_harness.band_io[0];
-    band_vif[1] = u_harness.band_io[1];
+    band_vif[0] = u_harness.band_vif[0];
+    band_vif[1] = u_harness.band_vif[1];
     env = new(u_harness.axil, u_harness.axi, band_vif, u_harness.misc, Channels);
     env.load_case();
     env.watchdog_limit = 64'd572_880 * 10;
