@@ -335,7 +335,16 @@ discarded at that pass whether or not it is due. Commits without those bits leav
 applied as usual.
 
 When several records of one field group are waiting for the same channel, the
-newer replaces the older.
+newer replaces the older, except for slews. A carrier or code slew that
+arrives while a slew of the same kind waits for the same channel is added to
+it (modulo 2^32), the sum applies at the pass where the waiting one would have
+applied, and the slew count increments once for every record in the sum. No
+commanded slew is lost.
+
+The reseed generation never trails the generation by more than 64. An applied
+commit that would leave it 65 behind moves it up by one, so records of the
+current generation are never taken for old ones however many commits pass
+without a reseed.
 
 Measurement entries
 ~~~~~~~~~~~~~~~~~~~
@@ -541,6 +550,6 @@ Disable now while a commit is armed                            The commit is dro
 A measurement epoch while the previous record is being read    The epoch is skipped for every channel and counted.
 Ring full                                                      The record is dropped and counted, nothing is overwritten.
 AXI error response on a ring                                   That ring stops, the others go on.
-Two update records of one group for one channel                The newer replaces the older.
+Two update records of one group for one channel                The newer replaces the older. Two slews of one kind add up.
 A host register write and a hardware update of one field       Stated in each unit's register table.
 =============================================================  ==============================================================
