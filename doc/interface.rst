@@ -459,7 +459,8 @@ Field        Word    Bits       Meaning
 index        0       47:0       Sample index of the measurement epoch
 rtype        0       63:56      0x01
 skipped      1       15:0       Epochs skipped since the last written record
-band_fault   1       23:16      Bit b set when band b had a fault since the last epoch
+band_fault   1       23:16      Bit b set when band b had a fault or delivered an invalid
+                                sample since the last epoch that was not skipped
 channels     1       31:24      Number of entries
 epoch_count  1       63:32      Number of the epoch, counting from 0
 ===========  ======  =========  ================================================

@@ -163,6 +163,13 @@ module csh_gnss
 
   assign irq_src.band_fault = |band_fault;
 
+  // a band that keeps delivering substitute samples shows in every record header
+  logic [NumBands-1:0] band_invalid;
+
+  for (genvar b = 0; b < NumBands; b++) begin : g_band_invalid
+    assign band_invalid[b] = band_fault[b] | ~band_sample[b].valid;
+  end
+
   // channel manager
   logic                                  loop_late_engine;
   logic                                  loop_late_lane;
@@ -338,7 +345,7 @@ module csh_gnss
     .rst_ni               (core_rst_n),
     .round_i              (round),
     .epoch_count_i        (epoch_count),
-    .band_fault_i         (band_fault),
+    .band_fault_i         (band_invalid),
     .reg_req_i            (reg_req[TgtRing]),
     .reg_rsp_o            (reg_rsp[TgtRing]),
     .meas_hold_o          (meas_hold),

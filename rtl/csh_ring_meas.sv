@@ -50,22 +50,6 @@ module csh_ring_meas
   slot_t unused_slot;
   assign unused_slot = round_i.slot;
 
-  // band faults since the previous epoch round
-  logic [NumBands-1:0] fault_acc_q;
-  logic [NumBands-1:0] fault_seen;
-
-  assign fault_seen = fault_acc_q | band_fault_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fault_acc_q <= '0;
-    end else if (epoch) begin
-      fault_acc_q <= '0;
-    end else begin
-      fault_acc_q <= fault_seen;
-    end
-  end
-
   // epoch decision
   logic                     hold_d;
   logic                     hold_q;
@@ -80,6 +64,22 @@ module csh_ring_meas
   logic         [     31:0] skips_total_q;
   meas_header_t             header_q;
   logic                     last_capture;
+
+  // band faults since the previous epoch that was not skipped
+  logic [NumBands-1:0] fault_acc_q;
+  logic [NumBands-1:0] fault_seen;
+
+  assign fault_seen = fault_acc_q | band_fault_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fault_acc_q <= '0;
+    end else if (epoch && !hold_q) begin
+      fault_acc_q <= '0;
+    end else begin
+      fault_acc_q <= fault_seen;
+    end
+  end
 
   assign skip = epoch && hold_q;
   assign decide = ((epoch && !hold_q) || pending_q) && admit_ok_i;

@@ -473,7 +473,9 @@ module tb_ring_dma;
       if (round.start && round.meas_epoch) begin
         logic [7:0] faults;
         faults = fault_acc | 8'(band_fault);
-        fault_acc = '0;
+        // a skipped epoch keeps collecting faults for the next header
+        if (meas_hold) fault_acc = faults;
+        else fault_acc = '0;
         if (meas_hold) begin
           model_skips++;
           if (skips_since_written != 16'hFFFF) skips_since_written++;
