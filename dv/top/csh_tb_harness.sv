@@ -10,6 +10,9 @@ module csh_tb_harness #(
   logic clk;
   logic rst_n;
 
+  // the core starts in reset; tests release it
+  initial rst_n = 1'b0;
+
   csh_axil_if   axil (.clk(clk), .rst_n(rst_n));
   csh_axi_wr_if axi  (.clk(clk), .rst_n(rst_n));
   csh_band_io   band_io[NumBands] ();
