@@ -369,6 +369,13 @@ module tb_reset_domains;
     foreach (env.meas_log[k]) begin
       meas_header_t h;
       h = env.meas_log[k].header;
+      // every band delivers substitute samples until its FIFO first fills, and the first header
+      // after the core reset reports that
+      if (k == 0) begin
+        check(h.band_fault[1:0] == 2'b11, $sformatf("run %0d: first header fault bits %b", run,
+                                                     h.band_fault[1:0]));
+        continue;
+      end
       for (int b = 0; b < 2; b++) if (h.band_fault[b]) with_bit[b]++;
       if (first_after < 0 && longint'(h.index) > reset_round) first_after = longint'(h.index);
       if (reset_band >= 0 && longint'(h.index) == first_after) begin
