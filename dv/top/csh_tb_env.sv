@@ -417,6 +417,33 @@ package csh_tb_env_pkg;
                host.last_hs_cycle - (cycle_of_round(r) + longint'(c % 14)), r);
     endtask
 
+    // host slew through the channel manager, applied two rounds after the request;
+    // the write is placed early in a round so that the request round is known
+    task automatic host_slew(int c, bit carrier, int value);
+      longint hs_round;
+      logic [1:0] resp;
+      update_t u;
+      while (((cycle - round0_cycle) % 14) != 1) @(posedge host.vif.clk);
+      host.write(csh_regs::slew(c, carrier), 32'(value), resp, 4'hF, 1'b1);
+      check(resp == RESP_OKAY, $sformatf("slew of channel %0d answered %0d", c, resp));
+      check(((host.last_hs_cycle - round0_cycle) % 14) <= 4, "slew write accepted late in its round");
+      hs_round = (host.last_hs_cycle - round0_cycle) / 14;
+      u = '0;
+      u.chan = CHAN_W'(c);
+      u.host = 1'b1;
+      u.apply_index = INDEX_W'(hs_round + 2);
+      if (carrier) begin
+        u.carr_slew_vld = 1'b1;
+        u.carr_slew = 32'(value);
+      end else begin
+        u.code_slew_vld = 1'b1;
+        u.code_slew = 32'(value);
+      end
+      model.host_update(c, u);
+      $display("round %0d: %s slew %0d on channel %0d", hs_round, carrier ? "carrier" : "code",
+               value, c);
+    endtask
+
     // stops the ring reader and lets a read in progress finish
     task automatic quiet_bus();
       poll_rings = 1'b0;

@@ -139,6 +139,9 @@ package csh_tb_pkg;
     static function logic [19:0] chan_status(int c);
       return 20'h08400 + 20'(4 * c);
     endfunction
+    static function logic [19:0] slew(int c, bit carrier);
+      return 20'h08800 + 20'(8 * c + (carrier ? 4 : 0));
+    endfunction
     static function logic [19:0] discarded();
       return 20'h08018;
     endfunction

@@ -92,7 +92,15 @@ module tb_main_path;
       env.commit(env.plan[p].chan, cfg);
     end
 
-    env.run_rounds(longint'(RunMs) * 40920);
+    env.run_rounds(longint'(RunMs - 6) * 40920);
+
+    // commanded slews of both signs on open-loop channels
+    env.quiet_bus();
+    env.host_slew(3, 1'b0, 5033165);
+    env.host_slew(5, 1'b0, -3355443);
+    env.host_slew(6, 1'b1, 32'sh4000_0000);
+    env.poll_rings = 1'b1;
+    env.run_rounds(longint'(6) * 40920);
     env.drain();
     env.summary();
     env.report(env.plan.size() * 3, Channels * (RunMs - 1) * 4);

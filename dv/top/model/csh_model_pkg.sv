@@ -372,6 +372,7 @@ package csh_model_pkg;
     pending_update_t upd_lock;
     pending_update_t upd_loop;
     pending_update_t upd_int;
+    pending_update_t upd_host;
     bit              dm_known;
     logic [7:0]      dm_gen;
     int              dm_len;
@@ -422,6 +423,7 @@ package csh_model_pkg;
       loop_state = new();
       upd_loop.valid = 1'b0;
       upd_int.valid = 1'b0;
+      upd_host.valid = 1'b0;
       dm_known = 1'b0;
       dm_gen = '0;
       dm_len = 1;
@@ -460,7 +462,7 @@ package csh_model_pkg;
       c.dump_invalid = dump_invalid; c.dump_first = dump_first; c.dump_slew = dump_slew;
       c.integrating = integrating;
       c.cn0 = cn0; c.lock = lock; c.slew_count = slew_count; c.blanked = blanked;
-      c.flags_seen = flags_seen; c.upd_lock = upd_lock; c.upd_loop = upd_loop; c.upd_int = upd_int;
+      c.flags_seen = flags_seen; c.upd_lock = upd_lock; c.upd_loop = upd_loop; c.upd_int = upd_int; c.upd_host = upd_host;
       c.dm_known = dm_known; c.dm_gen = dm_gen; c.dm_len = dm_len; c.dm_phase = dm_phase;
       c.loop_state = loop_state.clone();
       c.prompt_q = prompt_q; c.dump_q = dump_q; c.meas_q = meas_q;
@@ -689,6 +691,14 @@ package csh_model_pkg;
       end
     endfunction
 
+    // host slew record of the channel manager
+    function void host_update(int c, update_t u);
+      for (int h = 0; h < cand[c].size(); h++) begin
+        cand[c][h].upd_host.valid = 1'b1;
+        cand[c][h].upd_host.upd = u;
+      end
+    endfunction
+
     // 0 not yet taken, 1 taken, 2 undecided at the pass in round r
     function int taken(csh_chan_model m, longint r);
       longint pass_cycle;
@@ -912,6 +922,7 @@ package csh_model_pkg;
     function void apply_updates(csh_chan_model m, longint r);
       apply_one(m, r, m.upd_lock);
       apply_one(m, r, m.upd_loop);
+      apply_one(m, r, m.upd_host);
     endfunction
 
     function void apply_one(csh_chan_model m, longint r, ref pending_update_t pending);
