@@ -75,6 +75,8 @@ module csh_corr_lane
     logic [31:0]           blanked_inc;
     logic [SLEW_CNT_W-1:0] slew_count_inc;
     gen_t                  gen_inc;
+    gen_t                  reseed_gen_inc;
+    logic                  reseed_lag_full;
     // write-back
     chan_state_e           wb_state;
     gen_t                  wb_gen;
@@ -445,6 +447,9 @@ module csh_corr_lane
                              + SLEW_CNT_W'(pipe_q[IncStage].upd.code_slew_apply)
                              + SLEW_CNT_W'(pipe_q[IncStage].upd.carr_slew_apply);
     pipe_d[IncStage].gen_inc = pipe_q[IncStage].ctl.gen + GEN_W'(1);
+    pipe_d[IncStage].reseed_gen_inc = pipe_q[IncStage].misc.reseed_gen + GEN_W'(1);
+    pipe_d[IncStage].reseed_lag_full = pipe_q[IncStage].ctl.gen - pipe_q[IncStage].misc.reseed_gen
+                                     == GEN_W'(RESEED_LAG_MAX);
   end
 
   // stage 10: epochs, dumps, commits and the write-back values
@@ -556,6 +561,10 @@ module csh_corr_lane
 
     // integration, loop and measurement state
     pipe_d[DecideStage].wb_misc = dec.misc;
+    // reseed generation at most 64 behind
+    if ((dec.start || dec_commit) && dec.reseed_lag_full) begin
+      pipe_d[DecideStage].wb_misc.reseed_gen = dec.reseed_gen_inc;
+    end
     if (dec.tracking) begin
       pipe_d[DecideStage].wb_misc.samples = dec.samples_inc;
       pipe_d[DecideStage].wb_misc.invalid = dec.misc.invalid || !dec.sample_valid;
@@ -736,6 +745,12 @@ module csh_corr_lane
   `CSH_ASSERT_NEVER(
       FlipWhileBankWritten,
       pipe_q[LANE_WB].valid && pipe_q[LANE_WB].wb_flip && codegen_wr_valid && codegen_wr.slot == pipe_q[LANE_WB].slot,
+      clk_i, rst_ni)
+
+  // records of the current generation are never taken for old ones
+  `CSH_ASSERT(
+      ReseedLagBounded,
+      pipe_q[LANE_WB].valid |-> 32'(GEN_W'(pipe_q[LANE_WB].wb_gen - pipe_q[LANE_WB].wb_misc.reseed_gen)) <= RESEED_LAG_MAX,
       clk_i, rst_ni)
 
   // outputs

@@ -22,6 +22,9 @@ package csh_corr_lane_pkg;
 
   localparam int unsigned INDEX_HALF_W = INDEX_W / 2;
 
+  // the reseed generation trails the generation by at most this much
+  localparam int unsigned RESEED_LAG_MAX = 64;
+
   localparam int unsigned UPD_GROUPS = 5;
 
   typedef enum int unsigned {

@@ -11,6 +11,7 @@ package corr_lane_model_pkg;
   localparam int G_CARR_SLEW = 2;
   localparam int G_STATUS = 3;
   localparam int G_INTCTL = 4;
+  localparam int RESEED_LAG_MAX = 64;
 
   // 48-bit difference a - b as a signed number
   function automatic longint diff48(longint unsigned a, longint unsigned b);
@@ -292,11 +293,17 @@ package corr_lane_model_pkg;
       if (!truncated) s.reseed = 0;
     endfunction
 
+    // every applied commit moves the generation; the reseed generation follows within 64
+    function void next_gen(slot_model s);
+      s.gen++;
+      if (8'(s.gen - s.reseed_gen) > RESEED_LAG_MAX) s.reseed_gen++;
+    endfunction
+
     // an armed commit reaching the slot's code epoch
     function void apply_commit(slot_model s);
       chan_cfg_t n;
       s.bank = !s.bank;
-      s.gen++;
+      next_gen(s);
       s.arm = 0;
       n = s.cfg[s.bank];
       if (n.load_freq) begin
@@ -364,7 +371,7 @@ package corr_lane_model_pkg;
         if (s.arm && diff48(r, s.cfg[!s.bank].start_index) >= 0) begin
           chan_cfg_t n;
           s.bank = !s.bank;
-          s.gen++;
+          next_gen(s);
           s.arm = 0;
           n = s.cfg[s.bank];
           ev.late_start = diff48(r, n.start_index) != 0;

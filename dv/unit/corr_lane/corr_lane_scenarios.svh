@@ -425,9 +425,102 @@ task automatic scenario_reset();
   end_scenario();
 endtask
 
+// 200 plain commits on one channel with its loop running: the reseed generation follows the
+// generation at 64 behind, so the loop records of the current generation keep applying
+task automatic scenario_generation();
+  chan_cfg_t   c;
+  update_t     u;
+  meas_entry_t entry;
+  int unsigned applied;
+  int unsigned discarded;
+  int unsigned changed;
+  int unsigned compared;
+  int unsigned first_dump;
+  dump_t       last;
+  bit          have_last;
+  start_scenario("generation", 2000);
+  epoch_period = 61;
+  epoch_phase = 3;
+  ready_permille = 900;
+  // periods of about 16 samples, so the loop answers each dump before the next one
+  loop_delay = 8;
+  loop_on[0] = 1'b1;
+  c = random_cfg(0, 7, 0.45, 2000 + 20);
+  c.code.seg_en = 1'b0;
+  send_commit(0, CmdCommit, c);
+  wait_state(0, ChTracking);
+  wait_dumps(0, 2);
+  check(model.slots[0].freq_applied > 0, "generation: loop updates apply after the start");
+
+  for (int n = 1; n <= 200; n++) begin
+    bit [7:0] gen;
+    gen = model.slots[0].gen;
+    c = active_cfg(0);
+    c.load_freq = 1'b0;
+    c.loop_reset = 1'b0;
+    send_commit(0, CmdCommit, c);
+    do @(negedge clk); while (model.slots[0].gen == gen);
+    if (n == 130) begin
+      applied = model.slots[0].freq_applied;
+      first_dump = lane_dumps.size();
+    end
+  end
+
+  // dumps the lane gave after commit 130 carry the words that the loop updates set
+  have_last = 0;
+  changed = 0;
+  compared = 0;
+  for (int i = first_dump; i < lane_dumps.size(); i++) begin
+    if (lane_dumps[i].chan == chan_t'(Lane * SLOTS)) begin
+      if (have_last) begin
+        compared++;
+        if (lane_dumps[i].carr_freq != last.carr_freq) changed++;
+      end
+      last = lane_dumps[i];
+      have_last = 1;
+    end
+  end
+  check(8'(model.slots[0].gen - model.slots[0].reseed_gen) == 8'(64),
+        "generation: the reseed generation trails by 64 after 200 plain commits");
+  check(dut_discarded == 0, $sformatf("generation: %0d records discarded over 200 plain commits",
+                                      dut_discarded));
+  check(model.slots[0].freq_applied >= applied + 60,
+        $sformatf("generation: %0d loop updates applied over commits 131 to 200",
+                  model.slots[0].freq_applied - applied));
+  check(compared >= 60 && changed + 5 >= compared,
+        $sformatf("generation: %0d of %0d dumps after commit 130 took a new carrier word", changed,
+                  compared));
+
+  // records just inside and just outside the reach of the reseed generation
+  loop_on[0] = 1'b0;
+  wait_rounds(20);
+  discarded = dut_discarded;
+  u = blank_update(0, round_index + 3);
+  u.gen = model.slots[0].gen - 8'(64);
+  u.cn0_vld = 1'b1;
+  u.cn0 = 16'h1234;
+  send_update(u);
+  wait_rounds(6);
+  check(dut_discarded == discarded, "generation: a record 64 behind applies");
+  next_dut_entry(0, entry);
+  check(entry.cn0 == 16'h1234 && !entry.flags.discarded,
+        $sformatf("generation: entry after the record 64 behind: cn0 %h", entry.cn0));
+  u = blank_update(0, round_index + 3);
+  u.gen = model.slots[0].gen - 8'(65);
+  u.cn0_vld = 1'b1;
+  u.cn0 = 16'h5678;
+  send_update(u);
+  wait_rounds(6);
+  check(dut_discarded == discarded + 1, "generation: a record 65 behind is discarded");
+  next_dut_entry(0, entry);
+  check(entry.cn0 == 16'h1234, $sformatf("generation: cn0 %h after the discarded record", entry.cn0));
+  end_scenario();
+endtask
+
 task automatic run_scenarios();
   scenario_all_slots();
   scenario_directed();
   scenario_disable();
   scenario_reset();
+  scenario_generation();
 endtask

@@ -123,11 +123,14 @@ module tb_corr_lane;
   int unsigned     dut_dumps;
   longint unsigned cycles = 0;
   dump_t           seen_dumps[$];
+  dump_t           lane_dumps[$];
   class meas_set;
     meas_entry_t entry[SLOTS];
   endclass
 
   meas_set         epoch_entries[$];
+  meas_set         dut_sets[$];
+  int unsigned     epochs_latched = 0;
   int unsigned     mismatch_reports = 0;
 
   always @(posedge clk) begin
@@ -160,6 +163,7 @@ module tb_corr_lane;
         set = new();
         set.entry = model.meas;
         epoch_entries.push_back(set);
+        epochs_latched++;
       end
 
       if (commit_valid && commit_ready) model.commit(commit);
@@ -168,6 +172,7 @@ module tb_corr_lane;
       if (dump_valid && dump_ready) begin
         dut_dumps++;
         seen_dumps.push_back(dump);
+        lane_dumps.push_back(dump);
         if (model.dumps.size() == 0) begin
           check(0, $sformatf("dump the model did not produce: %p", dump));
         end else begin
@@ -197,8 +202,10 @@ module tb_corr_lane;
   initial begin
     forever begin
       meas_set expected;
+      meas_set read;
       wait (epoch_entries.size() != 0);
       expected = epoch_entries.pop_front();
+      read = new();
       @(negedge clk);
       meas_hold = 1'b1;
       for (int s = 0; s < SLOTS; s++) begin
@@ -212,8 +219,10 @@ module tb_corr_lane;
           $display("got      %p", meas_rd_data);
         end
         check(meas_rd_data === expected.entry[s], $sformatf("measurement entry of slot %0d", s));
+        read.entry[s] = meas_rd_data;
         @(negedge clk);
       end
+      dut_sets.push_back(read);
       meas_rd_en = 1'b0;
       epochs_read++;
       repeat (hold_extra_rounds * SLOTS) @(negedge clk);
@@ -366,8 +375,12 @@ module tb_corr_lane;
     invalid_permille = 0;
     blanked_permille = 0;
     ready_permille = 1000;
+    loop_delay = 40;
     seen_dumps.delete();
+    lane_dumps.delete();
     epoch_entries.delete();
+    dut_sets.delete();
+    epochs_latched = 0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     monitor_on = 1'b1;
@@ -408,6 +421,14 @@ module tb_corr_lane;
     do @(negedge clk); while (model.slots[k].state != state);
   endtask
 
+  // entry of slot k that the lane gave for the first epoch latched after this call
+  task automatic next_dut_entry(int unsigned k, output meas_entry_t entry);
+    int unsigned first;
+    first = epochs_latched;
+    wait (dut_sets.size() > first);
+    entry = dut_sets[first].entry[k];
+  endtask
+
   `include "corr_lane_scenarios.svh"
 
   initial begin
@@ -419,6 +440,7 @@ module tb_corr_lane;
       $display("%0d passed, %0d failed", passed, failed);
       $display("TEST FAILED");
     end
+    $display("%0d cycles", cycles);
     $finish;
   end
 
