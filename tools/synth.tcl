@@ -30,8 +30,8 @@ foreach line [split [read $channel] \n] {
 }
 close $channel
 
-# modules that the list lacks are taken from rtl/ by their file names
-set options [list -top $top -include $root/rtl -library_dir $root/rtl -library_dir $root/rtl/prim]
+# the list alone gives the design, so a file it lacks fails the run
+set options [list -top $top -include $root/rtl]
 foreach param $params {
   lappend options -parameter $param
 }
