@@ -1,0 +1,32 @@
+[tasks]
+forward
+progress
+reset
+
+[options]
+mode prove
+depth 12
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D FORMAL -D CSH_NO_SVA -I . csh_pkg.sv csh_regfile.sv fakeregfile_blackbox.sv csh_ram_1r1w_macro.sv csh_ram_1r1w.sv csh_rec_fifo.sv csh_dump_mgr.sv dump_mgr_props.sv --top csh_dump_mgr -G NumLanes=3
+prep -top csh_dump_mgr
+cutpoint -blackbox
+delete -port csh_dump_mgr/o:*
+opt_clean
+forward: chformal -assert -remove c:* c:*.forward_* %d
+progress: chformal -assert -remove c:* c:*.progress_* %d c:*.inv_* %d
+reset: chformal -assert -remove c:* c:*.reset_* %d
+
+[files]
+../rtl/csh_assert.svh
+../rtl/csh_pkg.sv
+../rtl/prim/csh_regfile.sv
+fakeregfile_blackbox.sv
+../rtl/prim/csh_ram_1r1w_macro.sv
+../rtl/prim/csh_ram_1r1w.sv
+../rtl/csh_rec_fifo.sv
+../rtl/csh_dump_mgr.sv
+dump_mgr_props.sv
