@@ -373,6 +373,7 @@ package csh_model_pkg;
     pending_update_t upd_loop;
     pending_update_t upd_int;
     pending_update_t upd_host;
+    int              host_slews_waiting;
     bit              dm_known;
     logic [7:0]      dm_gen;
     int              dm_len;
@@ -462,7 +463,7 @@ package csh_model_pkg;
       c.dump_invalid = dump_invalid; c.dump_first = dump_first; c.dump_slew = dump_slew;
       c.integrating = integrating;
       c.cn0 = cn0; c.lock = lock; c.slew_count = slew_count; c.blanked = blanked;
-      c.flags_seen = flags_seen; c.upd_lock = upd_lock; c.upd_loop = upd_loop; c.upd_int = upd_int; c.upd_host = upd_host;
+      c.flags_seen = flags_seen; c.upd_lock = upd_lock; c.upd_loop = upd_loop; c.upd_int = upd_int; c.upd_host = upd_host; c.host_slews_waiting = host_slews_waiting;
       c.dm_known = dm_known; c.dm_gen = dm_gen; c.dm_len = dm_len; c.dm_phase = dm_phase;
       c.loop_state = loop_state.clone();
       c.prompt_q = prompt_q; c.dump_q = dump_q; c.meas_q = meas_q;
@@ -694,8 +695,23 @@ package csh_model_pkg;
     // host slew record of the channel manager
     function void host_update(int c, update_t u);
       for (int h = 0; h < cand[c].size(); h++) begin
-        cand[c][h].upd_host.valid = 1'b1;
-        cand[c][h].upd_host.upd = u;
+        csh_chan_model m = cand[c][h];
+        if (m.upd_host.valid) begin
+          // a slew of the same kind that is waiting takes the new one into its sum
+          if (u.code_slew_vld && m.upd_host.upd.code_slew_vld) begin
+            m.upd_host.upd.code_slew += u.code_slew;
+            m.host_slews_waiting++;
+            continue;
+          end
+          if (u.carr_slew_vld && m.upd_host.upd.carr_slew_vld) begin
+            m.upd_host.upd.carr_slew += u.carr_slew;
+            m.host_slews_waiting++;
+            continue;
+          end
+        end
+        m.upd_host.valid = 1'b1;
+        m.upd_host.upd = u;
+        m.host_slews_waiting = 1;
       end
     endfunction
 
@@ -755,6 +771,7 @@ package csh_model_pkg;
       m.reseed_flag = 1'b1;
       m.slew_rem = 0;
       if (r != longint'(m.active.start_index)) m.flags_seen.late_start = 1'b1;
+      discard_waiting(m);
       m.commit_valid = 1'b0;
       m.integrating = 1'b0;
       m.clear_acc();
@@ -918,10 +935,25 @@ package csh_model_pkg;
       end
     endfunction
 
+    // records waiting for a stopped, starting or stopping channel are dropped and counted
+    function void discard_waiting(csh_chan_model m);
+      if (m.upd_lock.valid || m.upd_loop.valid || m.upd_int.valid || m.upd_host.valid) begin
+        m.flags_seen.discarded = 1'b1;
+      end
+      m.upd_lock.valid = 1'b0;
+      m.upd_loop.valid = 1'b0;
+      m.upd_int.valid = 1'b0;
+      m.upd_host.valid = 1'b0;
+    endfunction
+
     // update records at the pass of their apply index (step 4)
     function void apply_updates(csh_chan_model m, longint r);
       apply_one(m, r, m.upd_lock);
       apply_one(m, r, m.upd_loop);
+      if (m.upd_host.valid && longint'(m.upd_host.upd.apply_index) == (r & INDEX_MASK)) begin
+        // every record in a sum of slews counts once
+        m.slew_count = m.slew_count + 8'(m.host_slews_waiting - 1);
+      end
       apply_one(m, r, m.upd_host);
     endfunction
 
@@ -1188,6 +1220,7 @@ package csh_model_pkg;
       if (intctl) m.int_periods = m.pending_int_periods;
       if (apply_commit) begin
         m.gen = m.gen + 8'd1;
+        if (8'(m.gen - m.reseed_gen) > 8'd64) m.reseed_gen = m.reseed_gen + 8'd1;
         m.commit_valid = 1'b0;
         if (disable_now) begin
           m.state = ChIdle;
@@ -1306,6 +1339,7 @@ package csh_model_pkg;
         m.commit_valid = 1'b0;
         m.epoch_next = 1'b0;
         m.clear_acc();
+        discard_waiting(m);
       end
 
       if (m.commit_valid && taken(m, r) == 1 && m.commit_cmd == CmdCommit &&
@@ -1315,7 +1349,7 @@ package csh_model_pkg;
       end
 
       if (m.state == ChIdle || m.state == ChArmed) begin
-        apply_updates(m, r);
+        discard_waiting(m);
         out.push_back(m);
         return;
       end
