@@ -27,6 +27,10 @@ package csh_corr_lane_pkg;
 
   localparam int unsigned UPD_GROUPS = 5;
 
+  // Write tags count the records of a slot and group modulo 16. A pass compares the tag it read
+  // at its head with the current one up to 10 cycles later, so one write a cycle never wraps it.
+  localparam int unsigned UPD_TAG_W = 4;
+
   typedef enum int unsigned {
     GrpFreq   = 0,
     GrpCodeSl = 1,

@@ -155,15 +155,17 @@ module csh_lane_update
       .rdata_o(rd_intctl)
   );
 
-  // pending, unseen and write tag bits per slot and group
+  // pending and unseen bits and write tags per slot and group
   // A pass clears a record only if the tag it read is still current, so a record
   // written while an older one of the same group is in flight is never lost.
+  typedef logic [UPD_TAG_W-1:0] tag_t;
+
   logic [SLOTS-1:0][G-1:0] pending_q;
   logic [SLOTS-1:0][G-1:0] pending_d;
   logic [SLOTS-1:0][G-1:0] unseen_q;
   logic [SLOTS-1:0][G-1:0] unseen_d;
-  logic [SLOTS-1:0][G-1:0] tag_q;
-  logic [SLOTS-1:0][G-1:0] tag_d;
+  tag_t [SLOTS-1:0][G-1:0] tag_q;
+  tag_t [SLOTS-1:0][G-1:0] tag_d;
 
   // stage 1
   typedef struct packed {
@@ -171,7 +173,7 @@ module csh_lane_update
     index_t       index;
     logic [G-1:0] pending;
     logic [G-1:0] unseen;
-    logic [G-1:0] tag;
+    tag_t [G-1:0] tag;
   } upd_pass_t;
 
   upd_pass_t   s1_q;
@@ -321,7 +323,7 @@ module csh_lane_update
 
   // slot and tag of the integration-control record, up to the stage that takes it
   slot_t [TagPipe-1:0] take_slot_q;
-  logic  [TagPipe-1:0] take_tag_q;
+  tag_t  [TagPipe-1:0] take_tag_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -338,7 +340,7 @@ module csh_lane_update
   end
 
   slot_t take_slot;
-  logic  take_tag;
+  tag_t  take_tag;
 
   assign take_slot = take_slot_q[TagPipe-1];
   assign take_tag  = take_tag_q[TagPipe-1];
@@ -366,7 +368,7 @@ module csh_lane_update
       if (upd_write[g]) begin
         pending_d[upd_slot][g] = 1'b1;
         unseen_d[upd_slot][g] = 1'b1;
-        tag_d[upd_slot][g] = ~tag_q[upd_slot][g];
+        tag_d[upd_slot][g] = tag_q[upd_slot][g] + tag_t'(1);
       end
     end
   end
@@ -391,5 +393,6 @@ module csh_lane_update
       intctl_take_i && tag_q[take_slot][GrpIntCtl] == take_tag |-> pending_q[take_slot][GrpIntCtl],
       clk_i, rst_ni)
   `CSH_ASSERT_STATIC(TakeAfterDecision, TakeStage > 3)
+  `CSH_ASSERT_STATIC(TagOutlastsTake, 2 ** UPD_TAG_W > TakeStage)
 
 endmodule

@@ -517,10 +517,82 @@ task automatic scenario_generation();
   end_scenario();
 endtask
 
+// two frequency records taken in the head cycle of the pass that applies a waiting one and in
+// the cycle after: the pass applies the record it read and the newer of the two replaces the other
+task automatic part_freq_after_head(int unsigned k);
+  update_t     recs[$];
+  int          after[$];
+  update_t     u;
+  meas_entry_t earlier;
+  meas_entry_t later;
+  int unsigned m;
+  longint unsigned r;
+  bit [31:0]   words[3];
+  for (int i = 0; i < 3; i++) words[i] = active_cfg(k).carr_freq + 32'(1000 * (i + 1));
+  wait_epoch(m);
+  r = round_index + 2;
+  u = blank_update(k, 0);
+  u.carr_freq_vld = 1'b1;
+  u.carr_freq = words[0];
+  send_at(u, 3, r, k + 3);
+  for (int i = 1; i < 3; i++) begin
+    u.carr_freq = words[i];
+    recs.push_back(u);
+    after.push_back(2);
+  end
+  send_burst_at(recs, after, r + 3, k);
+  epoch_pair(m, k, earlier, later);
+  check(later.carr_freq == words[2],
+        $sformatf("records after the head: carrier word %h, expected %h", later.carr_freq, words[2]));
+endtask
+
+// two integration-control records taken in the cycles after the head read of the pass that
+// takes a waiting one at its epoch: the newer one applies at the next epoch
+task automatic part_intctl_after_head(int unsigned k);
+  update_t     recs[$];
+  int          after[$];
+  update_t     u;
+  dump_t       last[$];
+  u = blank_update(k, round_index + 1);
+  u.intctl_vld = 1'b1;
+  u.int_periods = 5'd2;
+  send_update(u);
+  do @(negedge clk); while (!(round_slot == slot_t'((k + SLOTS - 1) % SLOTS) && model.wraps_next(k)));
+  u.int_periods = 5'd3;
+  recs.push_back(u);
+  u.int_periods = 5'd4;
+  recs.push_back(u);
+  after = '{1, 1};
+  send_burst_at(recs, after, round_index, k);
+  wait_dumps(k, 14);
+  foreach (lane_dumps[i]) begin
+    if (lane_dumps[i].chan == chan_t'(Lane * SLOTS + k) && !lane_dumps[i].flags.truncated) begin
+      last.push_back(lane_dumps[i]);
+    end
+  end
+  check(last.size() >= 2 && last[$].period_count - last[$-1].period_count == 4,
+        "records after the head: four periods per dump after the newer integration control");
+endtask
+
+// records taken while a pass of their slot is between its head read and its decision
+task automatic scenario_record_timing();
+  start_scenario("record_timing", 9000);
+  epoch_period = 50;
+  epoch_phase = 7;
+  for (int s = 4; s < 8; s++) begin
+    send_commit(s, CmdCommit, random_cfg(s % Bands, 40 + 3 * s, 0.25, 9000 + 20 + s));
+  end
+  for (int s = 4; s < 8; s++) wait_state(s, ChTracking);
+  part_freq_after_head(5);
+  part_intctl_after_head(6);
+  end_scenario();
+endtask
+
 task automatic run_scenarios();
   scenario_all_slots();
   scenario_directed();
   scenario_disable();
   scenario_reset();
   scenario_generation();
+  scenario_record_timing();
 endtask

@@ -264,6 +264,30 @@ module tb_corr_lane;
     upd_lock.put();
   endtask
 
+  // records taken in consecutive cycles from the cycle of the given round and slot on, each
+  // applying its own number of rounds after the round it is taken in
+  task automatic send_burst_at(update_t recs[$], int apply_after[$], longint unsigned round,
+                               int unsigned slot);
+    upd_lock.get();
+    do @(negedge clk); while (!(round_index == index_t'(round) && round_slot == slot_t'(slot)));
+    foreach (recs[i]) begin
+      upd_valid = 1'b1;
+      upd = recs[i];
+      upd.apply_index = round_index + index_t'(apply_after[i]);
+      @(negedge clk);
+    end
+    upd_valid = 1'b0;
+    upd_lock.put();
+  endtask
+
+  task automatic send_at(update_t rec, int apply_after, longint unsigned round, int unsigned slot);
+    update_t recs[$];
+    int      after[$];
+    recs.push_back(rec);
+    after.push_back(apply_after);
+    send_burst_at(recs, after, round, slot);
+  endtask
+
   // configurations
   function automatic chan_cfg_t random_cfg(int unsigned band, int unsigned len, real chips_per_sample,
                                            longint unsigned start_index);
@@ -419,6 +443,20 @@ module tb_corr_lane;
 
   task automatic wait_state(int unsigned k, chan_state_e state);
     do @(negedge clk); while (model.slots[k].state != state);
+  endtask
+
+  // number of the epoch that is latched next, returned once it has been
+  task automatic wait_epoch(output int unsigned number);
+    number = epochs_latched;
+    wait (epochs_latched > number);
+  endtask
+
+  // entries of slot k that the lane gave for epoch m and the one after it
+  task automatic epoch_pair(int unsigned m, int unsigned k, output meas_entry_t earlier,
+                            output meas_entry_t later);
+    wait (dut_sets.size() > m + 1);
+    earlier = dut_sets[m].entry[k];
+    later = dut_sets[m+1].entry[k];
   endtask
 
   // entry of slot k that the lane gave for the first epoch latched after this call
