@@ -444,8 +444,8 @@ module csh_corr_lane
     pipe_d[IncStage].periods_inc = pipe_q[IncStage].misc.periods + PERIODS_W'(1);
     pipe_d[IncStage].blanked_inc = pipe_q[IncStage].misc.blanked + 32'd1;
     pipe_d[IncStage].slew_count_inc = pipe_q[IncStage].misc.slew_count
-                             + SLEW_CNT_W'(pipe_q[IncStage].upd.code_slew_apply)
-                             + SLEW_CNT_W'(pipe_q[IncStage].upd.carr_slew_apply);
+        + (pipe_q[IncStage].upd.code_slew_apply ? pipe_q[IncStage].upd.code_slew.count : '0)
+        + (pipe_q[IncStage].upd.carr_slew_apply ? pipe_q[IncStage].upd.carr_slew.count : '0);
     pipe_d[IncStage].gen_inc = pipe_q[IncStage].ctl.gen + GEN_W'(1);
     pipe_d[IncStage].reseed_gen_inc = pipe_q[IncStage].misc.reseed_gen + GEN_W'(1);
     pipe_d[IncStage].reseed_lag_full = pipe_q[IncStage].ctl.gen - pipe_q[IncStage].misc.reseed_gen

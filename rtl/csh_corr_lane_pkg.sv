@@ -9,6 +9,9 @@ package csh_corr_lane_pkg;
   localparam int unsigned REQ_STAGE = 6;
   localparam int unsigned RSP_STAGE = REQ_STAGE + CODEGEN_LAT;
 
+  // carrier and code slew records
+  localparam int unsigned SLEW_W = 32;
+
   // code slew remainder, signed, in units of 2^-32 chip
   localparam int unsigned SLEW_REM_W = 40;
   localparam int unsigned SLEW_EXTRA_MAX_LOG2 = 30;
@@ -130,10 +133,20 @@ package csh_corr_lane_pkg;
     logic [NCO_W-1:0] code_freq;
   } upd_freq_t;
 
+  // a slew record as a pass takes it, count is the number of records added into it
   typedef struct packed {
-    upd_meta_t   meta;
-    logic [31:0] slew;
+    upd_meta_t             meta;
+    logic [SLEW_W-1:0]     slew;
+    logic [SLEW_CNT_W-1:0] count;
   } upd_slew_t;
+
+  // a waiting slew, its sum held in carry-save form so that adding a record needs no carry chain
+  typedef struct packed {
+    upd_meta_t             meta;
+    logic [SLEW_W-1:0]     sum;
+    logic [SLEW_W-1:0]     carry;
+    logic [SLEW_CNT_W-1:0] count;
+  } slew_wait_t;
 
   typedef struct packed {
     upd_meta_t        meta;

@@ -33,6 +33,9 @@ module csh_lane_update
   localparam int unsigned G = UPD_GROUPS;
   localparam chan_t LaneBase = chan_t'(LaneIndex * SLOTS);
   localparam int unsigned TagPipe = TakeStage - 2;
+  localparam int unsigned SlewKinds = 2;
+  localparam int unsigned SlewCode = 0;
+  localparam int unsigned SlewCarr = 1;
 
   // write side
   slot_t             upd_slot;
@@ -49,8 +52,6 @@ module csh_lane_update
   assign upd_write[GrpIntCtl] = upd_valid_i && (upd_i.intctl_vld || upd_i.sec_vld);
 
   upd_freq_t   wr_freq;
-  upd_slew_t   wr_code_slew;
-  upd_slew_t   wr_carr_slew;
   upd_status_t wr_status;
   upd_intctl_t wr_intctl;
 
@@ -61,8 +62,6 @@ module csh_lane_update
           code_freq_vld: upd_i.code_freq_vld,
           code_freq: upd_i.code_freq
       };
-  assign wr_code_slew = '{meta: upd_meta, slew: upd_i.code_slew};
-  assign wr_carr_slew = '{meta: upd_meta, slew: upd_i.carr_slew};
   assign wr_status = '{
           meta: upd_meta,
           cn0_vld: upd_i.cn0_vld,
@@ -78,12 +77,36 @@ module csh_lane_update
           sec_index: upd_i.sec_index
       };
 
+  // pending and unseen bits and write tags per slot and group
+  // A pass clears a record only if the tag it read is still current, so a record
+  // written while an older one of the same group is in flight is never lost.
+  typedef logic [UPD_TAG_W-1:0] tag_t;
+
+  logic [SLOTS-1:0][G-1:0] pending_q;
+  logic [SLOTS-1:0][G-1:0] pending_d;
+  logic [SLOTS-1:0][G-1:0] unseen_q;
+  logic [SLOTS-1:0][G-1:0] unseen_d;
+  tag_t [SLOTS-1:0][G-1:0] tag_q;
+  tag_t [SLOTS-1:0][G-1:0] tag_d;
+
+  // slot, index and bits of a pass in stages 1 and 2
+  typedef struct packed {
+    slot_t        slot;
+    index_t       index;
+    logic [G-1:0] pending;
+    logic [G-1:0] unseen;
+    tag_t [G-1:0] tag;
+  } upd_pass_t;
+
+  upd_pass_t                   s1_q;
+  upd_pass_t                   s2_q;
+  upd_slew_t   [SlewKinds-1:0] s2_slew_q;
+  logic        [        G-1:0] s2_clear;
+
   // record files
-  upd_freq_t   rd_freq;
-  upd_slew_t   rd_code_slew;
-  upd_slew_t   rd_carr_slew;
-  upd_status_t rd_status;
-  upd_intctl_t rd_intctl;
+  upd_freq_t                   rd_freq;
+  upd_status_t                 rd_status;
+  upd_intctl_t                 rd_intctl;
 
   csh_regfile #(
       .Depth        (SLOTS),
@@ -97,34 +120,6 @@ module csh_lane_update
       .wdata_i(wr_freq),
       .raddr_i(head_slot_i),
       .rdata_o(rd_freq)
-  );
-
-  csh_regfile #(
-      .Depth        (SLOTS),
-      .Width        ($bits(upd_slew_t)),
-      .ResetContents(1'b1)
-  ) u_code_slew (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .we_i   (upd_write[GrpCodeSl]),
-      .waddr_i(upd_slot),
-      .wdata_i(wr_code_slew),
-      .raddr_i(head_slot_i),
-      .rdata_o(rd_code_slew)
-  );
-
-  csh_regfile #(
-      .Depth        (SLOTS),
-      .Width        ($bits(upd_slew_t)),
-      .ResetContents(1'b1)
-  ) u_carr_slew (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .we_i   (upd_write[GrpCarrSl]),
-      .waddr_i(upd_slot),
-      .wdata_i(wr_carr_slew),
-      .raddr_i(head_slot_i),
-      .rdata_o(rd_carr_slew)
   );
 
   csh_regfile #(
@@ -155,31 +150,145 @@ module csh_lane_update
       .rdata_o(rd_intctl)
   );
 
-  // pending and unseen bits and write tags per slot and group
-  // A pass clears a record only if the tag it read is still current, so a record
-  // written while an older one of the same group is in flight is never lost.
-  typedef logic [UPD_TAG_W-1:0] tag_t;
+  // slew records
+  // A slew that meets a waiting one of its kind is added to it. The sum is kept in carry-save
+  // form so that the update port adds a record without a carry chain, and it sits in flops
+  // because both the update port and the pass write it.
+  typedef struct packed {
+    logic [SLEW_W-1:0] sum;
+    logic [SLEW_W-1:0] carry;
+  } carry_save_t;
 
-  logic [SLOTS-1:0][G-1:0] pending_q;
-  logic [SLOTS-1:0][G-1:0] pending_d;
-  logic [SLOTS-1:0][G-1:0] unseen_q;
-  logic [SLOTS-1:0][G-1:0] unseen_d;
-  tag_t [SLOTS-1:0][G-1:0] tag_q;
-  tag_t [SLOTS-1:0][G-1:0] tag_d;
+  function automatic carry_save_t add3(logic [SLEW_W-1:0] a, logic [SLEW_W-1:0] b,
+                                       logic [SLEW_W-1:0] c, logic carry_in);
+    logic [SLEW_W-2:0] majority;
+    majority = (a[SLEW_W-2:0] & b[SLEW_W-2:0]) | (a[SLEW_W-2:0] & c[SLEW_W-2:0])
+             | (b[SLEW_W-2:0] & c[SLEW_W-2:0]);
+    return '{sum: a ^ b ^ c, carry: {majority, carry_in}};
+  endfunction
+
+  slew_wait_t [SlewKinds-1:0] rd_slew;
+
+  for (genvar k = 0; k < SlewKinds; k++) begin : g_slew
+    localparam int unsigned Group = k == SlewCode ? GrpCodeSl : GrpCarrSl;
+
+    logic       [SLEW_W-1:0] wr_slew;
+    logic       [ SLOTS-1:0] pending;
+    logic                    first;
+    logic                    take;
+    logic                    take_rest;
+    slew_wait_t [ SLOTS-1:0] wait_q;
+    slew_wait_t [ SLOTS-1:0] wait_d;
+    upd_meta_t  [ SLOTS-1:0] first_meta_q;
+    upd_meta_t  [ SLOTS-1:0] first_meta_d;
+
+    assign wr_slew = k == SlewCode ? upd_i.code_slew : upd_i.carr_slew;
+
+    always_comb begin
+      for (int s = 0; s < SLOTS; s++) begin
+        pending[s] = pending_q[s][Group];
+      end
+    end
+
+    assign rd_slew[k] = wait_q[head_slot_i];
+
+    // The pass of a slot in stages 0 to 2 may still take the record it read, so the first write
+    // after its head read keeps its metadata aside for what the take leaves.
+    assign first = upd_slot == head_slot_i
+        || (upd_slot == s1_q.slot && tag_q[upd_slot][Group] == s1_q.tag[Group])
+        || (upd_slot == s2_q.slot && tag_q[upd_slot][Group] == s2_q.tag[Group]);
+
+    // the take subtracts what the pass read, leaving the records written after its head read
+    carry_save_t                  taken;
+    logic        [SLEW_CNT_W-1:0] taken_count;
+    carry_save_t                  rest_sum;
+    slew_wait_t                   rest;
+
+    assign take = s2_clear[Group];
+    assign take_rest = tag_q[s2_q.slot][Group] != s2_q.tag[Group];
+    assign taken = '{sum: wait_q[s2_q.slot].sum, carry: wait_q[s2_q.slot].carry};
+    assign taken_count = wait_q[s2_q.slot].count;
+    assign rest_sum = add3(taken.sum, taken.carry, ~s2_slew_q[k].slew, 1'b1);
+    assign rest = '{
+            meta: first_meta_q[s2_q.slot],
+            sum: rest_sum.sum,
+            carry: rest_sum.carry,
+            count: taken_count - s2_slew_q[k].count
+        };
+
+    // the record that a write adds to
+    logic        base_valid;
+    slew_wait_t  base;
+    carry_save_t merged;
+    slew_wait_t  written;
+
+    always_comb begin
+      if (take && s2_q.slot == upd_slot) begin
+        base_valid = take_rest;
+        base = rest;
+      end else begin
+        base_valid = pending[upd_slot];
+        base = wait_q[upd_slot];
+      end
+    end
+
+    assign merged = add3(base.sum, base.carry, wr_slew, 1'b0);
+
+    always_comb begin
+      if (base_valid) begin
+        written = '{
+            meta: base.meta,
+            sum: merged.sum,
+            carry: merged.carry,
+            count: base.count + SLEW_CNT_W'(1)
+        };
+      end else begin
+        written = '{meta: upd_meta, sum: wr_slew, carry: '0, count: SLEW_CNT_W'(1)};
+      end
+    end
+
+    // a write of the taken slot adds to what the take left
+    always_comb begin
+      wait_d = wait_q;
+      first_meta_d = first_meta_q;
+      if (take) begin
+        wait_d[s2_q.slot] = take_rest ? rest : '0;
+      end
+      if (upd_write[Group]) begin
+        wait_d[upd_slot] = written;
+        if (first) begin
+          first_meta_d[upd_slot] = upd_meta;
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        wait_q <= '0;
+        first_meta_q <= '0;
+      end else begin
+        wait_q <= wait_d;
+        first_meta_q <= first_meta_d;
+      end
+    end
+
+    `CSH_ASSERT(TakeOnlyWaiting, take |-> pending[s2_q.slot], clk_i, rst_ni)
+    `CSH_ASSERT(TakeAllWhenNoneAdded,
+                take && !take_rest |-> taken_count == s2_slew_q[k].count
+                && taken.sum + taken.carry == s2_slew_q[k].slew,
+                clk_i, rst_ni)
+    `CSH_COVER(SlewAdded, upd_write[Group] && base_valid, clk_i, rst_ni)
+    `CSH_COVER(TakeLeavesRest, take && take_rest, clk_i, rst_ni)
+    `CSH_COVER(WriteOnTakeWithRest, take && take_rest && upd_write[Group] && upd_slot == s2_q.slot,
+               clk_i, rst_ni)
+    for (genvar s = 0; s < SLOTS; s++) begin : g_empty
+      `CSH_ASSERT(EmptyWhenNotWaiting, !pending[s] |-> wait_q[s] == '0, clk_i, rst_ni)
+    end
+  end
 
   // stage 1
-  typedef struct packed {
-    slot_t        slot;
-    index_t       index;
-    logic [G-1:0] pending;
-    logic [G-1:0] unseen;
-    tag_t [G-1:0] tag;
-  } upd_pass_t;
-
-  upd_pass_t   s1_q;
-  upd_freq_t   s1_freq_q;
-  upd_slew_t   s1_code_slew_q;
-  upd_slew_t   s1_carr_slew_q;
+  upd_freq_t s1_freq_q;
+  slew_wait_t [SlewKinds-1:0] s1_slew_q;
   upd_status_t s1_status_q;
   upd_intctl_t s1_intctl_q;
 
@@ -187,8 +296,7 @@ module csh_lane_update
     if (!rst_ni) begin
       s1_q <= '0;
       s1_freq_q <= '0;
-      s1_code_slew_q <= '0;
-      s1_carr_slew_q <= '0;
+      s1_slew_q <= '0;
       s1_status_q <= '0;
       s1_intctl_q <= '0;
     end else begin
@@ -200,11 +308,21 @@ module csh_lane_update
           tag: tag_q[head_slot_i]
       };
       s1_freq_q <= rd_freq;
-      s1_code_slew_q <= rd_code_slew;
-      s1_carr_slew_q <= rd_carr_slew;
+      s1_slew_q <= rd_slew;
       s1_status_q <= rd_status;
       s1_intctl_q <= rd_intctl;
     end
+  end
+
+  // slew sums out of carry-save form
+  upd_slew_t [SlewKinds-1:0] s1_slew;
+
+  for (genvar k = 0; k < SlewKinds; k++) begin : g_slew_sum
+    assign s1_slew[k] = '{
+            meta: s1_slew_q[k].meta,
+            slew: s1_slew_q[k].sum + s1_slew_q[k].carry,
+            count: s1_slew_q[k].count
+        };
   end
 
   // low half of index minus apply index
@@ -212,8 +330,8 @@ module csh_lane_update
   logic [G-1:0][INDEX_HALF_W:0] s1_diff_lo;
 
   assign s1_apply[GrpFreq]   = s1_freq_q.meta.apply_index;
-  assign s1_apply[GrpCodeSl] = s1_code_slew_q.meta.apply_index;
-  assign s1_apply[GrpCarrSl] = s1_carr_slew_q.meta.apply_index;
+  assign s1_apply[GrpCodeSl] = s1_slew_q[SlewCode].meta.apply_index;
+  assign s1_apply[GrpCarrSl] = s1_slew_q[SlewCarr].meta.apply_index;
   assign s1_apply[GrpStatus] = s1_status_q.meta.apply_index;
   assign s1_apply[GrpIntCtl] = s1_intctl_q.meta.apply_index;
 
@@ -223,10 +341,7 @@ module csh_lane_update
   end
 
   // stage 2
-  upd_pass_t                           s2_q;
   upd_freq_t                           s2_freq_q;
-  upd_slew_t                           s2_code_slew_q;
-  upd_slew_t                           s2_carr_slew_q;
   upd_status_t                         s2_status_q;
   upd_intctl_t                         s2_intctl_q;
   logic        [G-1:0][INDEX_HALF_W:0] s2_diff_lo_q;
@@ -235,16 +350,14 @@ module csh_lane_update
     if (!rst_ni) begin
       s2_q <= '0;
       s2_freq_q <= '0;
-      s2_code_slew_q <= '0;
-      s2_carr_slew_q <= '0;
+      s2_slew_q <= '0;
       s2_status_q <= '0;
       s2_intctl_q <= '0;
       s2_diff_lo_q <= '0;
     end else begin
       s2_q <= s1_q;
       s2_freq_q <= s1_freq_q;
-      s2_code_slew_q <= s1_code_slew_q;
-      s2_carr_slew_q <= s1_carr_slew_q;
+      s2_slew_q <= s1_slew;
       s2_status_q <= s1_status_q;
       s2_intctl_q <= s1_intctl_q;
       s2_diff_lo_q <= s1_diff_lo;
@@ -258,12 +371,11 @@ module csh_lane_update
   logic      [G-1:0] s2_past;
   logic      [G-1:0] s2_apply;
   logic      [G-1:0] s2_late;
-  logic      [G-1:0] s2_clear;
   logic              s2_intctl_ready;
 
   assign s2_meta[GrpFreq]   = s2_freq_q.meta;
-  assign s2_meta[GrpCodeSl] = s2_code_slew_q.meta;
-  assign s2_meta[GrpCarrSl] = s2_carr_slew_q.meta;
+  assign s2_meta[GrpCodeSl] = s2_slew_q[SlewCode].meta;
+  assign s2_meta[GrpCarrSl] = s2_slew_q[SlewCarr].meta;
   assign s2_meta[GrpStatus] = s2_status_q.meta;
   assign s2_meta[GrpIntCtl] = s2_intctl_q.meta;
 
@@ -308,9 +420,9 @@ module csh_lane_update
           freq_apply: s2_apply[GrpFreq],
           freq: s2_freq_q,
           code_slew_apply: s2_apply[GrpCodeSl],
-          code_slew: s2_code_slew_q,
+          code_slew: s2_slew_q[SlewCode],
           carr_slew_apply: s2_apply[GrpCarrSl],
-          carr_slew: s2_carr_slew_q,
+          carr_slew: s2_slew_q[SlewCarr],
           status_apply: s2_apply[GrpStatus],
           status: s2_status_q,
           intctl_ready: s2_intctl_ready,

@@ -34,10 +34,12 @@ package corr_lane_model_pkg;
     return value >= 0.0 ? int'($floor(value + 0.5)) : -int'($floor(-value + 0.5));
   endfunction
 
+  // count is the number of records added into a waiting slew
   typedef struct {
-    bit      valid;
-    bit      unseen;
-    update_t rec;
+    bit          valid;
+    bit          unseen;
+    int unsigned count;
+    update_t     rec;
   } pending_t;
 
   typedef struct packed {
@@ -125,6 +127,7 @@ package corr_lane_model_pkg;
       for (int g = 0; g < GROUPS; g++) begin
         pend[g].valid = 0;
         pend[g].unseen = 0;
+        pend[g].count = 0;
         pend[g].rec = '0;
       end
     endfunction
@@ -191,7 +194,8 @@ package corr_lane_model_pkg;
       if (s.state == ChIdle) s.state = ChArmed;
     endfunction
 
-    // update record taken by the lane; a newer record replaces the older of its group
+    // update record taken by the lane; a newer record replaces the older of its group, except
+    // that a slew is added to a waiting slew of its kind, which keeps its apply index and generation
     function void update(update_t rec);
       slot_model s;
       bit [GROUPS-1:0] groups;
@@ -202,9 +206,17 @@ package corr_lane_model_pkg;
       groups[G_STATUS] = rec.cn0_vld || rec.lock_vld;
       groups[G_INTCTL] = rec.intctl_vld || rec.sec_vld;
       for (int g = 0; g < GROUPS; g++) begin
-        if (groups[g]) begin
+        if (!groups[g]) continue;
+        s.pend[g].unseen = 1;
+        if (s.pend[g].valid && g == G_CODE_SLEW) begin
+          s.pend[g].rec.code_slew += rec.code_slew;
+          s.pend[g].count++;
+        end else if (s.pend[g].valid && g == G_CARR_SLEW) begin
+          s.pend[g].rec.carr_slew += rec.carr_slew;
+          s.pend[g].count++;
+        end else begin
           s.pend[g].valid = 1;
-          s.pend[g].unseen = 1;
+          s.pend[g].count = 1;
           s.pend[g].rec = rec;
         end
       end
@@ -446,11 +458,11 @@ package corr_lane_model_pkg;
       end
       if (apply[G_CODE_SLEW]) begin
         s.rem = wrap40(s.rem + longint'($signed(s.pend[G_CODE_SLEW].rec.code_slew)) * 256);
-        s.slew_count++;
+        s.slew_count += 8'(s.pend[G_CODE_SLEW].count);
       end
       if (apply[G_CARR_SLEW]) begin
         carr_slew = longint'($signed(s.pend[G_CARR_SLEW].rec.carr_slew));
-        s.slew_count++;
+        s.slew_count += 8'(s.pend[G_CARR_SLEW].count);
       end
       if (apply[G_STATUS]) begin
         if (s.pend[G_STATUS].rec.cn0_vld) s.cn0 = s.pend[G_STATUS].rec.cn0;

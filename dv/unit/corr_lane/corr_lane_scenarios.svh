@@ -588,6 +588,256 @@ task automatic scenario_record_timing();
   end_scenario();
 endtask
 
+// carrier phase of an entry in units of 2^-32 cycle, and code phase in units of 2^-32 chip
+function automatic longint unsigned carrier_of(meas_entry_t e);
+  return {e.carr_cycles, e.carr_frac};
+endfunction
+
+function automatic longint unsigned code_of(meas_entry_t e);
+  return (longint'(e.chip) << 32) | longint'(e.chip_frac);
+endfunction
+
+// Between the entries of two epochs the carrier moves by the frequency word once per round and
+// by every slew applied in between, and the slew count rises once per record.
+task automatic check_carrier_slews(string what, meas_entry_t earlier, meas_entry_t later,
+                                   longint unsigned slews, int unsigned records);
+  longint unsigned expected;
+  expected = epoch_period * longint'($signed(earlier.carr_freq)) + slews;
+  check(later.carr_freq == earlier.carr_freq, {what, ": carrier word held"});
+  check(carrier_of(later) - carrier_of(earlier) == expected,
+        $sformatf("%s: carrier moved by %0h, expected %0h", what,
+                  carrier_of(later) - carrier_of(earlier), expected));
+  check(8'(later.slew_count - earlier.slew_count) == 8'(records),
+        $sformatf("%s: slew count rose by %0d, expected %0d", what,
+                  8'(later.slew_count - earlier.slew_count), records));
+endtask
+
+// the same for the code phase, modulo the code length, once the remainder has drained
+task automatic check_code_slews(string what, int unsigned len, meas_entry_t earlier,
+                                meas_entry_t later, longint slews, int unsigned records);
+  longint modulus;
+  longint moved;
+  longint expected;
+  modulus = longint'(len) << 32;
+  moved = ((longint'(code_of(later)) - longint'(code_of(earlier))) % modulus + modulus) % modulus;
+  expected = longint'(epoch_period) * longint'(earlier.code_freq) + slews * 256;
+  expected = (expected % modulus + modulus) % modulus;
+  check(later.code_freq == earlier.code_freq, {what, ": code word held"});
+  check(moved == expected, $sformatf("%s: code phase moved by %0h, expected %0h", what, moved,
+                                     expected));
+  check(8'(later.slew_count - earlier.slew_count) == 8'(records),
+        $sformatf("%s: slew count rose by %0d, expected %0d", what,
+                  8'(later.slew_count - earlier.slew_count), records));
+endtask
+
+// a slew as a signed number; slews that meet are added modulo 2^32 before this
+function automatic longint sext(bit [31:0] value);
+  return longint'(int'(value));
+endfunction
+
+function automatic update_t carrier_slew(int unsigned k, bit host, bit [31:0] value);
+  update_t u;
+  u = blank_update(k, 0);
+  u.host = host;
+  u.carr_slew_vld = 1'b1;
+  u.carr_slew = value;
+  return u;
+endfunction
+
+function automatic update_t code_slew(int unsigned k, bit host, bit [31:0] value);
+  update_t u;
+  u = blank_update(k, 0);
+  u.host = host;
+  u.code_slew_vld = 1'b1;
+  u.code_slew = value;
+  return u;
+endfunction
+
+// host carrier slews that meet a waiting one: two rounds apart as the channel manager sends
+// them, then two and three in consecutive cycles
+task automatic part_carrier_merge(int unsigned k);
+  update_t     recs[$];
+  int          after[$];
+  meas_entry_t earlier;
+  meas_entry_t later;
+  int unsigned m;
+  bit [31:0]   a;
+  bit [31:0]   b;
+  bit [31:0]   c;
+  longint unsigned r;
+
+  a = $urandom;
+  b = $urandom;
+  c = $urandom;
+  wait_epoch(m);
+  r = round_index + 2;
+  send_at(carrier_slew(k, 1, a), 2, r, k - 2);
+  send_at(carrier_slew(k, 1, b), 2, r + 2, k - 2);
+  epoch_pair(m, k, earlier, later);
+  check_carrier_slews("two host slews two rounds apart", earlier, later, sext(a + b), 2);
+
+  a = $urandom;
+  b = $urandom;
+  wait_epoch(m);
+  recs = '{carrier_slew(k, 1, a), carrier_slew(k, 1, b)};
+  after = '{2, 2};
+  send_burst_at(recs, after, round_index + 2, k - 2);
+  epoch_pair(m, k, earlier, later);
+  check_carrier_slews("two carrier slews back to back", earlier, later, sext(a + b), 2);
+
+  a = $urandom;
+  b = $urandom;
+  c = $urandom;
+  wait_epoch(m);
+  recs = '{carrier_slew(k, 1, a), carrier_slew(k, 0, b), carrier_slew(k, 1, c)};
+  after = '{2, 40, 2};
+  send_burst_at(recs, after, round_index + 2, k - 3);
+  epoch_pair(m, k, earlier, later);
+  check_carrier_slews("three carrier slews back to back", earlier, later, sext(a + b + c), 3);
+endtask
+
+// a host code slew meeting a bump-jump slew of half a chip, in both orders
+task automatic part_code_merge(int unsigned k);
+  meas_entry_t earlier;
+  meas_entry_t later;
+  int unsigned m;
+  int unsigned len;
+  longint unsigned r;
+  len = int'(active_cfg(k).code.len_m1) + 1;
+
+  wait_epoch(m);
+  r = round_index + 2;
+  send_at(code_slew(k, 0, 32'(1 << 23)), 4, r, k - 2);
+  send_at(code_slew(k, 1, 32'(3 << 24)), 2, r + 1, k - 2);
+  epoch_pair(m, k, earlier, later);
+  check_code_slews("host slew meeting a waiting bump-jump", len, earlier, later,
+                   (1 << 23) + (3 << 24), 2);
+
+  wait_epoch(m);
+  r = round_index + 2;
+  send_at(code_slew(k, 1, -32'(5 << 22)), 2, r, k - 2);
+  send_at(code_slew(k, 0, -32'(1 << 23)), 200, r + 1, k - 3);
+  epoch_pair(m, k, earlier, later);
+  check_code_slews("bump-jump meeting a waiting host slew", len, earlier, later,
+                   -(5 << 22) - (1 << 23), 2);
+endtask
+
+// slews taken in the cycles around the head read of the pass that applies a waiting one: one
+// before it joins the sum, the ones after it wait for the next pass on their own
+task automatic slew_window_case(int unsigned k, int first_offset, int unsigned count,
+                                int x_after, bit x_old);
+  update_t     recs[$];
+  int          after[$];
+  meas_entry_t earlier;
+  meas_entry_t later;
+  int unsigned m;
+  int unsigned discarded;
+  longint unsigned r;
+  longint      total;
+  bit [31:0]   later_sum;
+  update_t     x;
+  string       what;
+  what = $sformatf("window: %0d slews from head %0d, waiting slew due %0d rounds on%s", count,
+                   first_offset, x_after, x_old ? ", old generation" : "");
+  x = carrier_slew(k, !x_old, $urandom);
+  if (x_old) x.gen = x.gen - 8'(1);
+  later_sum = 0;
+  for (int i = 0; i < count; i++) begin
+    recs.push_back(carrier_slew(k, 1, $urandom));
+    after.push_back(2);
+    later_sum += recs[i].carr_slew;
+  end
+  // the later slews join the waiting one unless the pass that reads it takes it first
+  if (x_old) begin
+    total = sext(later_sum);
+  end else if (first_offset < 0 || x_after > 3) begin
+    total = sext(x.carr_slew + later_sum);
+  end else begin
+    total = sext(x.carr_slew) + sext(later_sum);
+  end
+  wait_epoch(m);
+  discarded = dut_discarded;
+  r = round_index + 2;
+  // an old record is discarded by the first pass that reads it, so it is written just before
+  if (x_old) begin
+    send_at(x, 0, r + 3, k - 1);
+  end else begin
+    send_at(x, x_after, r, k + 3);
+  end
+  send_burst_at(recs, after, r + 3, k + first_offset);
+  epoch_pair(m, k, earlier, later);
+  check_carrier_slews(what, earlier, later, total, count + (x_old ? 0 : 1));
+  check(dut_discarded == discarded + 32'(x_old), {what, ": discarded records"});
+endtask
+
+task automatic part_slew_window(int unsigned k);
+  for (int d = -1; d <= 3; d++) slew_window_case(k, d, 1, 3, 0);
+  slew_window_case(k, 0, 3, 3, 0);
+  slew_window_case(k, 0, 1, 8, 0);
+  slew_window_case(k, 1, 2, 3, 1);
+endtask
+
+// a code slew taken in the cycle after the head read of the pass that applies a waiting one
+task automatic part_code_window(int unsigned k);
+  meas_entry_t earlier;
+  meas_entry_t later;
+  int unsigned m;
+  int unsigned len;
+  longint unsigned r;
+  len = int'(active_cfg(k).code.len_m1) + 1;
+  wait_epoch(m);
+  r = round_index + 2;
+  send_at(code_slew(k, 1, 32'(1 << 23)), 3, r, k + 3);
+  send_at(code_slew(k, 1, 32'(1 << 24)), 2, r + 3, k + 1);
+  epoch_pair(m, k, earlier, later);
+  check_code_slews("window: code slew after the head read", len, earlier, later,
+                   (1 << 23) + (1 << 24), 2);
+endtask
+
+// random slews of both kinds, host and loop, some of an old generation, on four channels
+task automatic part_slew_storm(int unsigned first, int unsigned rounds);
+  longint unsigned stop;
+  stop = round_index + rounds;
+  while (round_index < stop) begin
+    update_t u;
+    int unsigned k;
+    k = first + $urandom % 4;
+    u = blank_update(k, round_index + index_t'(int'($urandom % 12) - 3));
+    u.host = ($urandom % 3) == 0;
+    if (($urandom % 4) == 0) u.gen = u.gen - 8'(1);
+    u.code_slew_vld = ($urandom % 2) == 0;
+    u.code_slew = 32'(int'($urandom % (1 << 24)) - (1 << 23));
+    u.carr_slew_vld = !u.code_slew_vld || ($urandom % 2) == 0;
+    u.carr_slew = $urandom;
+    send_update(u);
+    repeat ($urandom % 12) @(negedge clk);
+  end
+endtask
+
+task automatic scenario_slews();
+  start_scenario("slews", 7000);
+  epoch_period = 50;
+  epoch_phase = 7;
+  ready_permille = 900;
+  invalid_permille = 5;
+  blanked_permille = 10;
+  for (int s = 0; s < SLOTS; s++) begin
+    send_commit(s, CmdCommit, random_cfg(s % Bands, 40 + 3 * s, 0.21 + 0.01 * s, 7000 + 20 + s));
+  end
+  for (int s = 0; s < SLOTS; s++) wait_state(s, ChTracking);
+  part_carrier_merge(3);
+  part_code_merge(4);
+  part_slew_window(5);
+  part_code_window(6);
+  loop_on[13:10] = '1;
+  slew_permille = 300;
+  fork
+    part_slew_storm(8, 2500);
+    part_slew_storm(10, 2500);
+  join
+  end_scenario();
+endtask
+
 task automatic run_scenarios();
   scenario_all_slots();
   scenario_directed();
@@ -595,4 +845,5 @@ task automatic run_scenarios();
   scenario_reset();
   scenario_generation();
   scenario_record_timing();
+  scenario_slews();
 endtask
