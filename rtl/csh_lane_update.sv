@@ -368,7 +368,6 @@ module csh_lane_update
   upd_meta_t [G-1:0] s2_meta;
   logic      [G-1:0] s2_discard;
   logic      [G-1:0] s2_due;
-  logic      [G-1:0] s2_past;
   logic      [G-1:0] s2_apply;
   logic      [G-1:0] s2_late;
   logic              s2_intctl_ready;
@@ -382,30 +381,32 @@ module csh_lane_update
   for (genvar g = 0; g < G; g++) begin : g_decide
     logic [INDEX_HALF_W-1:0] diff_hi;
     logic                    diff_neg;
-    logic                    diff_zero;
     gen_t                    gen_diff;
     logic                    gen_older;
 
     assign diff_hi = s2_q.index[INDEX_W-1:INDEX_HALF_W] - s2_meta[g].apply_index[INDEX_W-1:INDEX_HALF_W]
                    - INDEX_HALF_W'(s2_diff_lo_q[g][INDEX_HALF_W]);
     assign diff_neg = diff_hi[INDEX_HALF_W-1];
-    assign diff_zero = diff_hi == '0 && s2_diff_lo_q[g][INDEX_HALF_W-1:0] == '0;
 
     assign gen_diff = s2_meta[g].gen - reseed_gen_i;
     assign gen_older = gen_diff[GEN_W-1];
 
     assign s2_discard[g] = s2_q.pending[g] && (!running_i || (!s2_meta[g].host && gen_older));
-    assign s2_past[g] = !diff_neg && !diff_zero;
-    // integration control is ready one sample early because it acts at the epoch after the pass
+    // Integration control is ready one sample early because it acts at the epoch after the
+    // pass. It waits for an epoch anyway, so it is never late.
     if (g == GrpIntCtl) begin : g_epoch_due
       logic diff_minus_one;
       assign diff_minus_one = diff_hi == '1 && s2_diff_lo_q[g][INDEX_HALF_W-1:0] == '1;
       assign s2_due[g] = !diff_neg || diff_minus_one;
+      assign s2_late[g] = 1'b0;
     end else begin : g_pass_due
+      logic diff_zero;
+      assign diff_zero = diff_hi == '0 && s2_diff_lo_q[g][INDEX_HALF_W-1:0] == '0;
       assign s2_due[g] = !diff_neg;
+      assign s2_late[g] = s2_q.pending[g] && !s2_discard[g] && s2_q.unseen[g] && !diff_neg
+                        && !diff_zero;
     end
     assign s2_apply[g] = s2_q.pending[g] && !s2_discard[g] && s2_due[g];
-    assign s2_late[g]  = s2_q.pending[g] && !s2_discard[g] && s2_q.unseen[g] && s2_past[g];
     assign s2_clear[g] = s2_discard[g] || (g != GrpIntCtl && s2_apply[g]);
   end
 

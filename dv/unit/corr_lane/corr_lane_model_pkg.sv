@@ -359,7 +359,7 @@ package corr_lane_model_pkg;
           ev.discarded = 1;
           s.pend[g].valid = 0;
         end else begin
-          if (s.pend[g].unseen && d > 0) ev.late_update = 1;
+          if (g != G_INTCTL && s.pend[g].unseen && d > 0) ev.late_update = 1;
           if (g == G_INTCTL) begin
             int_ready = d >= -1;
           end else if (d >= 0) begin

@@ -574,6 +574,44 @@ task automatic part_intctl_after_head(int unsigned k);
         "records after the head: four periods per dump after the newer integration control");
 endtask
 
+// an integration-control record whose apply index has passed is not late and applies at the
+// next epoch, where a status record of the same age is late
+task automatic part_intctl_past(int unsigned k);
+  update_t     u;
+  meas_entry_t earlier;
+  meas_entry_t later;
+  int unsigned m;
+  int unsigned late;
+  dump_t       last[$];
+  wait_epoch(m);
+  late = dut_late_update;
+  u = blank_update(k, round_index - 30);
+  u.intctl_vld = 1'b1;
+  u.int_periods = 5'd3;
+  send_update(u);
+  epoch_pair(m, k, earlier, later);
+  check(dut_late_update == late, "past integration control: no late_update event");
+  check(!later.flags.late_update, "past integration control: late_update flag clear");
+  wait_dumps(k, 10);
+  foreach (lane_dumps[i]) begin
+    if (lane_dumps[i].chan == chan_t'(Lane * SLOTS + k) && !lane_dumps[i].flags.truncated) begin
+      last.push_back(lane_dumps[i]);
+    end
+  end
+  check(last.size() >= 2 && last[$].period_count - last[$-1].period_count == 3,
+        "past integration control: three periods per dump");
+
+  wait_epoch(m);
+  late = dut_late_update;
+  u = blank_update(k, round_index - 30);
+  u.cn0_vld = 1'b1;
+  u.cn0 = 16'h3100;
+  send_update(u);
+  epoch_pair(m, k, earlier, later);
+  check(dut_late_update == late + 1, "past status record: one late_update event");
+  check(later.flags.late_update && later.cn0 == 16'h3100, "past status record: late and applied");
+endtask
+
 // records taken while a pass of their slot is between its head read and its decision
 task automatic scenario_record_timing();
   start_scenario("record_timing", 9000);
@@ -585,6 +623,7 @@ task automatic scenario_record_timing();
   for (int s = 4; s < 8; s++) wait_state(s, ChTracking);
   part_freq_after_head(5);
   part_intctl_after_head(6);
+  part_intctl_past(7);
   end_scenario();
 endtask
 
