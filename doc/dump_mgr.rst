@@ -51,10 +51,23 @@ high. When every lane holds all 14 of its dumps, the 84 dumps of the large
 build leave in 84 consecutive cycles.
 
 The lanes are served round robin. A pointer, reset to lane 0, names the lane
-served first. The unit takes the first offering lane at or after the pointer,
+served first. The unit takes the first eligible lane at or after the pointer,
 counting upward and wrapping, and the pointer then moves to the lane after the
 one taken. A lane's own dumps leave in the order it offers them. A dump is
 forwarded one cycle after it is taken and is not changed on its way.
+
+Two dumps of one channel are never forwarded less than six cycles apart
+(``HazardCycles``), and never taken less than six cycles apart. The lock unit
+reads a channel's window in the cycle of a dump and writes it back four cycles
+later, so it needs five, and the integration-control pipeline checks six at
+its input. A lane that offers a dump is not eligible while the
+dump's channel is in the output register or was forwarded in one of the last
+four cycles. The lane keeps its dump and the other lanes are served meanwhile,
+so no dump is lost, and the dumps of a channel keep their order. A channel can
+only come back this quickly when a lane buffer has queued two of its dumps, for
+example a code epoch and a disable-now dump one pass later, or short codes
+behind a stalled loop engine. Dumps of different channels are never held, so
+84 dumps of 84 channels still leave in 84 cycles.
 
 Prompt records
 --------------
@@ -128,8 +141,7 @@ conditional subtraction of ``16 * N``, ``8 * N``, ``4 * N``, ``2 * N`` and
 of a channel moves once when its count wraps (after 49 days of 1 ms periods).
 
 The decision takes a pipeline of six stages after the dump is taken. The
-remembered state and the configuration sit in flop register files. Two dumps of
-one channel are always more than six cycles apart, and an assertion checks it.
+remembered state and the configuration sit in flop register files.
 
 Verification
 ------------
@@ -154,6 +166,12 @@ against its own model of the lanes and of the posting rule above
   give the posts of the model. The apply index is checked for dumps of 0, 1,
   3, 600 and 100,000 samples, and a held update FIFO defers posts and counts
   them.
+* Every forwarded dump is at least six cycles after the previous dump of its
+  channel. This is checked in every test, among them 28 channels on one
+  40-round code with a disable-now dump of channel 13 one pass after its
+  epoch (at full speed and with ``dump_ready_i`` high 35% of the time) and
+  400 rounds of short codes on all lanes with ``dump_ready_i`` high 60% of
+  the time.
 * Register reset values, masks, refused ``INTCFG`` writes, read-only
   registers, unaligned and unused offsets.
 * A core reset in the middle of a burst: no handshake while it lasts, a

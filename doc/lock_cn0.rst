@@ -36,8 +36,10 @@ irq_lock_change_o      out    logic           One-cycle pulse when a channel's l
 
 ``dump_ready_o`` is tied to 1, in reset as well, and the unit never stalls.
 The loop engine, which decides the flow, takes no dump in reset. Two dumps of one
-channel must be at least five cycles apart. This always holds, because a code
-period lasts at least two samples (28 cycles), and an assertion checks it.
+channel must be at least five cycles apart, because the channel's window entry
+is read in the cycle of a dump and written back four cycles later. The dump
+manager forwards the dumps of one channel at least six cycles apart (see its
+chapter), and an assertion checks it here.
 
 Dump classes
 ------------

@@ -30,6 +30,8 @@ module csh_dump_mgr
   localparam int unsigned ChanAddrW = $clog2(NumChannels);
   localparam int unsigned PromptDepth = 32;
   localparam int unsigned IntctlDepth = 16;
+  localparam int unsigned HazardCycles = 6;
+  localparam int unsigned HistoryDepth = HazardCycles - 1;
   localparam int unsigned MaxPeriods = 20;
   localparam int unsigned PeriodCountW = 32;
   localparam int unsigned ResidueW = 5;
@@ -103,14 +105,33 @@ module csh_dump_mgr
   // round-robin collection
   logic [LaneW-1:0] pointer_q;
   logic [LaneW-1:0] grant;
-  logic [2**LaneW-1:0] valid_padded;
+  logic [NumLanes-1:0] lane_blocked;
+  logic [NumLanes-1:0] lane_eligible;
+  logic [2**LaneW-1:0] eligible_padded;
   logic any_valid;
   logic active_q;
   logic can_accept;
   logic accept;
   dump_t taken;
+  logic [HistoryDepth-1:0] history_valid_q;
+  chan_t [HistoryDepth-1:0] history_chan_q;
 
-  assign valid_padded = (2 ** LaneW)'(lane_dump_valid_i);
+  // A lane whose head dump belongs to a channel forwarded in the last HazardCycles - 1 cycles
+  // waits, so that the loop engine, the lock unit and the integration control never see two
+  // dumps of one channel closer than HazardCycles. The register being forwarded now counts too.
+  for (genvar l = 0; l < NumLanes; l++) begin : g_hazard
+    always_comb begin
+      lane_blocked[l] = dump_valid_o && dump_o.chan == lane_dump_i[l].chan;
+      for (int unsigned h = 0; h < HazardCycles - 2; h++) begin
+        if (history_valid_q[h] && history_chan_q[h] == lane_dump_i[l].chan) begin
+          lane_blocked[l] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign lane_eligible   = lane_dump_valid_i & ~lane_blocked;
+  assign eligible_padded = (2 ** LaneW)'(lane_eligible);
 
   always_comb begin
     logic [LaneW:0] lane;
@@ -121,7 +142,7 @@ module csh_dump_mgr
       if (lane >= (LaneW + 1)'(NumLanes)) begin
         lane = lane - (LaneW + 1)'(NumLanes);
       end
-      if (!any_valid && valid_padded[lane[LaneW-1:0]]) begin
+      if (!any_valid && eligible_padded[lane[LaneW-1:0]]) begin
         any_valid = 1'b1;
         grant = lane[LaneW-1:0];
       end
@@ -148,6 +169,19 @@ module csh_dump_mgr
                     lane_dump_i[l]
                 ),
                 clk_i, rst_ni)
+  end
+
+  // channels forwarded in the last cycles, newest first
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      history_valid_q <= '0;
+    end else begin
+      history_valid_q <= {history_valid_q[HistoryDepth-2:0], dump_valid_o && dump_ready_i};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    history_chan_q <= {history_chan_q[HistoryDepth-2:0], dump_o.chan};
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -752,6 +786,12 @@ module csh_dump_mgr
               rst_ni)
   `CSH_ASSERT(ResidueBelowPeriods, t3_valid_q |-> t3_residue <= SumW'(t3_cfg_q.periods_m1), clk_i,
               rst_ni)
+  for (genvar h = 0; h < HistoryDepth; h++) begin : g_spacing
+    `CSH_ASSERT_NEVER(
+        ForwardSpacing,
+        dump_valid_o && dump_ready_i && history_valid_q[h] && history_chan_q[h] == dump_o.chan,
+        clk_i, rst_ni)
+  end
   `CSH_ASSERT_NEVER(
       ChannelTwiceInFlight,
       accept && ((t0_valid_q && t0_chan_q == taken.chan) || (t1_valid_q && t1_chan_q == taken.chan) || (t2_valid_q && t2_chan_q == taken.chan) || (t3_valid_q && t3_chan_q == taken.chan) || (t4_valid_q && t4_chan_q == taken.chan)),

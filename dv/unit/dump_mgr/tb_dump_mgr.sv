@@ -5,6 +5,7 @@ module tb_dump_mgr;
   localparam int unsigned NumChannels = NumLanes * SLOTS;
   localparam int unsigned PromptDepth = 32;
   localparam longint unsigned WatchdogCycles = 2_000_000;
+  localparam int unsigned HazardCycles = 6;
 
   logic                       clk = 1'b0;
   logic                       rst_n;
@@ -74,6 +75,12 @@ module tb_dump_mgr;
   int unsigned upd_ready_percent = 100;
   bit          prompt_hold = 1'b0;
 
+  // two dumps of one channel are forwarded at least HazardCycles apart, in every test
+  longint      last_forward[NumChannels];
+  int unsigned spacing_checks = 0;
+  int unsigned closest_spacing = 1000;
+
+
   always @(posedge clk) begin
     cycle++;
     if (cycle > WatchdogCycles) $fatal(1, "watchdog: %0d cycles", cycle);
@@ -86,6 +93,16 @@ module tb_dump_mgr;
       if (dump_valid && dump_ready) begin
         forwarded.push_back(dump);
         forwarded_cycle.push_back(cycle);
+        if (dump.chan < NumChannels) begin
+          spacing_checks++;
+          if (cycle - last_forward[dump.chan] < closest_spacing) begin
+            closest_spacing = cycle - last_forward[dump.chan];
+          end
+          check(cycle - last_forward[dump.chan] >= HazardCycles, $sformatf(
+                "channel %0d forwarded %0d cycles after its previous dump", dump.chan,
+                cycle - last_forward[dump.chan]));
+          last_forward[dump.chan] = cycle;
+        end
       end
       if (prompt_valid && prompt_ready) prompts.push_back(prompt);
       if (upd_valid && upd_ready) updates.push_back(upd);
@@ -719,6 +736,98 @@ module tb_dump_mgr;
     updates.delete();
   endtask
 
+  // the lanes of a 40-round code: every channel dumps at its slot of the epoch round, and
+  // channel 13 is disabled at its next pass, 14 cycles after its epoch dump
+  task automatic hazard_test(int unsigned ready_percent);
+    dump_t sent[$];
+    longint unsigned lane_of[longint unsigned];
+    longint unsigned last_tag[NumChannels];
+    forwarded.delete();
+    forwarded_cycle.delete();
+    dump_ready_percent = ready_percent;
+    for (int k = 0; k < 28; k++) begin
+      @(negedge clk);
+      if (k < SLOTS) begin
+        for (int l = 0; l < 2; l++) begin
+          dump_t d;
+          d = random_dump(l * SLOTS + k, next_tag++);
+          d.samples = DUMP_LEN_W'(40);
+          lane_queue[l].push_back(d);
+          sent.push_back(d);
+        end
+      end
+      if (k == 27) begin
+        dump_t d;
+        d = random_dump(13, next_tag++);
+        d.samples = DUMP_LEN_W'(1);
+        d.flags.truncated = 1'b1;
+        lane_queue[0].push_back(d);
+        sent.push_back(d);
+      end
+    end
+    wait_lanes_empty();
+    dump_ready_percent = 100;
+    idle(20);
+    check(forwarded.size() == 29, $sformatf("disable now: %0d of 29 dumps forwarded",
+                                            forwarded.size()));
+    check_forwarded(sent, "disable now");
+    foreach (last_tag[c]) last_tag[c] = 0;
+    foreach (forwarded[n]) begin
+      check(forwarded[n].index > last_tag[forwarded[n].chan], $sformatf(
+            "channel %0d reordered at tag %0d", forwarded[n].chan, forwarded[n].index));
+      last_tag[forwarded[n].chan] = forwarded[n].index;
+    end
+    begin
+      longint unsigned times[$];
+      foreach (forwarded[n]) if (forwarded[n].chan == 13) times.push_back(forwarded_cycle[n]);
+      if (times.size() == 2) begin
+        $display("disable now at ready %0d%%: the two dumps of channel 13 left %0d cycles apart",
+                 ready_percent, times[1] - times[0]);
+      end
+    end
+  endtask
+
+  // short codes on every lane with backpressure: the lane buffers fill and drain in bursts
+  task automatic short_code_test(int unsigned rounds);
+    dump_t sent[$];
+    int unsigned period[NumChannels];
+    longint unsigned last_tag[NumChannels];
+    forwarded.delete();
+    forwarded_cycle.delete();
+    dump_ready_percent = 60;
+    foreach (period[c]) period[c] = $urandom_range(12, 24);
+    for (int r = 1; r <= rounds; r++) begin
+      for (int k = 0; k < SLOTS; k++) begin
+        @(negedge clk);
+        for (int l = 0; l < NumLanes; l++) begin
+          int c;
+          c = l * SLOTS + k;
+          if (r % period[c] == 0) begin
+            dump_t d;
+            d = random_dump(c, next_tag++);
+            lane_queue[l].push_back(d);
+            sent.push_back(d);
+          end
+        end
+      end
+    end
+    wait_lanes_empty();
+    dump_ready_percent = 100;
+    idle(20);
+    check(forwarded.size() == sent.size(), $sformatf("short codes: %0d of %0d dumps forwarded",
+                                                     forwarded.size(), sent.size()));
+    check_forwarded(sent, "short codes");
+    foreach (last_tag[c]) last_tag[c] = 0;
+    foreach (forwarded[n]) begin
+      check(forwarded[n].index > last_tag[forwarded[n].chan], $sformatf(
+            "short codes: channel %0d reordered at tag %0d", forwarded[n].chan,
+            forwarded[n].index));
+      last_tag[forwarded[n].chan] = forwarded[n].index;
+    end
+    $display("short codes: %0d dumps over %0d rounds, closest spacing of one channel so far %0d cycles",
+             sent.size(), rounds, closest_spacing);
+  endtask
+
   // core reset in the middle of a burst, then a register read in the first cycle after it
   task automatic reset_test();
     logic [31:0] value;
@@ -762,6 +871,7 @@ module tb_dump_mgr;
 
   initial begin
     for (int c = 0; c < NumChannels; c++) mask[c] = 1'b1;
+    for (int c = 0; c < NumChannels; c++) last_forward[c] = -1000;
     round = '0;
     reg_req = '0;
     lane_valid = '0;
@@ -803,6 +913,14 @@ module tb_dump_mgr;
     lead_test();
     deferred_test();
     reset_test();
+
+    // no two dumps of one channel closer than the hazard window
+    hazard_test(100);
+    hazard_test(35);
+    short_code_test(400);
+
+    $display("channel spacing: %0d forwarded dumps checked, closest %0d cycles", spacing_checks,
+             closest_spacing);
 
     $display("%0d passed, %0d failed", checks - errors, errors);
     if (errors == 0) $display("TEST PASSED");
