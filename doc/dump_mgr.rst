@@ -40,6 +40,8 @@ irq_prompt_dropped_o    out    logic            One-cycle pulse for every prompt
 A lane must hold its dump stable until it is taken. Nothing is taken from a
 lane in reset or in the first cycle after it. The lock unit sees every
 dump that the loop engine takes, so ``dump_ready_i`` alone decides the flow.
+A register request is registered before it is decoded and is answered in the
+second cycle after it is presented.
 
 Collection
 ----------
@@ -58,9 +60,9 @@ forwarded one cycle after it is taken and is not changed on its way.
 
 Two dumps of one channel are never forwarded less than six cycles apart
 (``HazardCycles``), and never taken less than six cycles apart. The lock unit
-reads a channel's window in the cycle of a dump and writes it back four cycles
-later, so it needs five, and the integration-control pipeline checks six at
-its input. A lane that offers a dump is not eligible while the
+reads a channel's window in the cycle of a dump and writes it back five cycles
+later, so it needs six, and the integration-control pipeline checks the same
+spacing at its input. A lane that offers a dump is not eligible while the
 dump's channel is in the output register or was forwarded in one of the last
 four cycles. The lane keeps its dump and the other lanes are served meanwhile,
 so no dump is lost, and the dumps of a channel keep their order. A channel can
@@ -72,10 +74,10 @@ behind a stalled loop engine. Dumps of different channels are never held, so
 Prompt records
 --------------
 
-A dump taken while ``PROMPT_EN`` is set and its channel's ``PROMPT_MASK`` bit
-is set produces one prompt record, in the format of the prompt record in the
-specification. The record enters the prompt FIFO one cycle after the dump is
-taken. The FIFO keeps 32 records in RAM and up to two more in its output stage.
+A dump produces one prompt record when ``PROMPT_EN`` and its channel's
+``PROMPT_MASK`` bit are set in the cycle after it is taken. The record has the
+format of the prompt record in the specification and enters the prompt FIFO two
+cycles after the dump is taken. The FIFO keeps 32 records in RAM and up to two more in its output stage.
 Records leave it in the order in which their dumps were taken.
 
 The prompt path never holds up collection. A record that finds the FIFO full
@@ -140,8 +142,12 @@ conditional subtraction of ``16 * N``, ``8 * N``, ``4 * N``, ``2 * N`` and
 ``N``. The count wraps at 2^32, which is not a multiple of ``N``, so the phase
 of a channel moves once when its count wraps (after 49 days of 1 ms periods).
 
-The decision takes a pipeline of six stages after the dump is taken. The
-remembered state and the configuration sit in flop register files.
+The decision takes a pipeline of seven stages after the dump is taken. The
+first stage reads the configuration, looks up the weights and forms the apply
+index, the second adds the weights, the next three make one, two and two of
+the subtractions, and the last reads and writes the remembered state of the
+channel in one cycle. The remembered state and the configuration sit in flop
+register files.
 
 Verification
 ------------

@@ -36,8 +36,8 @@ irq_lock_change_o      out    logic           One-cycle pulse when a channel's l
 
 ``dump_ready_o`` is tied to 1, in reset as well, and the unit never stalls.
 The loop engine, which decides the flow, takes no dump in reset. Two dumps of one
-channel must be at least five cycles apart, because the channel's window entry
-is read in the cycle of a dump and written back four cycles later. The dump
+channel must be at least six cycles apart, because the channel's window entry
+is read in the cycle of a dump and written back five cycles later. The dump
 manager forwards the dumps of one channel at least six cycles apart (see its
 chapter), and an assertion checks it here.
 
@@ -232,12 +232,17 @@ a record ever meets a full FIFO. Such a record is lost and counted in
 Pipeline
 --------
 
-A dump enters a register stage and reads its channel's RAM entry. The
-following stages scale the prompt, form the six products, add the sums and
-write the entry back four cycles after the read. Completed windows go on
+A dump enters a register stage and reads its channel's RAM entry and known
+bit. The following stages scale the prompt, form the six products in two
+stages (four partial products of the second operand's nibbles, then their
+sum), form the dot and cross products, add the sums and write the entry back
+five cycles after the read. Completed windows go on
 through the leading-one detectors, the table lookups, the sum for ``D``, the
-constant multiply and the flag logic, and reach the FIFO eleven cycles after
-the dump. The counters, flags and C/N0 of every channel sit in a flop register
+constant multiply and the flag logic, and reach the queue thirteen cycles
+after the dump. The detector thresholds multiply the wideband power and
+``FD`` in two halves of four bits, which the next stage compares in one
+three-operand sum, and the scale by ``G`` is split into 12,288 and 42 and
+added a stage later. The counters, flags and C/N0 of every channel sit in a flop register
 file that the last stage reads and writes. A register write takes effect for
 dumps that reach the stage that uses it after the write, so a testbench that
 compares with a model changes registers only while no dump is in flight.

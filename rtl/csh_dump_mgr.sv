@@ -113,6 +113,7 @@ module csh_dump_mgr
   logic can_accept;
   logic accept;
   dump_t taken;
+  logic t0_valid_q;
   logic [HistoryDepth-1:0] history_valid_q;
   chan_t [HistoryDepth-1:0] history_chan_q;
 
@@ -215,23 +216,25 @@ module csh_dump_mgr
   logic [$clog2(PromptDepth+3):0] prompt_level;
   logic prompt_drop;
 
+  // The record is formed from the output register in the cycle after the take, because the
+  // mask lookup behind the lane arbitration does not fit in the take cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       prompt_pending_q <= 1'b0;
     end else begin
-      prompt_pending_q <= accept && prompt_enable_q && mask_wide[taken.chan];
+      prompt_pending_q <= t0_valid_q && prompt_enable_q && mask_wide[dump_o.chan];
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (accept) begin
-      prompt_pending_entry_q.index <= taken.index;
-      prompt_pending_entry_q.gen <= taken.gen;
-      prompt_pending_entry_q.samples <= taken.samples;
-      prompt_pending_entry_q.flags <= taken.flags;
-      prompt_pending_entry_q.chan <= taken.chan;
-      prompt_pending_entry_q.prompt <= taken.acc[TapP];
-      prompt_pending_entry_q.period_count <= taken.period_count;
+    if (t0_valid_q) begin
+      prompt_pending_entry_q.index <= dump_o.index;
+      prompt_pending_entry_q.gen <= dump_o.gen;
+      prompt_pending_entry_q.samples <= dump_o.samples;
+      prompt_pending_entry_q.flags <= dump_o.flags;
+      prompt_pending_entry_q.chan <= dump_o.chan;
+      prompt_pending_entry_q.prompt <= dump_o.acc[TapP];
+      prompt_pending_entry_q.period_count <= dump_o.period_count;
     end
   end
 
@@ -276,7 +279,6 @@ module csh_dump_mgr
   end
 
   // integration control, stage 0
-  logic t0_valid_q;
   chan_t t0_chan_q;
   gen_t t0_gen_q;
   index_t t0_index_q;
@@ -331,6 +333,8 @@ module csh_dump_mgr
   logic [PeriodCountW-1:0] t1_period_q;
   logic t1_first_q;
   intcfg_t t1_cfg_q;
+  logic [PERIODS_W-1:0] t1_periods_q;
+  weights_t t1_weights_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -348,25 +352,24 @@ module csh_dump_mgr
       t1_period_q <= t0_period_q;
       t1_first_q <= t0_first_q;
       t1_cfg_q <= t0_cfg;
+      t1_periods_q <= t0_cfg.periods_m1 + 1'b1;
+      t1_weights_q <= ResidueTable[t0_cfg.periods_m1+1'b1];
     end
   end
 
   // period count modulo N, weighted bit sums
-  weights_t t1_weights;
   logic [PartialW-1:0] t1_low_sum;
   logic [PartialW-1:0] t1_high_sum;
-
-  assign t1_weights = ResidueTable[t1_cfg_q.periods_m1+1'b1];
 
   always_comb begin
     t1_low_sum  = '0;
     t1_high_sum = '0;
     for (int unsigned b = 0; b < PeriodCountW / 2; b++) begin
       if (t1_period_q[b]) begin
-        t1_low_sum = t1_low_sum + PartialW'(t1_weights[b]);
+        t1_low_sum = t1_low_sum + PartialW'(t1_weights_q[b]);
       end
       if (t1_period_q[b+PeriodCountW/2]) begin
-        t1_high_sum = t1_high_sum + PartialW'(t1_weights[b+PeriodCountW/2]);
+        t1_high_sum = t1_high_sum + PartialW'(t1_weights_q[b+PeriodCountW/2]);
       end
     end
   end
@@ -377,6 +380,7 @@ module csh_dump_mgr
   index_t t2_apply_q;
   logic t2_first_q;
   intcfg_t t2_cfg_q;
+  logic [PERIODS_W-1:0] t2_periods_q;
   logic [PartialW-1:0] t2_low_sum_q;
   logic [PartialW-1:0] t2_high_sum_q;
 
@@ -395,6 +399,7 @@ module csh_dump_mgr
       t2_apply_q <= t1_apply_q;
       t2_first_q <= t1_first_q;
       t2_cfg_q <= t1_cfg_q;
+      t2_periods_q <= t1_periods_q;
       t2_low_sum_q <= t1_low_sum;
       t2_high_sum_q <= t1_high_sum;
     end
@@ -415,10 +420,9 @@ module csh_dump_mgr
     return remainder[SumW-1:0];
   endfunction
 
-  logic [PERIODS_W-1:0] t2_periods;
+  // the sum and the first subtraction, then two subtractions in each of the next two stages
   logic [SumW-1:0] t2_sum;
 
-  assign t2_periods = t2_cfg_q.periods_m1 + 1'b1;
   assign t2_sum = SumW'(t2_low_sum_q) + SumW'(t2_high_sum_q);
 
   logic t3_valid_q;
@@ -427,6 +431,7 @@ module csh_dump_mgr
   index_t t3_apply_q;
   logic t3_first_q;
   intcfg_t t3_cfg_q;
+  logic [PERIODS_W-1:0] t3_periods_q;
   logic [SumW-1:0] t3_partial_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -444,7 +449,8 @@ module csh_dump_mgr
       t3_apply_q <= t2_apply_q;
       t3_first_q <= t2_first_q;
       t3_cfg_q <= t2_cfg_q;
-      t3_partial_q <= reduce_steps(t2_sum, t2_periods, 4, 2);
+      t3_periods_q <= t2_periods_q;
+      t3_partial_q <= reduce_steps(t2_sum, t2_periods_q, 4, 4);
     end
   end
 
@@ -454,10 +460,8 @@ module csh_dump_mgr
   index_t t4_apply_q;
   logic t4_first_q;
   intcfg_t t4_cfg_q;
-  logic [ResidueW-1:0] t4_residue_q;
-  logic [SumW-1:0] t3_residue;
-
-  assign t3_residue = reduce_steps(t3_partial_q, t3_cfg_q.periods_m1 + 1'b1, 1, 0);
+  logic [PERIODS_W-1:0] t4_periods_q;
+  logic [SumW-1:0] t4_partial_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -474,7 +478,38 @@ module csh_dump_mgr
       t4_apply_q <= t3_apply_q;
       t4_first_q <= t3_first_q;
       t4_cfg_q <= t3_cfg_q;
-      t4_residue_q <= t3_residue[ResidueW-1:0];
+      t4_periods_q <= t3_periods_q;
+      t4_partial_q <= reduce_steps(t3_partial_q, t3_periods_q, 3, 2);
+    end
+  end
+
+  logic t5_valid_q;
+  chan_t t5_chan_q;
+  gen_t t5_gen_q;
+  index_t t5_apply_q;
+  logic t5_first_q;
+  intcfg_t t5_cfg_q;
+  logic [ResidueW-1:0] t5_residue_q;
+  logic [SumW-1:0] t4_residue;
+
+  assign t4_residue = reduce_steps(t4_partial_q, t4_periods_q, 1, 0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      t5_valid_q <= 1'b0;
+    end else begin
+      t5_valid_q <= t4_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (t4_valid_q) begin
+      t5_chan_q <= t4_chan_q;
+      t5_gen_q <= t4_gen_q;
+      t5_apply_q <= t4_apply_q;
+      t5_first_q <= t4_first_q;
+      t5_cfg_q <= t4_cfg_q;
+      t5_residue_q <= t4_residue[ResidueW-1:0];
     end
   end
 
@@ -502,59 +537,59 @@ module csh_dump_mgr
   ) u_posted (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .we_i   (t4_valid_q),
-      .waddr_i(ChanAddrW'(t4_chan_q)),
+      .we_i   (t5_valid_q),
+      .waddr_i(ChanAddrW'(t5_chan_q)),
       .wdata_i(posted_next),
-      .raddr_i(ChanAddrW'(t4_chan_q)),
+      .raddr_i(ChanAddrW'(t5_chan_q)),
       .rdata_o(posted_rdata)
   );
 
   always_comb begin
     current = posted_rdata;
-    if (t4_first_q) begin
+    if (t5_first_q) begin
       current.known = 1'b1;
       current.periods_m1 = '0;
       current.phase = '0;
-    end else if (posted_rdata.gen != t4_gen_q) begin
+    end else if (posted_rdata.gen != t5_gen_q) begin
       current.known = 1'b0;
     end
-    current.gen = t4_gen_q;
+    current.gen = t5_gen_q;
   end
 
-  assign target_known = current.known && current.periods_m1 == t4_cfg_q.periods_m1 &&
-      current.phase == t4_cfg_q.phase;
-  assign before_phase = t4_cfg_q.phase == '0 ? t4_cfg_q.periods_m1 : t4_cfg_q.phase - 1'b1;
+  assign target_known = current.known && current.periods_m1 == t5_cfg_q.periods_m1 &&
+      current.phase == t5_cfg_q.phase;
+  assign before_phase = t5_cfg_q.phase == '0 ? t5_cfg_q.periods_m1 : t5_cfg_q.phase - 1'b1;
 
   // a channel changes length only from one-period integrations, at the epoch before its phase
   always_comb begin
     want_one = 1'b0;
     want_target = 1'b0;
-    if (t4_cfg_q.enable && !target_known) begin
+    if (t5_cfg_q.enable && !target_known) begin
       if (current.known && current.periods_m1 == '0) begin
-        want_target = t4_residue_q == before_phase;
+        want_target = t5_residue_q == before_phase;
       end else begin
         want_one = 1'b1;
       end
     end
   end
 
-  assign post = t4_valid_q && (want_one || want_target);
+  assign post = t5_valid_q && (want_one || want_target);
   assign post_fire = post && intctl_fifo_ready;
 
   always_comb begin
     posted_next = current;
     if (post_fire) begin
       posted_next.known = 1'b1;
-      posted_next.periods_m1 = want_target ? t4_cfg_q.periods_m1 : '0;
-      posted_next.phase = want_target ? t4_cfg_q.phase : '0;
+      posted_next.periods_m1 = want_target ? t5_cfg_q.periods_m1 : '0;
+      posted_next.phase = want_target ? t5_cfg_q.phase : '0;
     end
   end
 
   always_comb begin
-    post_rec.chan = t4_chan_q;
-    post_rec.gen = t4_gen_q;
-    post_rec.apply_index = t4_apply_q;
-    post_rec.periods = want_target ? t4_cfg_q.periods_m1 + 1'b1 : PERIODS_W'(1);
+    post_rec.chan = t5_chan_q;
+    post_rec.gen = t5_gen_q;
+    post_rec.apply_index = t5_apply_q;
+    post_rec.periods = want_target ? t5_cfg_q.periods_m1 + 1'b1 : PERIODS_W'(1);
   end
 
   csh_rec_fifo #(
@@ -614,20 +649,32 @@ module csh_dump_mgr
   intcfg_t intcfg_wdata;
   reg_rsp_t rsp_d;
   reg_rsp_t rsp_q;
+  reg_req_t req_q;
 
-  assign offset = reg_req_i.addr[11:0];
-  assign access = reg_req_i.valid && !rsp_q.ready;
-
-  for (genvar b = 0; b < 4; b++) begin : g_mask
-    assign write_mask[8*b+:8] = {8{reg_req_i.wstrb[b]}};
+  // The request is registered before it is decoded, because the decode, the INTCFG merge and
+  // its legality check do not fit behind the port in one cycle. The port's valid is still
+  // required, so a request that the host has already dropped is not answered twice.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_q <= '0;
+    end else begin
+      req_q <= reg_req_i;
+    end
   end
 
-  assign ctrl_written = ({31'b0, prompt_enable_q} & ~write_mask) | (reg_req_i.wdata & write_mask);
+  assign offset = req_q.addr[11:0];
+  assign access = req_q.valid && reg_req_i.valid && !rsp_q.ready;
+
+  for (genvar b = 0; b < 4; b++) begin : g_mask
+    assign write_mask[8*b+:8] = {8{req_q.wstrb[b]}};
+  end
+
+  assign ctrl_written = ({31'b0, prompt_enable_q} & ~write_mask) | (req_q.wdata & write_mask);
 
   assign mask_index = offset[3:2];
   assign mask_hit = offset >= OffMask && offset < OffMask + 12'(4 * MaskWords);
   assign mask_word = mask_wide[32*mask_index+:32];
-  assign mask_written = (mask_word & ~write_mask) | (reg_req_i.wdata & write_mask);
+  assign mask_written = (mask_word & ~write_mask) | (req_q.wdata & write_mask);
 
   assign intcfg_offset = offset - OffIntcfg;
   assign intcfg_hit = offset >= OffIntcfg && offset < OffIntcfg + 12'(4 * NumChannels);
@@ -637,7 +684,7 @@ module csh_dump_mgr
   assign intcfg_value = {
     15'b0, intcfg_read.enable, 3'b0, intcfg_read.phase, 3'b0, intcfg_read.periods_m1 + 1'b1
   };
-  assign intcfg_written = (intcfg_value & ~write_mask) | (reg_req_i.wdata & write_mask);
+  assign intcfg_written = (intcfg_value & ~write_mask) | (req_q.wdata & write_mask);
   assign intcfg_legal = intcfg_written[4:0] >= 5'd1 && intcfg_written[4:0] <= 5'(MaxPeriods) &&
       intcfg_written[12:8] < intcfg_written[4:0];
 
@@ -657,40 +704,40 @@ module csh_dump_mgr
       if (offset[1:0] != 2'b00) begin
         rsp_d.err = 1'b1;
       end else if (intcfg_hit) begin
-        if (reg_req_i.write) begin
+        if (req_q.write) begin
           rsp_d.err = !intcfg_legal;
           write_intcfg = intcfg_legal;
         end else begin
           rsp_d.rdata = intcfg_value;
         end
       end else if (mask_hit) begin
-        write_mask_word = reg_req_i.write;
-        rsp_d.rdata = reg_req_i.write ? '0 : mask_word;
+        write_mask_word = req_q.write;
+        rsp_d.rdata = req_q.write ? '0 : mask_word;
       end else begin
         unique case (offset)
           OffCtrl: begin
-            write_ctrl  = reg_req_i.write;
-            rsp_d.rdata = reg_req_i.write ? '0 : {31'b0, prompt_enable_q};
+            write_ctrl  = req_q.write;
+            rsp_d.rdata = req_q.write ? '0 : {31'b0, prompt_enable_q};
           end
           OffStatus: begin
-            rsp_d.err   = reg_req_i.write;
-            rsp_d.rdata = reg_req_i.write ? '0 : 32'(prompt_level);
+            rsp_d.err   = req_q.write;
+            rsp_d.rdata = req_q.write ? '0 : 32'(prompt_level);
           end
           OffForwarded: begin
-            rsp_d.err   = reg_req_i.write;
-            rsp_d.rdata = reg_req_i.write ? '0 : forwarded_q;
+            rsp_d.err   = req_q.write;
+            rsp_d.rdata = req_q.write ? '0 : forwarded_q;
           end
           OffDrops: begin
-            rsp_d.err   = reg_req_i.write;
-            rsp_d.rdata = reg_req_i.write ? '0 : drops_q;
+            rsp_d.err   = req_q.write;
+            rsp_d.rdata = req_q.write ? '0 : drops_q;
           end
           OffPosts: begin
-            rsp_d.err   = reg_req_i.write;
-            rsp_d.rdata = reg_req_i.write ? '0 : posts_q;
+            rsp_d.err   = req_q.write;
+            rsp_d.rdata = req_q.write ? '0 : posts_q;
           end
           OffDeferred: begin
-            rsp_d.err   = reg_req_i.write;
-            rsp_d.rdata = reg_req_i.write ? '0 : deferred_q;
+            rsp_d.err   = req_q.write;
+            rsp_d.rdata = req_q.write ? '0 : deferred_q;
           end
           default: rsp_d.err = 1'b1;
         endcase
@@ -768,7 +815,8 @@ module csh_dump_mgr
   logic unused;
   assign unused = ^{round_i, intctl_level, ctrl_written[30:1], intcfg_written[31:17],
                     intcfg_written[15:13], intcfg_written[7:5], intcfg_offset[1:0],
-                    intcfg_offset[11:ChanAddrW+2], t3_residue[SumW-1:ResidueW]};
+                    intcfg_offset[11:ChanAddrW+2], t4_residue[SumW-1:ResidueW],
+                    req_q.addr[REG_ADDR_W-1:12]};
 
   `CSH_ASSERT_STATIC(ChannelsFitWidth, NumChannels <= 2 ** CHAN_W)
   `CSH_ASSERT_STATIC(MaskWordsCover, NumChannels <= 32 * MaskWords)
@@ -784,7 +832,7 @@ module csh_dump_mgr
   `CSH_ASSERT(PostedPeriodsLegal,
               post_fire |-> post_rec.periods >= 1 && 32'(post_rec.periods) <= MaxPeriods, clk_i,
               rst_ni)
-  `CSH_ASSERT(ResidueBelowPeriods, t3_valid_q |-> t3_residue <= SumW'(t3_cfg_q.periods_m1), clk_i,
+  `CSH_ASSERT(ResidueBelowPeriods, t4_valid_q |-> t4_residue <= SumW'(t4_cfg_q.periods_m1), clk_i,
               rst_ni)
   for (genvar h = 0; h < HistoryDepth; h++) begin : g_spacing
     `CSH_ASSERT_NEVER(

@@ -34,6 +34,7 @@ module csh_lock_cn0
   localparam int unsigned ProductW = 40;
   localparam int unsigned ThreshW = 8;
   localparam int unsigned LockCountW = 3;
+  localparam int unsigned CompareW = CrossSumW + ThreshW + 2;
   localparam int unsigned FifoDepth = 128;
 
   localparam logic signed [DiffW-1:0] LogSampleRate = DiffW'(1657163);
@@ -79,6 +80,8 @@ module csh_lock_cn0
     logic   restart;
     logic   complete;
   } tag_t;
+
+  typedef logic signed [3:0][NormW+4:0] half_t;
 
   localparam int unsigned WindowW = $bits(window_t);
   localparam int unsigned ReportW = $bits(report_t);
@@ -131,6 +134,7 @@ module csh_lock_cn0
   dump_flags_t s1_flags_q;
   acc_pair_t s1_prompt_q;
   logic [ShiftW-1:0] s1_shift_new_q;
+  logic s1_known_q;
   logic [2**ChanAddrW-1:0] known_q;
   logic [WindowW-1:0] window_rdata;
 
@@ -154,6 +158,7 @@ module csh_lock_cn0
       s1_flags_q <= dump_i.flags;
       s1_prompt_q <= dump_i.acc[TapP];
       s1_shift_new_q <= ShiftW'(samples_msb >> 1);
+      s1_known_q <= known_q[ChanAddrW'(dump_i.chan)];
     end
   end
 
@@ -167,7 +172,7 @@ module csh_lock_cn0
   logic signed [ACC_W-1:0] s1_i_shifted;
   logic signed [ACC_W-1:0] s1_q_shifted;
 
-  assign s1_restart = s1_flags_q.first || s1_flags_q.reseed || !known_q[ChanAddrW'(s1_chan_q)];
+  assign s1_restart = s1_flags_q.first || s1_flags_q.reseed || !s1_known_q;
   assign s1_skip = s1_flags_q.truncated || s1_flags_q.invalid;
   assign s1_window = s1_restart ? '0 : window_t'(window_rdata);
   assign s1_fresh = s1_window.count == '0;
@@ -211,7 +216,25 @@ module csh_lock_cn0
     end
   end
 
-  // products
+  // partial products of the second operand's four nibbles, the top one signed
+  function automatic half_t half_product(logic signed [NormW-1:0] a, logic signed [NormW-1:0] b);
+    half_t result;
+    for (int unsigned k = 0; k < 3; k++) begin
+      result[k] = a * $signed({1'b0, b[4*k+:4]});
+    end
+    result[3] = a * $signed(b[NormW-1:NormW-4]);
+    return result;
+  endfunction
+
+  function automatic logic signed [2*NormW-1:0] join_halves(half_t value);
+    logic signed [2*NormW-1:0] sum;
+    sum = '0;
+    for (int unsigned k = 0; k < 4; k++) begin
+      sum = sum + ((2 * NormW)'($signed(value[k])) <<< (4 * k));
+    end
+    return sum;
+  endfunction
+
   logic s3_valid_q;
   tag_t s3_tag_q;
   logic s3_skip_q;
@@ -221,12 +244,12 @@ module csh_lock_cn0
   logic [DUMP_LEN_W-1:0] s3_samples_q;
   logic signed [NormW-1:0] s3_i_q;
   logic signed [NormW-1:0] s3_q_q;
-  logic signed [2*NormW-1:0] s3_ii_q;
-  logic signed [2*NormW-1:0] s3_qq_q;
-  logic signed [2*NormW-1:0] s3_prev_i_i_q;
-  logic signed [2*NormW-1:0] s3_prev_q_q_q;
-  logic signed [2*NormW-1:0] s3_prev_i_q_q;
-  logic signed [2*NormW-1:0] s3_prev_q_i_q;
+  half_t s3_ii_q;
+  half_t s3_qq_q;
+  half_t s3_prev_i_i_q;
+  half_t s3_prev_q_q_q;
+  half_t s3_prev_i_q_q;
+  half_t s3_prev_q_i_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -246,22 +269,16 @@ module csh_lock_cn0
       s3_samples_q <= s2_samples_q;
       s3_i_q <= s2_i_q;
       s3_q_q <= s2_q_q;
-      s3_ii_q <= s2_i_q * s2_i_q;
-      s3_qq_q <= s2_q_q * s2_q_q;
-      s3_prev_i_i_q <= s2_window_q.prev_i * s2_i_q;
-      s3_prev_q_q_q <= s2_window_q.prev_q * s2_q_q;
-      s3_prev_i_q_q <= s2_window_q.prev_i * s2_q_q;
-      s3_prev_q_i_q <= s2_window_q.prev_q * s2_i_q;
+      s3_ii_q <= half_product(s2_i_q, s2_i_q);
+      s3_qq_q <= half_product(s2_q_q, s2_q_q);
+      s3_prev_i_i_q <= half_product(s2_window_q.prev_i, s2_i_q);
+      s3_prev_q_q_q <= half_product(s2_window_q.prev_q, s2_q_q);
+      s3_prev_i_q_q <= half_product(s2_window_q.prev_i, s2_q_q);
+      s3_prev_q_i_q <= half_product(s2_window_q.prev_q, s2_i_q);
     end
   end
 
-  // dot and cross products, sign corrected
-  logic signed [2*NormW-1:0] s3_dot;
-  logic signed [2*NormW-1:0] s3_cross;
-
-  assign s3_dot   = s3_prev_i_i_q + s3_prev_q_q_q;
-  assign s3_cross = s3_prev_i_q_q - s3_prev_q_i_q;
-
+  // products
   logic s4_valid_q;
   tag_t s4_tag_q;
   logic s4_skip_q;
@@ -271,10 +288,12 @@ module csh_lock_cn0
   logic [DUMP_LEN_W-1:0] s4_samples_q;
   logic signed [NormW-1:0] s4_i_q;
   logic signed [NormW-1:0] s4_q_q;
-  logic [2*NormW-1:0] s4_ii_q;
-  logic [2*NormW-1:0] s4_qq_q;
-  logic signed [2*NormW-1:0] s4_cross_q;
-  logic [2*NormW-1:0] s4_dot_q;
+  logic signed [2*NormW-1:0] s4_ii_q;
+  logic signed [2*NormW-1:0] s4_qq_q;
+  logic signed [2*NormW-1:0] s4_prev_i_i_q;
+  logic signed [2*NormW-1:0] s4_prev_q_q_q;
+  logic signed [2*NormW-1:0] s4_prev_i_q_q;
+  logic signed [2*NormW-1:0] s4_prev_q_i_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -294,82 +313,35 @@ module csh_lock_cn0
       s4_samples_q <= s3_samples_q;
       s4_i_q <= s3_i_q;
       s4_q_q <= s3_q_q;
-      s4_ii_q <= s3_ii_q;
-      s4_qq_q <= s3_qq_q;
-      s4_cross_q <= s3_dot < 0 ? -s3_cross : s3_cross;
-      s4_dot_q <= s3_dot < 0 ? -s3_dot : s3_dot;
+      s4_ii_q <= join_halves(s3_ii_q);
+      s4_qq_q <= join_halves(s3_qq_q);
+      s4_prev_i_i_q <= join_halves(s3_prev_i_i_q);
+      s4_prev_q_q_q <= join_halves(s3_prev_q_q_q);
+      s4_prev_i_q_q <= join_halves(s3_prev_i_q_q);
+      s4_prev_q_i_q <= join_halves(s3_prev_q_i_q);
     end
   end
 
-  // accumulate and write back
-  window_t s4_sum;
-  window_t s4_next;
-  logic s4_complete;
+  // dot and cross products, sign corrected
+  logic signed [2*NormW-1:0] s4_dot;
+  logic signed [2*NormW-1:0] s4_cross;
 
-  always_comb begin
-    s4_sum = s4_window_q;
-    s4_sum.count = s4_window_q.count + 1'b1;
-    s4_sum.window_log2 = s4_window_log2_q;
-    s4_sum.shift = s4_shift_q;
-    s4_sum.sum_ii = s4_window_q.sum_ii + SquareW'(s4_ii_q);
-    s4_sum.sum_qq = s4_window_q.sum_qq + SquareW'(s4_qq_q);
-    s4_sum.sum_samples = s4_window_q.sum_samples + SamplesSumW'(s4_samples_q);
-    if (s4_window_q.prev_valid) begin
-      s4_sum.sum_cross = s4_window_q.sum_cross + CrossSumW'(s4_cross_q);
-      s4_sum.sum_dot   = s4_window_q.sum_dot + DotSumW'(s4_dot_q);
-    end
-    s4_sum.prev_i = s4_i_q;
-    s4_sum.prev_q = s4_q_q;
-    s4_sum.prev_valid = 1'b1;
-  end
+  assign s4_dot   = s4_prev_i_i_q + s4_prev_q_q_q;
+  assign s4_cross = s4_prev_i_q_q - s4_prev_q_i_q;
 
-  assign s4_complete = !s4_skip_q && s4_sum.count == (CountW'(1) << s4_window_log2_q);
-
-  always_comb begin
-    s4_next = s4_sum;
-    if (s4_skip_q) begin
-      s4_next = s4_window_q;
-      s4_next.prev_valid = 1'b0;
-    end else if (s4_complete) begin
-      s4_next.count = '0;
-      s4_next.sum_ii = '0;
-      s4_next.sum_qq = '0;
-      s4_next.sum_samples = '0;
-      s4_next.sum_cross = '0;
-      s4_next.sum_dot = '0;
-    end
-  end
-
-  csh_ram_1r1w #(
-      .Depth(NumChannels),
-      .Width(WindowW)
-  ) u_window_ram (
-      .clk_i  (clk_i),
-      .we_i   (s4_valid_q),
-      .waddr_i(ChanAddrW'(s4_tag_q.chan)),
-      .wdata_i(s4_next),
-      .re_i   (dump_valid_i),
-      .raddr_i(ChanAddrW'(dump_i.chan)),
-      .rdata_o(window_rdata)
-  );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      known_q <= '0;
-    end else if (s4_valid_q) begin
-      known_q[ChanAddrW'(s4_tag_q.chan)] <= 1'b1;
-    end
-  end
-
-  // window results
   logic s5_valid_q;
   tag_t s5_tag_q;
+  logic s5_skip_q;
+  window_t s5_window_q;
+  logic [ShiftW-1:0] s5_shift_q;
   logic [WindowLog2W-1:0] s5_window_log2_q;
-  logic [SquareW-1:0] s5_sum_ii_q;
-  logic [SquareW-1:0] s5_sum_qq_q;
-  logic [SamplesSumW-1:0] s5_sum_samples_q;
-  logic signed [CrossSumW-1:0] s5_sum_cross_q;
-  logic [DotSumW-1:0] s5_sum_dot_q;
+  logic [DUMP_LEN_W-1:0] s5_samples_q;
+  logic signed [NormW-1:0] s5_i_q;
+  logic signed [NormW-1:0] s5_q_q;
+  logic [2*NormW-1:0] s5_ii_q;
+  logic [2*NormW-1:0] s5_qq_q;
+  logic signed [2*NormW-1:0] s5_cross_q;
+  logic [2*NormW-1:0] s5_dot_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -382,28 +354,88 @@ module csh_lock_cn0
   always_ff @(posedge clk_i) begin
     if (s4_valid_q) begin
       s5_tag_q <= s4_tag_q;
-      s5_tag_q.complete <= s4_complete;
+      s5_skip_q <= s4_skip_q;
+      s5_window_q <= s4_window_q;
+      s5_shift_q <= s4_shift_q;
       s5_window_log2_q <= s4_window_log2_q;
-      s5_sum_ii_q <= s4_sum.sum_ii;
-      s5_sum_qq_q <= s4_sum.sum_qq;
-      s5_sum_samples_q <= s4_sum.sum_samples;
-      s5_sum_cross_q <= s4_sum.sum_cross;
-      s5_sum_dot_q <= s4_sum.sum_dot;
+      s5_samples_q <= s4_samples_q;
+      s5_i_q <= s4_i_q;
+      s5_q_q <= s4_q_q;
+      s5_ii_q <= s4_ii_q;
+      s5_qq_q <= s4_qq_q;
+      s5_cross_q <= s4_dot < 0 ? -s4_cross : s4_cross;
+      s5_dot_q <= s4_dot < 0 ? -s4_dot : s4_dot;
     end
   end
 
-  // signal power and detector operands
+  // accumulate and write back
+  window_t s5_sum;
+  window_t s5_next;
+  logic s5_complete;
+
+  always_comb begin
+    s5_sum = s5_window_q;
+    s5_sum.count = s5_window_q.count + 1'b1;
+    s5_sum.window_log2 = s5_window_log2_q;
+    s5_sum.shift = s5_shift_q;
+    s5_sum.sum_ii = s5_window_q.sum_ii + SquareW'(s5_ii_q);
+    s5_sum.sum_qq = s5_window_q.sum_qq + SquareW'(s5_qq_q);
+    s5_sum.sum_samples = s5_window_q.sum_samples + SamplesSumW'(s5_samples_q);
+    if (s5_window_q.prev_valid) begin
+      s5_sum.sum_cross = s5_window_q.sum_cross + CrossSumW'(s5_cross_q);
+      s5_sum.sum_dot   = s5_window_q.sum_dot + DotSumW'(s5_dot_q);
+    end
+    s5_sum.prev_i = s5_i_q;
+    s5_sum.prev_q = s5_q_q;
+    s5_sum.prev_valid = 1'b1;
+  end
+
+  assign s5_complete = !s5_skip_q && s5_sum.count == (CountW'(1) << s5_window_log2_q);
+
+  always_comb begin
+    s5_next = s5_sum;
+    if (s5_skip_q) begin
+      s5_next = s5_window_q;
+      s5_next.prev_valid = 1'b0;
+    end else if (s5_complete) begin
+      s5_next.count = '0;
+      s5_next.sum_ii = '0;
+      s5_next.sum_qq = '0;
+      s5_next.sum_samples = '0;
+      s5_next.sum_cross = '0;
+      s5_next.sum_dot = '0;
+    end
+  end
+
+  csh_ram_1r1w #(
+      .Depth(NumChannels),
+      .Width(WindowW)
+  ) u_window_ram (
+      .clk_i  (clk_i),
+      .we_i   (s5_valid_q),
+      .waddr_i(ChanAddrW'(s5_tag_q.chan)),
+      .wdata_i(s5_next),
+      .re_i   (dump_valid_i),
+      .raddr_i(ChanAddrW'(dump_i.chan)),
+      .rdata_o(window_rdata)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      known_q <= '0;
+    end else if (s5_valid_q) begin
+      known_q[ChanAddrW'(s5_tag_q.chan)] <= 1'b1;
+    end
+  end
+
+  // window results
   logic s6_valid_q;
   tag_t s6_tag_q;
   logic [WindowLog2W-1:0] s6_window_log2_q;
-  logic s6_signal_q;
-  logic s6_no_signal_q;
-  logic s6_noise_zero_q;
-  logic [SquareW-1:0] s6_signal_power_q;
-  logic [SquareW-1:0] s6_noise_power_q;
+  logic [SquareW-1:0] s6_sum_ii_q;
+  logic [SquareW-1:0] s6_sum_qq_q;
   logic [SamplesSumW-1:0] s6_sum_samples_q;
-  logic [SquareW:0] s6_wide_power_q;
-  logic [CrossSumW-1:0] s6_cross_abs_q;
+  logic signed [CrossSumW-1:0] s6_sum_cross_q;
   logic [DotSumW-1:0] s6_sum_dot_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -417,20 +449,17 @@ module csh_lock_cn0
   always_ff @(posedge clk_i) begin
     if (s5_valid_q) begin
       s6_tag_q <= s5_tag_q;
+      s6_tag_q.complete <= s5_complete;
       s6_window_log2_q <= s5_window_log2_q;
-      s6_signal_q <= s5_sum_ii_q > s5_sum_qq_q;
-      s6_no_signal_q <= s5_sum_ii_q < s5_sum_qq_q;
-      s6_noise_zero_q <= s5_sum_qq_q == '0;
-      s6_signal_power_q <= s5_sum_ii_q > s5_sum_qq_q ? s5_sum_ii_q - s5_sum_qq_q : '0;
-      s6_noise_power_q <= s5_sum_qq_q;
-      s6_sum_samples_q <= s5_sum_samples_q;
-      s6_wide_power_q <= {1'b0, s5_sum_ii_q} + {1'b0, s5_sum_qq_q};
-      s6_cross_abs_q <= s5_sum_cross_q < 0 ? CrossSumW'(-s5_sum_cross_q) : CrossSumW'(s5_sum_cross_q);
-      s6_sum_dot_q <= s5_sum_dot_q;
+      s6_sum_ii_q <= s5_sum.sum_ii;
+      s6_sum_qq_q <= s5_sum.sum_qq;
+      s6_sum_samples_q <= s5_sum.sum_samples;
+      s6_sum_cross_q <= s5_sum.sum_cross;
+      s6_sum_dot_q <= s5_sum.sum_dot;
     end
   end
 
-  // leading ones and threshold products
+  // signal power and detector operands
   logic s7_valid_q;
   tag_t s7_tag_q;
   logic [WindowLog2W-1:0] s7_window_log2_q;
@@ -440,13 +469,9 @@ module csh_lock_cn0
   logic [SquareW-1:0] s7_signal_power_q;
   logic [SquareW-1:0] s7_noise_power_q;
   logic [SamplesSumW-1:0] s7_sum_samples_q;
-  logic [5:0] s7_signal_msb_q;
-  logic [5:0] s7_noise_msb_q;
-  logic [5:0] s7_samples_msb_q;
-  logic [SquareW+ThreshW:0] s7_carr_rhs_q;
-  logic [DotSumW+ThreshW-1:0] s7_freq_rhs_q;
+  logic [SquareW:0] s7_wide_power_q;
   logic [CrossSumW-1:0] s7_cross_abs_q;
-  logic s7_dot_zero_q;
+  logic [DotSumW-1:0] s7_sum_dot_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -460,36 +485,37 @@ module csh_lock_cn0
     if (s6_valid_q) begin
       s7_tag_q <= s6_tag_q;
       s7_window_log2_q <= s6_window_log2_q;
-      s7_signal_q <= s6_signal_q;
-      s7_no_signal_q <= s6_no_signal_q;
-      s7_noise_zero_q <= s6_noise_zero_q;
-      s7_signal_power_q <= s6_signal_power_q;
-      s7_noise_power_q <= s6_noise_power_q;
+      s7_signal_q <= s6_sum_ii_q > s6_sum_qq_q;
+      s7_no_signal_q <= s6_sum_ii_q < s6_sum_qq_q;
+      s7_noise_zero_q <= s6_sum_qq_q == '0;
+      s7_signal_power_q <= s6_sum_ii_q > s6_sum_qq_q ? s6_sum_ii_q - s6_sum_qq_q : '0;
+      s7_noise_power_q <= s6_sum_qq_q;
       s7_sum_samples_q <= s6_sum_samples_q;
-      s7_signal_msb_q <= msb(s6_signal_power_q);
-      s7_noise_msb_q <= msb(s6_noise_power_q);
-      s7_samples_msb_q <= msb(SquareW'(s6_sum_samples_q));
-      s7_carr_rhs_q <= s6_wide_power_q * carr_thresh_q;
-      s7_freq_rhs_q <= s6_sum_dot_q * freq_thresh_q;
-      s7_cross_abs_q <= s6_cross_abs_q;
-      s7_dot_zero_q <= s6_sum_dot_q == '0;
+      s7_wide_power_q <= {1'b0, s6_sum_ii_q} + {1'b0, s6_sum_qq_q};
+      s7_cross_abs_q <= s6_sum_cross_q < 0 ? CrossSumW'(-s6_sum_cross_q) : CrossSumW'(s6_sum_cross_q);
+      s7_sum_dot_q <= s6_sum_dot_q;
     end
   end
 
-  // mantissa indices and detector compares
+  // leading ones and threshold products
   logic s8_valid_q;
   tag_t s8_tag_q;
   logic [WindowLog2W-1:0] s8_window_log2_q;
   logic s8_signal_q;
+  logic s8_no_signal_q;
   logic s8_noise_zero_q;
+  logic [SquareW-1:0] s8_signal_power_q;
+  logic [SquareW-1:0] s8_noise_power_q;
+  logic [SamplesSumW-1:0] s8_sum_samples_q;
   logic [5:0] s8_signal_msb_q;
   logic [5:0] s8_noise_msb_q;
   logic [5:0] s8_samples_msb_q;
-  logic [7:0] s8_signal_index_q;
-  logic [7:0] s8_noise_index_q;
-  logic [7:0] s8_samples_index_q;
-  logic s8_carr_pass_q;
-  logic s8_freq_pass_q;
+  logic [SquareW+ThreshW/2:0] s8_carr_low_q;
+  logic [SquareW+ThreshW/2:0] s8_carr_high_q;
+  logic [DotSumW+ThreshW/2-1:0] s8_freq_low_q;
+  logic [DotSumW+ThreshW/2-1:0] s8_freq_high_q;
+  logic [CrossSumW-1:0] s8_cross_abs_q;
+  logic s8_dot_zero_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -504,51 +530,46 @@ module csh_lock_cn0
       s8_tag_q <= s7_tag_q;
       s8_window_log2_q <= s7_window_log2_q;
       s8_signal_q <= s7_signal_q;
+      s8_no_signal_q <= s7_no_signal_q;
       s8_noise_zero_q <= s7_noise_zero_q;
-      s8_signal_msb_q <= s7_signal_msb_q;
-      s8_noise_msb_q <= s7_noise_msb_q;
-      s8_samples_msb_q <= s7_samples_msb_q;
-      s8_signal_index_q <= mantissa(s7_signal_power_q, s7_signal_msb_q);
-      s8_noise_index_q <= mantissa(s7_noise_power_q, s7_noise_msb_q);
-      s8_samples_index_q <= mantissa(SquareW'(s7_sum_samples_q), s7_samples_msb_q);
-      s8_carr_pass_q <= !s7_no_signal_q &&
-          (SquareW + ThreshW + 1)'({s7_signal_power_q, 8'b0}) >= s7_carr_rhs_q;
-      s8_freq_pass_q <= !s7_dot_zero_q &&
-          (DotSumW + ThreshW + 1)'({s7_cross_abs_q, 8'b0}) <=
-          (DotSumW + ThreshW + 1)'(s7_freq_rhs_q);
+      s8_signal_power_q <= s7_signal_power_q;
+      s8_noise_power_q <= s7_noise_power_q;
+      s8_sum_samples_q <= s7_sum_samples_q;
+      s8_signal_msb_q <= msb(s7_signal_power_q);
+      s8_noise_msb_q <= msb(s7_noise_power_q);
+      s8_samples_msb_q <= msb(SquareW'(s7_sum_samples_q));
+      s8_carr_low_q <= s7_wide_power_q * carr_thresh_q[ThreshW/2-1:0];
+      s8_carr_high_q <= s7_wide_power_q * carr_thresh_q[ThreshW-1:ThreshW/2];
+      s8_freq_low_q <= s7_sum_dot_q * freq_thresh_q[ThreshW/2-1:0];
+      s8_freq_high_q <= s7_sum_dot_q * freq_thresh_q[ThreshW-1:ThreshW/2];
+      s8_cross_abs_q <= s7_cross_abs_q;
+      s8_dot_zero_q <= s7_sum_dot_q == '0;
     end
   end
 
-  // logarithms
-  logic [15:0] signal_fraction;
-  logic [15:0] noise_fraction;
-  logic [15:0] samples_fraction;
+  // both detectors compare against threshold products added from their two halves
+  logic signed [CompareW-1:0] s8_carr_margin;
+  logic signed [CompareW-1:0] s8_freq_margin;
 
-  csh_lock_log2_rom u_signal_rom (
-      .index_i(s8_signal_index_q),
-      .value_o(signal_fraction)
-  );
+  assign s8_carr_margin = (CompareW'(s8_signal_power_q) <<< 8) - CompareW'(s8_carr_low_q) -
+      (CompareW'(s8_carr_high_q) <<< ThreshW / 2);
+  assign s8_freq_margin = CompareW'(s8_freq_low_q) + (CompareW'(s8_freq_high_q) <<< ThreshW / 2) -
+      (CompareW'(s8_cross_abs_q) <<< 8);
 
-  csh_lock_log2_rom u_noise_rom (
-      .index_i(s8_noise_index_q),
-      .value_o(noise_fraction)
-  );
-
-  csh_lock_log2_rom u_samples_rom (
-      .index_i(s8_samples_index_q),
-      .value_o(samples_fraction)
-  );
-
+  // mantissa indices and detector compares
   logic s9_valid_q;
   tag_t s9_tag_q;
   logic [WindowLog2W-1:0] s9_window_log2_q;
   logic s9_signal_q;
   logic s9_noise_zero_q;
+  logic [5:0] s9_signal_msb_q;
+  logic [5:0] s9_noise_msb_q;
+  logic [5:0] s9_samples_msb_q;
+  logic [7:0] s9_signal_index_q;
+  logic [7:0] s9_noise_index_q;
+  logic [7:0] s9_samples_index_q;
   logic s9_carr_pass_q;
   logic s9_freq_pass_q;
-  logic [LogW-1:0] s9_signal_log_q;
-  logic [LogW-1:0] s9_noise_log_q;
-  logic [LogW-1:0] s9_samples_log_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -564,28 +585,47 @@ module csh_lock_cn0
       s9_window_log2_q <= s8_window_log2_q;
       s9_signal_q <= s8_signal_q;
       s9_noise_zero_q <= s8_noise_zero_q;
-      s9_carr_pass_q <= s8_carr_pass_q;
-      s9_freq_pass_q <= s8_freq_pass_q;
-      s9_signal_log_q <= {s8_signal_msb_q, signal_fraction};
-      s9_noise_log_q <= {s8_noise_msb_q, noise_fraction};
-      s9_samples_log_q <= {s8_samples_msb_q, samples_fraction};
+      s9_signal_msb_q <= s8_signal_msb_q;
+      s9_noise_msb_q <= s8_noise_msb_q;
+      s9_samples_msb_q <= s8_samples_msb_q;
+      s9_signal_index_q <= mantissa(s8_signal_power_q, s8_signal_msb_q);
+      s9_noise_index_q <= mantissa(s8_noise_power_q, s8_noise_msb_q);
+      s9_samples_index_q <= mantissa(SquareW'(s8_sum_samples_q), s8_samples_msb_q);
+      s9_carr_pass_q <= !s8_no_signal_q && s8_carr_margin >= 0;
+      s9_freq_pass_q <= !s8_dot_zero_q && s8_freq_margin >= 0;
     end
   end
 
-  // log of C/N0 in units of 2^-16
-  logic signed [DiffW-1:0] s9_log_cn0;
+  // logarithms
+  logic [15:0] signal_fraction;
+  logic [15:0] noise_fraction;
+  logic [15:0] samples_fraction;
 
-  assign s9_log_cn0 = DiffW'(s9_signal_log_q) - DiffW'(s9_noise_log_q) -
-      DiffW'(s9_samples_log_q) + (DiffW'(s9_window_log2_q) <<< 16) - (DiffW'(1) <<< 16) +
-      LogSampleRate;
+  csh_lock_log2_rom u_signal_rom (
+      .index_i(s9_signal_index_q),
+      .value_o(signal_fraction)
+  );
+
+  csh_lock_log2_rom u_noise_rom (
+      .index_i(s9_noise_index_q),
+      .value_o(noise_fraction)
+  );
+
+  csh_lock_log2_rom u_samples_rom (
+      .index_i(s9_samples_index_q),
+      .value_o(samples_fraction)
+  );
 
   logic s10_valid_q;
   tag_t s10_tag_q;
+  logic [WindowLog2W-1:0] s10_window_log2_q;
   logic s10_signal_q;
   logic s10_noise_zero_q;
   logic s10_carr_pass_q;
   logic s10_freq_pass_q;
-  logic signed [DiffW-1:0] s10_log_cn0_q;
+  logic [LogW-1:0] s10_signal_log_q;
+  logic [LogW-1:0] s10_noise_log_q;
+  logic [LogW-1:0] s10_samples_log_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -598,22 +638,31 @@ module csh_lock_cn0
   always_ff @(posedge clk_i) begin
     if (s9_valid_q) begin
       s10_tag_q <= s9_tag_q;
+      s10_window_log2_q <= s9_window_log2_q;
       s10_signal_q <= s9_signal_q;
       s10_noise_zero_q <= s9_noise_zero_q;
       s10_carr_pass_q <= s9_carr_pass_q;
       s10_freq_pass_q <= s9_freq_pass_q;
-      s10_log_cn0_q <= s9_log_cn0;
+      s10_signal_log_q <= {s9_signal_msb_q, signal_fraction};
+      s10_noise_log_q <= {s9_noise_msb_q, noise_fraction};
+      s10_samples_log_q <= {s9_samples_msb_q, samples_fraction};
     end
   end
 
-  // scale to dB
+  // log of C/N0 in units of 2^-16
+  logic signed [DiffW-1:0] s10_log_cn0;
+
+  assign s10_log_cn0 = DiffW'(s10_signal_log_q) - DiffW'(s10_noise_log_q) -
+      DiffW'(s10_samples_log_q) + (DiffW'(s10_window_log2_q) <<< 16) - (DiffW'(1) <<< 16) +
+      LogSampleRate;
+
   logic s11_valid_q;
   tag_t s11_tag_q;
   logic s11_signal_q;
   logic s11_noise_zero_q;
   logic s11_carr_pass_q;
   logic s11_freq_pass_q;
-  logic signed [ProductW-1:0] s11_product_q;
+  logic signed [DiffW-1:0] s11_log_cn0_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -630,40 +679,100 @@ module csh_lock_cn0
       s11_noise_zero_q <= s10_noise_zero_q;
       s11_carr_pass_q <= s10_carr_pass_q;
       s11_freq_pass_q <= s10_freq_pass_q;
-      s11_product_q <= ProductW'(s10_log_cn0_q) * ProductW'(DbScale);
+      s11_log_cn0_q <= s10_log_cn0;
+    end
+  end
+
+  // scale to dB, the constant split in two, 12330 = 12288 + 42
+  localparam logic signed [15:0] DbScaleHigh = 16'sd12288;
+  localparam logic signed [15:0] DbScaleLow = DbScale - DbScaleHigh;
+
+  logic s12_valid_q;
+  tag_t s12_tag_q;
+  logic s12_signal_q;
+  logic s12_noise_zero_q;
+  logic s12_carr_pass_q;
+  logic s12_freq_pass_q;
+  logic signed [ProductW-1:0] s12_high_q;
+  logic signed [ProductW-1:0] s12_low_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s12_valid_q <= 1'b0;
+    end else begin
+      s12_valid_q <= s11_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s11_valid_q) begin
+      s12_tag_q <= s11_tag_q;
+      s12_signal_q <= s11_signal_q;
+      s12_noise_zero_q <= s11_noise_zero_q;
+      s12_carr_pass_q <= s11_carr_pass_q;
+      s12_freq_pass_q <= s11_freq_pass_q;
+      s12_high_q <= ProductW'(s11_log_cn0_q) * ProductW'(DbScaleHigh);
+      s12_low_q <= ProductW'(s11_log_cn0_q) * ProductW'(DbScaleLow);
+    end
+  end
+
+  logic s13_valid_q;
+  tag_t s13_tag_q;
+  logic s13_signal_q;
+  logic s13_noise_zero_q;
+  logic s13_carr_pass_q;
+  logic s13_freq_pass_q;
+  logic signed [ProductW-1:0] s13_product_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s13_valid_q <= 1'b0;
+    end else begin
+      s13_valid_q <= s12_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s12_valid_q) begin
+      s13_tag_q <= s12_tag_q;
+      s13_signal_q <= s12_signal_q;
+      s13_noise_zero_q <= s12_noise_zero_q;
+      s13_carr_pass_q <= s12_carr_pass_q;
+      s13_freq_pass_q <= s12_freq_pass_q;
+      s13_product_q <= s12_high_q + s12_low_q;
     end
   end
 
   // round, clamp and evaluate the flags
-  logic signed [ProductW-1:0] s11_rounded;
-  logic [CN0_W-1:0] s11_cn0;
-  logic s11_code_pass;
-  logic s11_act;
-  report_t s11_old;
-  report_t s11_start;
-  report_t s11_new;
+  logic signed [ProductW-1:0] s13_rounded;
+  logic [CN0_W-1:0] s13_cn0;
+  logic s13_code_pass;
+  logic s13_act;
+  report_t s13_old;
+  report_t s13_start;
+  report_t s13_new;
   report_t status_read;
-  record_t s11_record;
+  record_t s13_record;
   logic [ChanAddrW-1:0] status_addr;
 
-  assign s11_rounded = (s11_product_q + (ProductW'(1) <<< 19)) >>> 20;
+  assign s13_rounded = (s13_product_q + (ProductW'(1) <<< 19)) >>> 20;
 
   always_comb begin
-    if (!s11_signal_q) begin
-      s11_cn0 = '0;
-    end else if (s11_noise_zero_q) begin
-      s11_cn0 = '1;
-    end else if (s11_rounded < 0) begin
-      s11_cn0 = '0;
-    end else if (s11_rounded > $signed(ProductW'(16'hffff))) begin
-      s11_cn0 = '1;
+    if (!s13_signal_q) begin
+      s13_cn0 = '0;
+    end else if (s13_noise_zero_q) begin
+      s13_cn0 = '1;
+    end else if (s13_rounded < 0) begin
+      s13_cn0 = '0;
+    end else if (s13_rounded > $signed(ProductW'(16'hffff))) begin
+      s13_cn0 = '1;
     end else begin
-      s11_cn0 = s11_rounded[CN0_W-1:0];
+      s13_cn0 = s13_rounded[CN0_W-1:0];
     end
   end
 
-  assign s11_code_pass = s11_cn0 >= cn0_thresh_q;
-  assign s11_act = s11_valid_q && (s11_tag_q.restart || s11_tag_q.complete);
+  assign s13_code_pass = s13_cn0 >= cn0_thresh_q;
+  assign s13_act = s13_valid_q && (s13_tag_q.restart || s13_tag_q.complete);
 
   function automatic logic [LockCountW-1:0] step_count(logic [LockCountW-1:0] count,
                                                        logic [LockCountW-1:0] limit, logic pass);
@@ -687,21 +796,21 @@ module csh_lock_cn0
 
   logic [1:0][ReportW-1:0] report_rdata;
 
-  assign s11_old = report_t'(report_rdata[0]);
+  assign s13_old = report_t'(report_rdata[0]);
 
   always_comb begin
-    s11_start = s11_tag_q.restart ? '0 : s11_old;
-    s11_new   = s11_start;
-    if (s11_tag_q.complete) begin
-      s11_new.cn0 = s11_cn0;
-      s11_new.code_count = step_count(s11_start.code_count, lock_count_q, s11_code_pass);
-      s11_new.freq_count =
-          step_count(s11_start.freq_count, lock_count_q, s11_freq_pass_q && s11_code_pass);
-      s11_new.carr_count =
-          step_count(s11_start.carr_count, lock_count_q, s11_carr_pass_q && s11_code_pass);
-      s11_new.code_lock = step_flag(s11_new.code_count, lock_count_q, s11_start.code_lock);
-      s11_new.freq_lock = step_flag(s11_new.freq_count, lock_count_q, s11_start.freq_lock);
-      s11_new.carr_lock = step_flag(s11_new.carr_count, lock_count_q, s11_start.carr_lock);
+    s13_start = s13_tag_q.restart ? '0 : s13_old;
+    s13_new   = s13_start;
+    if (s13_tag_q.complete) begin
+      s13_new.cn0 = s13_cn0;
+      s13_new.code_count = step_count(s13_start.code_count, lock_count_q, s13_code_pass);
+      s13_new.freq_count =
+          step_count(s13_start.freq_count, lock_count_q, s13_freq_pass_q && s13_code_pass);
+      s13_new.carr_count =
+          step_count(s13_start.carr_count, lock_count_q, s13_carr_pass_q && s13_code_pass);
+      s13_new.code_lock = step_flag(s13_new.code_count, lock_count_q, s13_start.code_lock);
+      s13_new.freq_lock = step_flag(s13_new.freq_count, lock_count_q, s13_start.freq_lock);
+      s13_new.carr_lock = step_flag(s13_new.carr_count, lock_count_q, s13_start.carr_lock);
     end
   end
 
@@ -713,33 +822,33 @@ module csh_lock_cn0
   ) u_report (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .we_i   (s11_act),
-      .waddr_i(ChanAddrW'(s11_tag_q.chan)),
-      .wdata_i(s11_new),
-      .raddr_i({status_addr, ChanAddrW'(s11_tag_q.chan)}),
+      .we_i   (s13_act),
+      .waddr_i(ChanAddrW'(s13_tag_q.chan)),
+      .wdata_i(s13_new),
+      .raddr_i({status_addr, ChanAddrW'(s13_tag_q.chan)}),
       .rdata_o({report_rdata[1], report_rdata[0]})
   );
 
   assign status_read = report_t'(report_rdata[1]);
 
   always_comb begin
-    s11_record.chan = s11_tag_q.chan;
-    s11_record.gen = s11_tag_q.gen;
-    s11_record.apply_index = s11_tag_q.apply_index;
-    s11_record.cn0 = s11_new.cn0;
-    s11_record.lock.sync = 1'b0;
-    s11_record.lock.code_lock = s11_new.code_lock;
-    s11_record.lock.freq_lock = s11_new.freq_lock;
-    s11_record.lock.carr_lock = s11_new.carr_lock;
+    s13_record.chan = s13_tag_q.chan;
+    s13_record.gen = s13_tag_q.gen;
+    s13_record.apply_index = s13_tag_q.apply_index;
+    s13_record.cn0 = s13_new.cn0;
+    s13_record.lock.sync = 1'b0;
+    s13_record.lock.code_lock = s13_new.code_lock;
+    s13_record.lock.freq_lock = s13_new.freq_lock;
+    s13_record.lock.carr_lock = s13_new.carr_lock;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       irq_lock_change_o <= 1'b0;
     end else begin
-      irq_lock_change_o <= s11_act &&
-          {s11_new.code_lock, s11_new.freq_lock, s11_new.carr_lock} !=
-          {s11_old.code_lock, s11_old.freq_lock, s11_old.carr_lock};
+      irq_lock_change_o <= s13_act &&
+          {s13_new.code_lock, s13_new.freq_lock, s13_new.carr_lock} !=
+          {s13_old.code_lock, s13_old.freq_lock, s13_old.carr_lock};
     end
   end
 
@@ -755,9 +864,9 @@ module csh_lock_cn0
   ) u_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (s11_act),
+      .in_valid_i (s13_act),
       .in_ready_o (fifo_ready),
-      .in_data_i  (s11_record),
+      .in_data_i  (s13_record),
       .out_valid_o(fifo_valid),
       .out_ready_i(upd_ready_i),
       .out_data_o (fifo_record),
@@ -920,13 +1029,13 @@ module csh_lock_cn0
       skipped_q <= '0;
       lost_q <= '0;
     end else begin
-      if (s11_act && fifo_ready) begin
+      if (s13_act && fifo_ready) begin
         updates_q <= updates_q + 1'b1;
       end
-      if (s11_act && !fifo_ready) begin
+      if (s13_act && !fifo_ready) begin
         lost_q <= lost_q + 1'b1;
       end
-      if (s4_valid_q && s4_skip_q) begin
+      if (s5_valid_q && s5_skip_q) begin
         skipped_q <= skipped_q + 1'b1;
       end
     end
@@ -945,13 +1054,13 @@ module csh_lock_cn0
   `CSH_ASSERT(DumpChannelInRange, dump_valid_i |-> 32'(dump_i.chan) < NumChannels, clk_i, rst_ni)
   `CSH_ASSERT_NEVER(
       ChannelTwiceInFlight,
-      dump_valid_i && ((s1_valid_q && s1_chan_q == dump_i.chan) || (s2_valid_q && s2_tag_q.chan == dump_i.chan) || (s3_valid_q && s3_tag_q.chan == dump_i.chan) || (s4_valid_q && s4_tag_q.chan == dump_i.chan)),
+      dump_valid_i && ((s1_valid_q && s1_chan_q == dump_i.chan) || (s2_valid_q && s2_tag_q.chan == dump_i.chan) || (s3_valid_q && s3_tag_q.chan == dump_i.chan) || (s4_valid_q && s4_tag_q.chan == dump_i.chan) || (s5_valid_q && s5_tag_q.chan == dump_i.chan)),
       clk_i, rst_ni)
-  `CSH_ASSERT_NEVER(UpdateFifoOverflow, s11_act && !fifo_ready, clk_i, rst_ni)
+  `CSH_ASSERT_NEVER(UpdateFifoOverflow, s13_act && !fifo_ready, clk_i, rst_ni)
   `CSH_ASSERT(UpdateHeld, upd_valid_o && !upd_ready_i |=> upd_valid_o && $stable(upd_o), clk_i,
               rst_ni)
   `CSH_ASSERT(CountBelowWindow,
-              s4_valid_q && !s4_skip_q |-> s4_sum.count <= (CountW'(1) << s4_window_log2_q), clk_i,
+              s5_valid_q && !s5_skip_q |-> s5_sum.count <= (CountW'(1) << s5_window_log2_q), clk_i,
               rst_ni)
   `CSH_ASSERT_KNOWN(UpdateValidKnown, upd_valid_o, clk_i, rst_ni)
   `CSH_ASSERT(RegisterAnswerOneCycle, rsp_q.ready |=> !rsp_q.ready, clk_i, rst_ni)
