@@ -115,9 +115,8 @@ the posted length in ``int_periods``, every other valid bit 0, and::
     apply_index = r + min(max(floor(samples / 2), 1), 256)
 
 A post makes the state known with the posted length and phase (phase 0 for a
-length of 1). When the record meets a full update FIFO (16 records) it is not
-posted, the state keeps the result of step 1, ``INTCTL_DEFERRED`` is
-incremented, and the channel's next dump decides again.
+length of 1). Every post is accepted, so whether and when a channel posts
+depends on its own dumps and configuration alone, never on other channels.
 
 The apply index lies after the dump's own epoch and, for a dump of one code
 period, before the next epoch. That next epoch starts period ``p0 + 1``, which
@@ -149,6 +148,27 @@ the subtractions, and the last reads and writes the remembered state of the
 channel in one cycle. The remembered state and the configuration sit in flop
 register files.
 
+Update queue
+------------
+
+Posted records wait in a queue that holds at most one record per channel. It
+is made of a RAM with one word per channel, a waiting bit per channel and a
+FIFO of channel numbers. A post writes the channel's word. When the channel has
+no record waiting, its number joins the FIFO. When it has one, the newer
+record replaces it in place and keeps its position, and ``INTCTL_DEFERRED`` is
+incremented. This matches the lanes, where a newer record of one field group
+replaces an older one that has not applied. Records leave in the order in
+which their channels joined the FIFO. A record is read into the output
+register as soon as that register is free, and from then on it is no longer
+replaced, so a later post of its channel joins the FIFO again. The FIFO holds
+one entry per waiting bit, so it never overflows, and nothing is deferred or
+dropped. Assertions check both.
+
+With the update arbiter serving this port at least one cycle in four, a record
+waits at most 4 x 84 cycles (24 rounds) behind the other channels. A
+replacement therefore only happens on a channel that posts twice within that
+time, which needs codes shorter than about 24 samples or a held update port.
+
 Verification
 ------------
 
@@ -170,8 +190,15 @@ against its own model of the lanes and of the posting rule above
   the change that caused it.
 * Start dumps with random and nearly all-ones period counts, for every length,
   give the posts of the model. The apply index is checked for dumps of 0, 1,
-  3, 600 and 100,000 samples, and a held update FIFO defers posts and counts
-  them.
+  3, 600 and 100,000 samples.
+* 84 posts into a held update port are all kept and delivered in order.
+  A second post of every channel while the port is held replaces the first,
+  except for the record already in the output register, and 83 replacements
+  are counted.
+* Two runs from reset, 84 first dumps with a period count of 1, ``INTCFG`` of
+  two periods at phase 0 and the update port taking one record in three, with
+  and without ``INTCFG.ENABLE`` of channel 0. Every dump and record of
+  channels 1 to 83 is the same in both runs over six code periods.
 * Every forwarded dump is at least six cycles after the previous dump of its
   channel. This is checked in every test, among them 28 channels on one
   40-round code with a disable-now dump of channel 13 one pass after its

@@ -223,11 +223,20 @@ The same values are written into the channel's ``LOCK_STATUS`` register.
 ``irq_lock_change_o`` pulses once for every record whose lock flags differ
 from the channel's previous flags.
 
-The records wait in a 128-entry FIFO for the update arbiter. A burst of 84
-dumps adds at most 84 records, so the FIFO cannot overflow while the arbiter
-drains more records between bursts than the unit makes. An assertion fails if
-a record ever meets a full FIFO. Such a record is lost and counted in
-``LOCK_LOST``.
+The records wait for the update arbiter in a queue that holds at most one
+record per channel, built like the update queue of the dump manager: a RAM
+word per channel, a waiting bit per channel and a FIFO of channel numbers. A
+record of a channel that already has one waiting replaces it in place and
+keeps its position, and ``LOCK_LOST`` counts it. The lanes would replace the
+older record in the same way, because both records carry the apply index of
+their dump plus T_apply and the older one cannot have applied before the
+newer one arrives. Records leave in the order in which their channels joined
+the FIFO. A record in the output register is no longer replaced. Nothing is
+ever dropped, and the queue cannot overflow, so no record of one channel
+depends on how many other channels have records waiting. With the arbiter
+serving this port at least one cycle in four, a record waits at most 4 x 84
+cycles, so a replacement needs windows that complete faster than that, such
+as windows of one dump on codes shorter than about 24 samples.
 
 Pipeline
 --------
@@ -286,7 +295,8 @@ formula with the simulator's real arithmetic and shares no code with the RTL.
 The comparison runs over 14 phases of random dumps, with windows of 1 to 128
 dumps, random thresholds and lock counts, skipped and restart dumps, saturated
 and near-zero prompts, sample counts from 1 to 1,048,575, and update
-backpressure (ready 70% of the time). A core reset in the middle of a burst
+backpressure (ready 70% of the time). A channel's next dump is held back until
+its previous record has left, so that every record is compared in order. A core reset in the middle of a burst
 is followed by a register read in the first cycle after it and by more random
 dumps, with the model started over. The testbench then checks the lock flags
 of all 84 channels:
@@ -300,6 +310,15 @@ Noise only, 4 windows                              all 0
 45 dB-Hz, phase locked, 4 windows                  code, freq and carr lock set
 Noise only, 12 windows                             all 0
 =================================================  ============================
+
+Two directed cases check the update queue. With one-dump windows and the
+port held, two dumps of every channel give 168 records, of which 85 arrive:
+the first, which was already in the output register, the second record of
+every other channel in the order of the first, and the first channel's second
+record last. ``LOCK_LOST`` counts 83. Six back-to-back bursts of 84 one-dump
+windows with the port taking one record in three make 504 records. Every
+channel receives a subsequence of its own records, in order and ending with
+its newest, and ``LOCK_LOST`` counts the rest.
 
 Known issues
 ------------

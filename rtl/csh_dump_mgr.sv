@@ -29,7 +29,7 @@ module csh_dump_mgr
   localparam int unsigned LaneW = NumLanes > 1 ? $clog2(NumLanes) : 1;
   localparam int unsigned ChanAddrW = $clog2(NumChannels);
   localparam int unsigned PromptDepth = 32;
-  localparam int unsigned IntctlDepth = 16;
+  localparam int unsigned OrderDepth = 2 ** ChanAddrW;
   localparam int unsigned HazardCycles = 6;
   localparam int unsigned HistoryDepth = HazardCycles - 1;
   localparam int unsigned MaxPeriods = 20;
@@ -97,7 +97,7 @@ module csh_dump_mgr
   logic [31:0] forwarded_q;
   logic [31:0] drops_q;
   logic [31:0] posts_q;
-  logic [31:0] deferred_q;
+  logic [31:0] replaced_q;
   logic clear_stats;
 
   assign mask_wide = (4 * 32)'(prompt_mask_q);
@@ -522,12 +522,7 @@ module csh_dump_mgr
   logic want_target;
   logic [PERIODS_W-1:0] before_phase;
   logic post;
-  logic post_fire;
   intctl_rec_t post_rec;
-  logic intctl_fifo_ready;
-  logic intctl_fifo_valid;
-  intctl_rec_t intctl_head;
-  logic [$clog2(IntctlDepth+3):0] intctl_level;
 
   csh_regfile #(
       .Depth        (NumChannels),
@@ -574,11 +569,10 @@ module csh_dump_mgr
   end
 
   assign post = t5_valid_q && (want_one || want_target);
-  assign post_fire = post && intctl_fifo_ready;
 
   always_comb begin
     posted_next = current;
-    if (post_fire) begin
+    if (post) begin
       posted_next.known = 1'b1;
       posted_next.periods_m1 = want_target ? t5_cfg_q.periods_m1 : '0;
       posted_next.phase = want_target ? t5_cfg_q.phase : '0;
@@ -592,20 +586,75 @@ module csh_dump_mgr
     post_rec.periods = want_target ? t5_cfg_q.periods_m1 + 1'b1 : PERIODS_W'(1);
   end
 
+  // update queue, at most one waiting record per channel
+  logic [NumChannels-1:0] waiting_q;
+  logic post_waiting;
+  logic enqueue;
+  logic replace;
+  logic order_ready;
+  logic order_valid;
+  logic [ChanAddrW-1:0] order_head;
+  logic [$clog2(OrderDepth+3):0] order_level;
+  logic issue;
+  logic upd_valid_q;
+  intctl_rec_t intctl_head;
+
+  assign post_waiting = waiting_q[ChanAddrW'(t5_chan_q)];
+  assign enqueue = post && !post_waiting;
+  assign replace = post && post_waiting;
+
+  // A record is read out only when no post writes its channel in the same cycle, because the
+  // RAM gives the old word on such a read and the newer record would be lost.
+  assign issue = order_valid && (!upd_valid_q || upd_ready_i) &&
+      !(post && ChanAddrW'(t5_chan_q) == order_head);
+
   csh_rec_fifo #(
-      .Depth(IntctlDepth),
-      .Width($bits(intctl_rec_t))
-  ) u_intctl_fifo (
+      .Depth(OrderDepth),
+      .Width(ChanAddrW)
+  ) u_order (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (post),
-      .in_ready_o (intctl_fifo_ready),
-      .in_data_i  (post_rec),
-      .out_valid_o(intctl_fifo_valid),
-      .out_ready_i(upd_ready_i),
-      .out_data_o (intctl_head),
-      .level_o    (intctl_level)
+      .in_valid_i (enqueue),
+      .in_ready_o (order_ready),
+      .in_data_i  (ChanAddrW'(t5_chan_q)),
+      .out_valid_o(order_valid),
+      .out_ready_i(issue),
+      .out_data_o (order_head),
+      .level_o    (order_level)
   );
+
+  csh_ram_1r1w #(
+      .Depth(NumChannels),
+      .Width($bits(intctl_rec_t))
+  ) u_intctl_ram (
+      .clk_i  (clk_i),
+      .we_i   (post),
+      .waddr_i(ChanAddrW'(t5_chan_q)),
+      .wdata_i(post_rec),
+      .re_i   (issue),
+      .raddr_i(order_head),
+      .rdata_o(intctl_head)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      waiting_q   <= '0;
+      upd_valid_q <= 1'b0;
+    end else begin
+      for (int unsigned c = 0; c < NumChannels; c++) begin
+        if (post && ChanAddrW'(t5_chan_q) == ChanAddrW'(c)) begin
+          waiting_q[c] <= 1'b1;
+        end else if (issue && order_head == ChanAddrW'(c)) begin
+          waiting_q[c] <= 1'b0;
+        end
+      end
+      if (issue) begin
+        upd_valid_q <= 1'b1;
+      end else if (upd_ready_i) begin
+        upd_valid_q <= 1'b0;
+      end
+    end
+  end
 
   always_comb begin
     upd_o = '0;
@@ -617,7 +666,7 @@ module csh_dump_mgr
     upd_o.int_periods = intctl_head.periods;
   end
 
-  assign upd_valid_o = intctl_fifo_valid;
+  assign upd_valid_o = upd_valid_q;
 
   // register access
   localparam logic [11:0] OffCtrl = 12'h000;
@@ -625,7 +674,7 @@ module csh_dump_mgr
   localparam logic [11:0] OffForwarded = 12'h008;
   localparam logic [11:0] OffDrops = 12'h00C;
   localparam logic [11:0] OffPosts = 12'h010;
-  localparam logic [11:0] OffDeferred = 12'h014;
+  localparam logic [11:0] OffReplaced = 12'h014;
   localparam logic [11:0] OffMask = 12'h020;
   localparam logic [11:0] OffIntcfg = 12'h100;
 
@@ -735,9 +784,9 @@ module csh_dump_mgr
             rsp_d.err   = req_q.write;
             rsp_d.rdata = req_q.write ? '0 : posts_q;
           end
-          OffDeferred: begin
+          OffReplaced: begin
             rsp_d.err   = req_q.write;
-            rsp_d.rdata = req_q.write ? '0 : deferred_q;
+            rsp_d.rdata = req_q.write ? '0 : replaced_q;
           end
           default: rsp_d.err = 1'b1;
         endcase
@@ -790,12 +839,12 @@ module csh_dump_mgr
       forwarded_q <= '0;
       drops_q <= '0;
       posts_q <= '0;
-      deferred_q <= '0;
+      replaced_q <= '0;
     end else if (clear_stats) begin
       forwarded_q <= '0;
       drops_q <= '0;
       posts_q <= '0;
-      deferred_q <= '0;
+      replaced_q <= '0;
     end else begin
       if (dump_valid_o && dump_ready_i) begin
         forwarded_q <= forwarded_q + 1'b1;
@@ -803,17 +852,17 @@ module csh_dump_mgr
       if (prompt_drop) begin
         drops_q <= drops_q + 1'b1;
       end
-      if (post_fire) begin
+      if (post) begin
         posts_q <= posts_q + 1'b1;
       end
-      if (post && !intctl_fifo_ready) begin
-        deferred_q <= deferred_q + 1'b1;
+      if (replace) begin
+        replaced_q <= replaced_q + 1'b1;
       end
     end
   end
 
   logic unused;
-  assign unused = ^{round_i, intctl_level, ctrl_written[30:1], intcfg_written[31:17],
+  assign unused = ^{round_i, order_level, ctrl_written[30:1], intcfg_written[31:17],
                     intcfg_written[15:13], intcfg_written[7:5], intcfg_offset[1:0],
                     intcfg_offset[11:ChanAddrW+2], t4_residue[SumW-1:ResidueW],
                     req_q.addr[REG_ADDR_W-1:12]};
@@ -830,10 +879,14 @@ module csh_dump_mgr
               rst_ni)
   `CSH_ASSERT(DropRaisesInterrupt, prompt_drop |=> irq_prompt_dropped_o, clk_i, rst_ni)
   `CSH_ASSERT(PostedPeriodsLegal,
-              post_fire |-> post_rec.periods >= 1 && 32'(post_rec.periods) <= MaxPeriods, clk_i,
-              rst_ni)
+              post |-> post_rec.periods >= 1 && 32'(post_rec.periods) <= MaxPeriods, clk_i, rst_ni)
   `CSH_ASSERT(ResidueBelowPeriods, t4_valid_q |-> t4_residue <= SumW'(t4_cfg_q.periods_m1), clk_i,
               rst_ni)
+  `CSH_ASSERT_NEVER(OrderQueueOverflow, enqueue && !order_ready, clk_i, rst_ni)
+  `CSH_ASSERT(IssueWaiting, issue |-> waiting_q[order_head], clk_i, rst_ni)
+  `CSH_ASSERT(IssuedChannelMatches, issue |=> upd_o.chan == chan_t'($past(order_head)), clk_i,
+              rst_ni)
+  `CSH_ASSERT(OrderHoldsWaiting, 32'(order_level) == 32'($countones(waiting_q)), clk_i, rst_ni)
   for (genvar h = 0; h < HistoryDepth; h++) begin : g_spacing
     `CSH_ASSERT_NEVER(
         ForwardSpacing,

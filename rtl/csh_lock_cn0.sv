@@ -35,7 +35,7 @@ module csh_lock_cn0
   localparam int unsigned ThreshW = 8;
   localparam int unsigned LockCountW = 3;
   localparam int unsigned CompareW = CrossSumW + ThreshW + 2;
-  localparam int unsigned FifoDepth = 128;
+  localparam int unsigned OrderDepth = 2 ** $clog2(NumLanes * SLOTS);
 
   localparam logic signed [DiffW-1:0] LogSampleRate = DiffW'(1657163);
   localparam logic signed [15:0] DbScale = 16'sd12330;
@@ -852,40 +852,89 @@ module csh_lock_cn0
     end
   end
 
-  // update records
-  logic fifo_ready;
-  logic fifo_valid;
-  record_t fifo_record;
-  logic [$clog2(FifoDepth+3):0] fifo_level;
+  // update queue, at most one waiting record per channel
+  logic [NumChannels-1:0] waiting_q;
+  logic record_waiting;
+  logic enqueue;
+  logic replace;
+  logic order_ready;
+  logic order_valid;
+  logic [ChanAddrW-1:0] order_head;
+  logic [$clog2(OrderDepth+3):0] order_level;
+  logic issue;
+  logic upd_valid_q;
+  record_t head_record;
+
+  assign record_waiting = waiting_q[ChanAddrW'(s13_tag_q.chan)];
+  assign enqueue = s13_act && !record_waiting;
+  assign replace = s13_act && record_waiting;
+
+  // A record is read out only when no new record of its channel is written in the same cycle,
+  // because the RAM gives the old word on such a read and the newer record would be lost.
+  assign issue = order_valid && (!upd_valid_q || upd_ready_i) &&
+      !(s13_act && ChanAddrW'(s13_tag_q.chan) == order_head);
 
   csh_rec_fifo #(
-      .Depth(FifoDepth),
-      .Width(RecordW)
-  ) u_fifo (
+      .Depth(OrderDepth),
+      .Width(ChanAddrW)
+  ) u_order (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (s13_act),
-      .in_ready_o (fifo_ready),
-      .in_data_i  (s13_record),
-      .out_valid_o(fifo_valid),
-      .out_ready_i(upd_ready_i),
-      .out_data_o (fifo_record),
-      .level_o    (fifo_level)
+      .in_valid_i (enqueue),
+      .in_ready_o (order_ready),
+      .in_data_i  (ChanAddrW'(s13_tag_q.chan)),
+      .out_valid_o(order_valid),
+      .out_ready_i(issue),
+      .out_data_o (order_head),
+      .level_o    (order_level)
   );
+
+  csh_ram_1r1w #(
+      .Depth(NumChannels),
+      .Width(RecordW)
+  ) u_record_ram (
+      .clk_i  (clk_i),
+      .we_i   (s13_act),
+      .waddr_i(ChanAddrW'(s13_tag_q.chan)),
+      .wdata_i(s13_record),
+      .re_i   (issue),
+      .raddr_i(order_head),
+      .rdata_o(head_record)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      waiting_q   <= '0;
+      upd_valid_q <= 1'b0;
+    end else begin
+      for (int unsigned c = 0; c < NumChannels; c++) begin
+        if (s13_act && ChanAddrW'(s13_tag_q.chan) == ChanAddrW'(c)) begin
+          waiting_q[c] <= 1'b1;
+        end else if (issue && order_head == ChanAddrW'(c)) begin
+          waiting_q[c] <= 1'b0;
+        end
+      end
+      if (issue) begin
+        upd_valid_q <= 1'b1;
+      end else if (upd_ready_i) begin
+        upd_valid_q <= 1'b0;
+      end
+    end
+  end
 
   always_comb begin
     upd_o = '0;
-    upd_o.chan = fifo_record.chan;
-    upd_o.gen = fifo_record.gen;
-    upd_o.apply_index = fifo_record.apply_index;
+    upd_o.chan = head_record.chan;
+    upd_o.gen = head_record.gen;
+    upd_o.apply_index = head_record.apply_index;
     upd_o.host = 1'b0;
     upd_o.cn0_vld = 1'b1;
-    upd_o.cn0 = fifo_record.cn0;
+    upd_o.cn0 = head_record.cn0;
     upd_o.lock_vld = 1'b1;
-    upd_o.lock = fifo_record.lock;
+    upd_o.lock = head_record.lock;
   end
 
-  assign upd_valid_o = fifo_valid;
+  assign upd_valid_o = upd_valid_q;
 
   // register access
   localparam logic [11:0] OffCtrl = 12'h000;
@@ -1029,10 +1078,10 @@ module csh_lock_cn0
       skipped_q <= '0;
       lost_q <= '0;
     end else begin
-      if (s13_act && fifo_ready) begin
+      if (s13_act) begin
         updates_q <= updates_q + 1'b1;
       end
-      if (s13_act && !fifo_ready) begin
+      if (replace) begin
         lost_q <= lost_q + 1'b1;
       end
       if (s5_valid_q && s5_skip_q) begin
@@ -1042,7 +1091,7 @@ module csh_lock_cn0
   end
 
   logic unused;
-  assign unused = ^{round_i, fifo_level, dump_i.period_count, dump_i.carr_freq, dump_i.code_freq,
+  assign unused = ^{round_i, order_level, dump_i.period_count, dump_i.carr_freq, dump_i.code_freq,
                     dump_i.acc[TapVe], dump_i.acc[TapE], dump_i.acc[TapL], dump_i.acc[TapVl],
                     dump_i.flags.slew, s1_flags_q.slew, status_offset[1:0],
                     status_offset[11:ChanAddrW+2], status_read.code_count, status_read.freq_count,
@@ -1056,7 +1105,11 @@ module csh_lock_cn0
       ChannelTwiceInFlight,
       dump_valid_i && ((s1_valid_q && s1_chan_q == dump_i.chan) || (s2_valid_q && s2_tag_q.chan == dump_i.chan) || (s3_valid_q && s3_tag_q.chan == dump_i.chan) || (s4_valid_q && s4_tag_q.chan == dump_i.chan) || (s5_valid_q && s5_tag_q.chan == dump_i.chan)),
       clk_i, rst_ni)
-  `CSH_ASSERT_NEVER(UpdateFifoOverflow, s13_act && !fifo_ready, clk_i, rst_ni)
+  `CSH_ASSERT_NEVER(OrderQueueOverflow, enqueue && !order_ready, clk_i, rst_ni)
+  `CSH_ASSERT(IssueWaiting, issue |-> waiting_q[order_head], clk_i, rst_ni)
+  `CSH_ASSERT(IssuedChannelMatches, issue |=> upd_o.chan == chan_t'($past(order_head)), clk_i,
+              rst_ni)
+  `CSH_ASSERT(OrderHoldsWaiting, 32'(order_level) == 32'($countones(waiting_q)), clk_i, rst_ni)
   `CSH_ASSERT(UpdateHeld, upd_valid_o && !upd_ready_i |=> upd_valid_o && $stable(upd_o), clk_i,
               rst_ni)
   `CSH_ASSERT(CountBelowWindow,

@@ -14,7 +14,7 @@ DUMP_STATUS        0x004   6:0    0           Records in the prompt FIFO, read o
 DUMPS_FORWARDED    0x008   31:0   0           Dumps taken by the loop engine, read only, wraps
 PROMPT_DROPS       0x00C   31:0   0           Prompt records dropped at a full FIFO, read only, wraps
 INTCTL_POSTS       0x010   31:0   0           Integration-control records posted, read only, wraps
-INTCTL_DEFERRED    0x014   31:0   0           Posts deferred at a full update FIFO, read only, wraps
+INTCTL_DEFERRED    0x014   31:0   0           Waiting records replaced by a newer post, read only, wraps
 PROMPT_MASK0       0x020   31:0   all ones    Prompt records of channels 0 to 31
 PROMPT_MASK1       0x024   31:0   all ones    Prompt records of channels 32 to 63
 PROMPT_MASK2       0x028   31:0   all ones    Prompt records of channels 64 to 95

@@ -14,9 +14,9 @@ LOCK_CTRL       0x000   2:0    5       WINDOW_LOG2, a window holds 2^WINDOW_LOG2
 CN0_THRESH      0x004   15:0   0x1C00  Code lock threshold, dB-Hz in unsigned 8.8 (28.0)
 CARR_THRESH     0x008   7:0    64      Carrier lock fraction, in 1/256
 FREQ_THRESH     0x00C   7:0    64      Frequency lock threshold, tangent in 1/256
-LOCK_UPDATES    0x010   31:0   0       Update records sent, read only, wraps
+LOCK_UPDATES    0x010   31:0   0       Update records made, read only, wraps
 LOCK_SKIPPED    0x014   31:0   0       Dumps skipped as truncated or invalid, read only, wraps
-LOCK_LOST       0x018   31:0   0       Update records lost at a full FIFO, read only, wraps
+LOCK_LOST       0x018   31:0   0       Waiting records replaced by a newer one, read only, wraps
 LOCK_STATUS[c]  0x100   15:0   0       C/N0 of channel c, dB-Hz in unsigned 8.8, read only
 \               + 4*c   19:16  0       Lock flags of channel c, read only: carr_lock (16), freq_lock,
                                        code_lock, sync (19)

@@ -73,6 +73,7 @@ module tb_dump_mgr;
   int unsigned dump_ready_percent = 100;
   int unsigned prompt_ready_percent = 100;
   int unsigned upd_ready_percent = 100;
+  int unsigned upd_ready_every = 0;
   bit          prompt_hold = 1'b0;
 
   // two dumps of one channel are forwarded at least HazardCycles apart, in every test
@@ -80,6 +81,10 @@ module tb_dump_mgr;
   int unsigned spacing_checks = 0;
   int unsigned closest_spacing = 1000;
 
+  // per-channel logs for the comparison of two runs
+  bit          log_channels = 1'b0;
+  dump_t       chan_dumps[NumChannels][$];
+  update_t     chan_updates[NumChannels][$];
 
   always @(posedge clk) begin
     cycle++;
@@ -102,10 +107,14 @@ module tb_dump_mgr;
                 "channel %0d forwarded %0d cycles after its previous dump", dump.chan,
                 cycle - last_forward[dump.chan]));
           last_forward[dump.chan] = cycle;
+          if (log_channels) chan_dumps[dump.chan].push_back(dump);
         end
       end
       if (prompt_valid && prompt_ready) prompts.push_back(prompt);
-      if (upd_valid && upd_ready) updates.push_back(upd);
+      if (upd_valid && upd_ready) begin
+        updates.push_back(upd);
+        if (log_channels && upd.chan < NumChannels) chan_updates[upd.chan].push_back(upd);
+      end
       if (irq_dropped) irq_count++;
     end
     for (int l = 0; l < NumLanes; l++) begin
@@ -115,6 +124,7 @@ module tb_dump_mgr;
     dump_ready <= $urandom_range(99) < dump_ready_percent;
     prompt_ready <= !prompt_hold && $urandom_range(99) < prompt_ready_percent;
     upd_ready <= $urandom_range(99) < upd_ready_percent;
+    if (upd_ready_every != 0) upd_ready <= cycle % upd_ready_every == 0;
   end
 
   // register access
@@ -160,6 +170,20 @@ module tb_dump_mgr;
     end
     check(!busy, "lane queues never drained");
     idle(12);
+  endtask
+
+  // the update port has been idle for a while
+  task automatic wait_updates_drained();
+    int unsigned quiet;
+    int unsigned guard;
+    quiet = 0;
+    guard = 0;
+    while (quiet < 16 && guard < 100_000) begin
+      @(negedge clk);
+      quiet = upd_valid ? 0 : quiet + 1;
+      guard++;
+    end
+    check(quiet >= 16, "update queue never drained");
   endtask
 
   function automatic dump_t random_dump(int c, longint unsigned tag);
@@ -539,6 +563,7 @@ module tb_dump_mgr;
     wait_lanes_empty();
     foreach (forwarded[n]) model_post(forwarded[n]);
     idle(30);
+    wait_updates_drained();
     // the lane takes the records, a newer one replaces an older one
     while (updates.size() != 0) begin
       update_t u;
@@ -713,27 +738,110 @@ module tb_dump_mgr;
     end
   endtask
 
-  // posts that meet a full update FIFO are retried at a later dump
-  task automatic deferred_test();
+  // a held update port queues one record per channel, so no post is deferred; a newer post
+  // replaces a record of its channel that still waits
+  task automatic queue_test();
     logic [31:0] value;
+    logic [31:0] posts_before;
+    update_t posted_first[$];
+    update_t want[$];
+    int unsigned first_chan;
+    bit seen[NumChannels];
     upd_ready_percent = 0;
     for (int c = 0; c < NumChannels; c++) configure(c, 4, 1, 1'b1, 0);
+    reg_read('h010, posts_before);
+    forwarded.delete();
+    updates.delete();
+    expected_updates.delete();
     for (int c = 0; c < NumChannels; c++) begin
       dump_t d;
       d = random_dump(c, 0);
       d.flags = '0;
       d.gen = chan_state[c].gen + 8'd100;
+      d.samples = DUMP_LEN_W'(1000);
       lane_queue[c / SLOTS].push_back(d);
     end
     wait_lanes_empty();
+    foreach (forwarded[n]) model_post(forwarded[n]);
     idle(20);
     reg_read('h014, value);
-    check(value == NumChannels - 18, $sformatf("INTCTL_DEFERRED %0d after %0d posts into a held FIFO",
-                                               value, NumChannels));
+    check(value == 0, $sformatf("INTCTL_DEFERRED %0d after %0d posts into a held port", value,
+                                NumChannels));
+    reg_read('h010, value);
+    check(value - posts_before == NumChannels, $sformatf("%0d posts counted, %0d made",
+                                                         value - posts_before, NumChannels));
     upd_ready_percent = 100;
-    idle(40);
-    check(updates.size() == 18, $sformatf("%0d records from the held FIFO", updates.size()));
+    wait_updates_drained();
+    check(updates.size() == NumChannels, $sformatf("%0d records from the held port",
+                                                   updates.size()));
+    foreach (updates[n]) begin
+      if (n < expected_updates.size()) begin
+        check(updates[n] === expected_updates[n], $sformatf(
+              "held port: record %0d for channel %0d, model channel %0d", n, updates[n].chan,
+              expected_updates[n].chan));
+      end
+    end
     updates.delete();
+    expected_updates.delete();
+
+    // two posts of every channel while the port is held: one-period records, then the
+    // four-period ones from the next dumps, whose period count is one before the phase
+    upd_ready_percent = 0;
+    forwarded.delete();
+    for (int round_number = 0; round_number < 2; round_number++) begin
+      for (int c = 0; c < NumChannels; c++) begin
+        dump_t d;
+        d = random_dump(c, 0);
+        d.flags = '0;
+        d.gen = chan_state[c].gen + 8'd110;
+        d.samples = DUMP_LEN_W'(2000);
+        d.index = index_t'(longint'(c) * 100_000 + round_number * 2000);
+        d.period_count = 32'd399 + round_number;
+        lane_queue[c / SLOTS].push_back(d);
+      end
+      wait_lanes_empty();
+    end
+    foreach (forwarded[n]) model_post(forwarded[n]);
+    idle(20);
+    // the first record has left the queue for the output register, so only its channel's
+    // second post is queued anew; every other channel's second post replaces its first
+    foreach (seen[c]) seen[c] = 1'b0;
+    first_chan = expected_updates[0].chan;
+    want.push_back(expected_updates[0]);
+    for (int n = 0; n < NumChannels; n++) posted_first.push_back(expected_updates[n]);
+    foreach (posted_first[n]) begin
+      int c;
+      c = posted_first[n].chan;
+      if (c != first_chan) begin
+        for (int m = NumChannels; m < expected_updates.size(); m++) begin
+          if (expected_updates[m].chan == c) want.push_back(expected_updates[m]);
+        end
+      end
+    end
+    for (int m = NumChannels; m < expected_updates.size(); m++) begin
+      if (expected_updates[m].chan == first_chan) want.push_back(expected_updates[m]);
+    end
+    check(expected_updates.size() == 2 * NumChannels && want.size() == NumChannels + 1, $sformatf(
+          "replacement case: model made %0d posts, %0d to deliver", expected_updates.size(),
+          want.size()));
+    reg_read('h014, value);
+    check(value == NumChannels - 1, $sformatf("INTCTL_DEFERRED %0d replacements, expected %0d",
+                                              value, NumChannels - 1));
+    upd_ready_percent = 100;
+    wait_updates_drained();
+    check(updates.size() == want.size(), $sformatf("%0d records after replacement, expected %0d",
+                                                   updates.size(), want.size()));
+    foreach (updates[n]) begin
+      if (n < want.size()) begin
+        check(updates[n] === want[n], $sformatf(
+              "replacement case: record %0d for channel %0d periods %0d, expected channel %0d periods %0d",
+              n, updates[n].chan, updates[n].int_periods, want[n].chan, want[n].int_periods));
+      end
+    end
+    $display("update queue: %0d posts held and delivered, %0d replaced by newer posts",
+             NumChannels, NumChannels - 1);
+    updates.delete();
+    expected_updates.delete();
   endtask
 
   // the lanes of a 40-round code: every channel dumps at its slot of the epoch round, and
@@ -828,6 +936,88 @@ module tb_dump_mgr;
              sent.size(), rounds, closest_spacing);
   endtask
 
+  // Two runs from reset that differ only in channel 0's INTCFG.ENABLE, with the update port
+  // taking one record in three. Every other channel must see the same records and dumps.
+  task automatic isolation_run(bit channel0_enabled, int unsigned steps);
+    rst_n = 1'b0;
+    foreach (lane_queue[l]) lane_queue[l].delete();
+    idle(5);
+    rst_n = 1'b1;
+    idle(3);
+    forwarded.delete();
+    updates.delete();
+    expected_updates.delete();
+    for (int c = 0; c < NumChannels; c++) begin
+      chan_state[c] = '{default: 0};
+      chan_state[c].period = 600 + 7 * c;
+      chan_state[c].base = longint'(c) << 20;
+      chan_state[c].lane_periods = 1;
+      chan_state[c].gen = 8'(c);
+      chan_state[c].reseed_gen = chan_state[c].gen;
+      chan_state[c].first_due = 1'b1;
+      posted[c] = '{default: 0};
+      chan_dumps[c].delete();
+      chan_updates[c].delete();
+      last_forward[c] = -1000;
+    end
+    for (int c = 0; c < NumChannels; c++) begin
+      configure(c, 2, 0, c == 0 ? channel0_enabled : 1'b1, 0);
+    end
+    upd_ready_every = 3;
+    log_channels = 1'b1;
+    for (int step = 0; step < steps; step++) lane_step(step, 0);
+    log_channels = 1'b0;
+    upd_ready_every = 0;
+  endtask
+
+  task automatic isolation_test();
+    dump_t   dumps_a[NumChannels][$];
+    update_t updates_a[NumChannels][$];
+    int unsigned differing;
+    int unsigned compared;
+    differing = 0;
+    compared = 0;
+    isolation_run(1'b1, 6);
+    foreach (chan_dumps[c]) begin
+      dumps_a[c] = chan_dumps[c];
+      updates_a[c] = chan_updates[c];
+    end
+    isolation_run(1'b0, 6);
+    for (int c = 1; c < NumChannels; c++) begin
+      bit same;
+      same = dumps_a[c].size() == chan_dumps[c].size() &&
+          updates_a[c].size() == chan_updates[c].size();
+      for (int n = 0; n < dumps_a[c].size(); n++) begin
+        if (n < chan_dumps[c].size()) begin
+          dump_t x;
+          dump_t y;
+          x = dumps_a[c][n];
+          y = chan_dumps[c][n];
+          compared++;
+          if (x.index != y.index || x.samples != y.samples || x.period_count != y.period_count ||
+              x.flags != y.flags || x.gen != y.gen) begin
+            same = 1'b0;
+          end
+        end
+      end
+      for (int n = 0; n < updates_a[c].size(); n++) begin
+        if (n < chan_updates[c].size()) begin
+          compared++;
+          if (updates_a[c][n] !== chan_updates[c][n]) same = 1'b0;
+        end
+      end
+      if (!same) differing++;
+      check(same, $sformatf("channel %0d: %0d dumps and %0d records with channel 0 enabled, %0d and %0d without, or different contents",
+                            c, dumps_a[c].size(), updates_a[c].size(), chan_dumps[c].size(),
+                            chan_updates[c].size()));
+    end
+    check(updates_a[0].size() != 0 && chan_updates[0].size() == 0, $sformatf(
+          "channel 0 has %0d records enabled and %0d disabled", updates_a[0].size(),
+          chan_updates[0].size()));
+    $display("isolation: %0d dumps and records of channels 1 to %0d compared between the runs, %0d channels differ",
+             compared, NumChannels - 1, differing);
+  endtask
+
   // core reset in the middle of a burst, then a register read in the first cycle after it
   task automatic reset_test();
     logic [31:0] value;
@@ -911,7 +1101,7 @@ module tb_dump_mgr;
     intctl_test();
     residue_test(40);
     lead_test();
-    deferred_test();
+    queue_test();
     reset_test();
 
     // no two dumps of one channel closer than the hazard window
@@ -919,6 +1109,8 @@ module tb_dump_mgr;
     hazard_test(35);
     short_code_test(400);
 
+    // one channel's configuration leaves every other channel's records and dumps unchanged
+    isolation_test();
     $display("channel spacing: %0d forwarded dumps checked, closest %0d cycles", spacing_checks,
              closest_spacing);
 

@@ -114,6 +114,7 @@ module tb_lock_cn0;
   int unsigned model_skipped = 0;
   int unsigned model_updates = 0;
   int unsigned model_changes = 0;
+  int unsigned model_replaced = 0;
   int unsigned hit_full_scale = 0;
   int unsigned hit_no_signal = 0;
   int unsigned hit_restart_record = 0;
@@ -251,6 +252,10 @@ module tb_lock_cn0;
   int unsigned cn0_log[NumChannels][$];
   bit [3:0] lock_now[NumChannels];
   int unsigned ready_percent = 100;
+  int unsigned ready_every = 0;
+  // in the congestion case the records are collected and checked per channel afterwards
+  bit          relaxed = 1'b0;
+  update_t     relaxed_seen[$];
 
   always @(posedge clk) begin
     cycle++;
@@ -258,7 +263,10 @@ module tb_lock_cn0;
     if (rst_n) begin
       if (dump_ready !== 1'b1) fail("dump_ready_o is not 1");
       if (irq_lock_change) irq_seen++;
-      if (upd_valid && upd_ready) begin
+      if (upd_valid && upd_ready && relaxed) begin
+        relaxed_seen.push_back(upd);
+        lock_now[upd.chan] = upd.lock;
+      end else if (upd_valid && upd_ready) begin
         record_m want;
         update_t golden;
         if (expected.size() == 0) begin
@@ -284,6 +292,7 @@ module tb_lock_cn0;
       end
     end
     upd_ready <= ($urandom_range(99) < ready_percent);
+    if (ready_every != 0) upd_ready <= cycle % ready_every == 0;
   end
 
   // register access
@@ -328,7 +337,23 @@ module tb_lock_cn0;
 
   // stimulus
   // testbench processes change inputs on falling edges, the design samples them on rising ones
+  bit hold_for_waiting = 1'b1;
+
+  function automatic bit record_expected(int c);
+    foreach (expected[n]) if (expected[n].chan == c) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // A channel's next dump waits until its last record has left, so that no record is replaced
+  // in the queue and every record can be compared in order. The replacement has its own case.
   task automatic drive(dump_t d);
+    if (hold_for_waiting) begin
+      while (record_expected(d.chan)) begin
+        dump_valid = 1'b0;
+        dump = 'x;
+        @(negedge clk);
+      end
+    end
     model_dump(d);
     dump = d;
     dump_valid = 1'b1;
@@ -505,7 +530,8 @@ module tb_lock_cn0;
     reg_read('h014, value);
     check(value == model_skipped, $sformatf("LOCK_SKIPPED %0d, model %0d", value, model_skipped));
     reg_read('h018, value);
-    check(value == 0, $sformatf("LOCK_LOST %0d", value));
+    check(value == model_replaced, $sformatf("LOCK_LOST %0d, model %0d replaced", value,
+                                             model_replaced));
     check(irq_seen == model_changes, $sformatf("%0d lock change pulses, model %0d", irq_seen,
                                                model_changes));
   endtask
@@ -585,6 +611,7 @@ module tb_lock_cn0;
     model_updates = 0;
     model_skipped = 0;
     model_changes = 0;
+    model_replaced = 0;
     irq_seen = 0;
     reg_window_log2 = 5;
     reg_lock_count = 3;
@@ -645,6 +672,119 @@ module tb_lock_cn0;
       check(spread <= spread_limit, $sformatf("spread %0.2f dB at %0.1f dB-Hz over the limit",
                                               spread, cn0_db));
     end
+  endtask
+
+  function automatic update_t update_of(record_m r);
+    update_t u;
+    u = '0;
+    u.chan = r.chan;
+    u.gen = r.gen;
+    u.apply_index = r.apply_index;
+    u.cn0_vld = 1'b1;
+    u.cn0 = r.cn0;
+    u.lock_vld = 1'b1;
+    u.lock = r.lock;
+    return u;
+  endfunction
+
+  // one-dump windows on a held port: the first record is in the output register, every other
+  // channel's second record replaces its first, and the first channel's second queues anew
+  task automatic replacement_test();
+    record_m made[$];
+    record_m want[$];
+    set_window(0, 3);
+    restart_all();
+    drain();
+    ready_percent = 0;
+    hold_for_waiting = 1'b0;
+    idle(4);
+    for (int b = 0; b < 2; b++) begin
+      for (int c = 0; c < NumChannels; c++) drive(make_dump(c, 40920, 45.0, 0.0, 1, '0));
+      idle(MinSpacing);
+    end
+    idle(30);
+    made = expected;
+    check(made.size() == 2 * NumChannels, $sformatf("replacement case: model made %0d records",
+                                                    made.size()));
+    want.push_back(made[0]);
+    for (int n = 1; n < NumChannels; n++) want.push_back(made[NumChannels+n]);
+    want.push_back(made[NumChannels]);
+    expected = want;
+    model_replaced += NumChannels - 1;
+    ready_percent = 100;
+    drain();
+    hold_for_waiting = 1'b1;
+    compare_status();
+    $display("replacement: %0d records made on a held port, %0d delivered", made.size(),
+             want.size());
+  endtask
+
+  // one-dump windows in back-to-back bursts while the port takes one record in three: the
+  // queue never holds more than one record per channel, nothing overflows, and every
+  // channel's records arrive in order and end with its newest
+  task automatic congestion_test(int unsigned bursts);
+    record_m made[NumChannels][$];
+    int unsigned seen_count;
+    int unsigned made_count;
+    int unsigned quiet;
+    int unsigned guard;
+    int order[NumChannels];
+    drain();
+    relaxed = 1'b1;
+    relaxed_seen.delete();
+    hold_for_waiting = 1'b0;
+    ready_every = 3;
+    for (int c = 0; c < NumChannels; c++) order[c] = c;
+    for (int b = 0; b < bursts; b++) begin
+      order.shuffle();
+      for (int n = 0; n < NumChannels; n++) begin
+        drive(make_dump(order[n], 40920, 45.0, 0.0, 1, '0));
+      end
+      idle(MinSpacing);
+    end
+    made_count = expected.size();
+    foreach (expected[n]) made[expected[n].chan].push_back(expected[n]);
+    expected.delete();
+    quiet = 0;
+    guard = 0;
+    while (quiet < 20 && guard < 100_000) begin
+      @(negedge clk);
+      quiet = upd_valid ? 0 : quiet + 1;
+      guard++;
+    end
+    check(quiet >= 20, "congestion: update queue never drained");
+    seen_count = relaxed_seen.size();
+    for (int c = 0; c < NumChannels; c++) begin
+      int unsigned position;
+      bit in_order;
+      update_t last_seen;
+      bit any;
+      position = 0;
+      in_order = 1'b1;
+      any = 1'b0;
+      foreach (relaxed_seen[n]) begin
+        if (relaxed_seen[n].chan == c) begin
+          any = 1'b1;
+          last_seen = relaxed_seen[n];
+          while (position < made[c].size() && update_of(made[c][position]) !== relaxed_seen[n]) begin
+            position++;
+          end
+          if (position == made[c].size()) in_order = 1'b0;
+          else position++;
+        end
+      end
+      check(in_order, $sformatf("congestion: channel %0d received a record out of order or not made",
+                                c));
+      check(any && made[c].size() != 0 && last_seen === update_of(made[c][made[c].size()-1]),
+            $sformatf("congestion: channel %0d did not end with its newest record", c));
+    end
+    model_replaced += made_count - seen_count;
+    ready_every = 0;
+    relaxed = 1'b0;
+    hold_for_waiting = 1'b1;
+    compare_status();
+    $display("congestion: %0d records made in %0d bursts at one record in three, %0d delivered, %0d replaced",
+             made_count, bursts, seen_count, made_count - seen_count);
   endtask
 
   initial begin
@@ -729,6 +869,10 @@ module tb_lock_cn0;
     set_window(7, 3);
     accuracy(30.0, 2);
     compare_status();
+
+    // the update queue: replacement on a held port, and a congested port
+    replacement_test();
+    congestion_test(6);
 
     if (known_issues != 0) $display("%0d known issues", known_issues);
     $display("%0d passed, %0d failed", checks - errors - known_issues, errors);
