@@ -325,5 +325,10 @@ Known issues
 
 * C/N0 spread of 2.18 dB at 30 dB-Hz with 32-dump windows, over the
   testbench's limit of 1.5 dB. Longer windows reduce it.
+* The unit does not yet meet the core clock in synthesis at the slow corner.
+  Splitting the products, the threshold products and the scale by ``G`` over
+  more stages moved the failing paths between stages without removing them,
+  because synthesis relaxes every stage until its own layout estimate is just
+  met.
 * The estimate needs the carrier phase to be tracked. A channel held by its
   frequency loop alone reads a low C/N0 and loses its code lock flag.
