@@ -1392,13 +1392,17 @@ package csh_model_pkg;
         end
         m.dump_samples++;
         if (!s.valid || !s.known) m.dump_invalid = 1'b1;
-        if (m.slew_rem != 0) m.dump_slew = 1'b1;
       end
       if (s.blanked) m.blanked++;
       if (!s.valid) m.flags_seen.band_fault = 1'b1;
-      if (m.slew_rem != 0) m.flags_seen.slew_active = 1'b1;
 
       apply_updates(m, r);
+
+      // a slew applied at this pass already moves this sample's code advance
+      if (m.slew_rem != 0) begin
+        m.flags_seen.slew_active = 1'b1;
+        if (m.state == ChTracking) m.dump_slew = 1'b1;
+      end
 
       // carrier and code advance
       m.carr_phase = m.carr_phase + longint'($signed(m.carr_freq));

@@ -46,6 +46,7 @@ module tb_random_mix;
     constraint c_kind { kind dist {EvRecode := 3, EvSpacing := 2, EvCodeSlew := 2, EvCarrSlew := 2,
                                    EvDisable := 1, EvDisableNow := 1, EvLoopSet := 2, EvIntcfg := 1}; }
     constraint c_at { at_tenth_ms inside {[25:65]}; }
+    constraint c_slot { slot inside {[0:63]}; }
     constraint c_amount { amount inside {[-8000000:8000000]}; }
   endclass
 
