@@ -33,90 +33,143 @@ The parameter ``BandIndex`` only appears in STATUS.
 Write side
 ----------
 
-Every band clock edge advances a 5-bit sequence tag, whether ``band_valid_i``
+Every band clock edge advances a 16-bit sequence tag, whether ``band_valid_i``
 is high or not. A valid sample is written into a 16-entry ``csh_async_fifo``
 together with the tag of its edge. When the FIFO is full the sample is dropped,
 and the next entry that is stored carries the FIFO's gap flag and a count of
 the dropped samples that saturates at 15.
 
-A missing sample (``band_valid_i`` low for an edge) therefore shows as a tag
-that skips one value, and a drop of any length shows as a gap flag. The tag
-alone would miss a drop of 32 samples, which is why the gap flag decides
-overflows. A run of 16 or more missing samples empties the FIFO and is seen as
-an underflow before the tag could wrap.
+The tag numbers the band's samples, so the read side can tell where every entry
+belongs. A missing sample (``band_valid_i`` low for an edge) shows as a tag
+that skips one value, and a run of dropped samples as a tag that skips the
+length of the run. The gap flag only tells a drop from a missing sample. A
+16-bit tag places an entry without ambiguity while the band is less than
+32,768 samples ahead of or behind its rounds.
 
 Read side
 ---------
 
-The read side is in one of two states.
+The read side holds an expected tag, the tag of the sample that belongs to the
+next round, and advances it by one at every round start. At a round start in
+the state Run it compares the tag of the head entry with the expected tag.
 
-=====  =======================================================================
-State  Behaviour
-=====  =======================================================================
-Wait   Delivers invalid samples. In a cycle that is not a round start it pops
-       and discards one entry while the FIFO holds more than 8. At a round start
-       with at least 8 entries it pops the head, delivers it as a valid sample
-       and goes to Run. The popped entry sets the expected tag.
-Run    At every round start it pops one entry. The entry is delivered when it
-       has no gap flag and its tag is the expected tag, and the expected tag
-       then advances by one. Otherwise the round has a fault.
-=====  =======================================================================
+=================  ===================================================================
+Head entry         Action at the round start
+=================  ===================================================================
+Equal tag          Popped and delivered as a valid sample
+Tag ahead          Left in the FIFO. The round gets a substitute sample, because the
+                   sample it expects was missing or dropped
+Tag behind         Popped and discarded. The round gets a substitute sample, because
+                   its own sample came too late
+FIFO empty         The round gets a substitute sample (underflow)
+=================  ===================================================================
 
-A core reset and a band reset both leave the read side in Wait. Nothing is
-popped in Run outside a round start, so a running band takes exactly one entry
-per round and never stalls the round.
+In the other cycles of a round in Run a head entry whose tag is behind is
+popped and discarded, one per cycle, so a late sample never holds up the next
+round. Nothing else is popped outside a round start. A substitute sample is
+invalid and zero.
+
+The ``k``-th band clock edge after the edge of the first sample of a start is
+therefore carried by round ``START_INDEX + k``. A missing or dropped sample,
+and a sample that reached the FIFO after its round, rides its own round as a
+substitute, and every later sample keeps its round. This holds as long as the
+FIFO can hold the band's lead or lag, and only a recentring (below) moves the
+band against the time base.
+
+In the state Wait the band delivers substitutes. At a round start with at least
+8 entries the read side pops the head, delivers it, takes its tag as the
+expected tag and goes to Run. In the other cycles of a round it pops and
+discards the head while the FIFO holds more than 8. A core reset and a band
+reset both leave the read side in Wait.
 
 The entry popped at the start of round ``r`` is presented on ``sample_o`` for
 the whole of round ``r + 1``. ``sample_o`` is registered and changes only into
 the cycle in which ``round_i.start`` is high. The latency from the pop to the
 correlators is one round for every band.
 
-The 48-bit ``START_INDEX`` register takes the index of the round that presents
-the first valid sample after a Wait. The ``k``-th sample stored after that
-sample is presented in round ``START_INDEX + k`` until the next fault.
+Recentring
+----------
 
-Faults and recentring
----------------------
+The FIFO normally sits at about 8 entries at a round start. A band that runs
+ahead of the core by more than the FIFO can absorb keeps the FIFO near the top,
+and a band that runs behind keeps it at the bottom. The read side counts the
+consecutive round starts in Run at which either condition holds.
 
-A fault is decided at a round start and counted once, in FAULT_COUNT and in
-the field of its cause. The round's sample is invalid, ``fault_o`` pulses in
-the first cycle of the round that presents that invalid sample, and the read
-side goes to Wait. Only one cause is counted per event, in this order.
+=========  ==================================================================
+Condition  At the round start
+=========  ==================================================================
+Top        The FIFO holds 12 or more entries, as seen by the read side
+Bottom     The FIFO is empty, or its head entry is behind the expected tag
+=========  ==================================================================
 
-==========  ============================================================  =====================
-Cause       Condition at the round start                                  Entry
-==========  ============================================================  =====================
-reset       The FIFO went into reset since the previous round start       none
-underflow   Run, and the FIFO is empty                                    none
-overflow    Run, and the head entry carries the gap flag                  popped and discarded
-missing     Run, and the head entry's tag is not the expected tag         popped and discarded
-==========  ============================================================  =====================
+The top lies below 16 because the write side sees the read side's pops a few
+band clocks late and starts to drop samples from about 14 entries on.
 
-Recentring is the Wait state. After an overflow the FIFO holds close to 16
-entries, and Wait discards down to 8 within the same round, so the band
-resumes at the next round start with one invalid sample. After a missing
-sample or an underflow the FIFO holds fewer than 8 entries, and Wait delivers
-invalid samples until the FIFO has filled to 8 at a round start. Samples are
-never held back or repeated to re-align the band, so every fault moves the
-band against the time base and the affected epoch must be treated as invalid.
+When a condition has held at more than ``RECENTRE.LIMIT`` consecutive round
+starts (64 with the reset value of 63), the band is recentred. That round gets
+a substitute, the read side goes to Wait, discards every entry it holds, and
+then waits as after a reset until the FIFO holds 8 entries at a round start.
+Emptying the FIFO first also removes the gap left by samples dropped while the
+band waited at the top. The expected tag keeps advancing during the wait.
 
-The band interface testbench measured these runs of invalid samples at the
-nominal clock ratio (``make test-band_if``).
+The sample that ends the wait carries tag ``h`` where the old alignment
+expected tag ``e``. The shift ``h - e`` (16-bit two's complement, positive when
+the band had run ahead) is added to SLIP, which saturates at -32,768 and
++32,767, and is subtracted from ``START_INDEX``, which does not saturate. The
+rule for ``START_INDEX + k`` then holds again with ``k`` still counted from the
+first sample of the start. A recentring is counted as a fault of its own.
 
-=================================================  ==========================
-Event                                              Invalid rounds
-=================================================  ==========================
-One missing sample                                 2
-Drop of 1, 15, 16, 17 or 32 samples                1
-Band clock stopped for 12 rounds                   12, counted from the
-                                                   underflow
-Band reset of 5 band clocks                        16
-Core reset                                         13 from the release
-=================================================  ==========================
+Faults
+------
 
-In each case one fault was counted, and no valid sample moved against its
-round without a fault. With the band clock 100 ppm fast or slow for 25,000
-rounds no fault was seen.
+A fault is counted once per event, in FAULT_COUNT and in the field of its
+cause, and ``fault_o`` pulses in the first cycle of the round that presents the
+first substitute of the event. A run of substitutes in Run is one event,
+whatever happens during it, and its cause is decided by its first round. A
+recentring and a band reset are always events of their own, also in the middle
+of a run. The substitutes of Wait belong to the event that led to Wait.
+
+==========  ====================================================================
+Cause       First round of the event
+==========  ====================================================================
+reset       The FIFO went into reset since the previous round start
+recentre    A top or bottom condition passed the limit
+underflow   Run, and the FIFO is empty or its head entry is behind
+overflow    Run, and the head entry is ahead and carries the gap flag
+missing     Run, and the head entry is ahead without the gap flag
+==========  ====================================================================
+
+The causes are tested in this order, so an event has one cause. A band that
+misses samples for a long time empties the FIFO, which is an underflow and, once
+the limit passes, a recentring with a shift of 0 when the band comes back on
+time.
+
+The band interface testbench measured these cases at the nominal clock ratio
+(``make test-band_if``). In each case the testbench ties every valid sample to
+its band clock edge and checks that the band moved only where a recentring was
+counted, by exactly SLIP.
+
+===================================================  ================  ===================  =========
+Event                                                Invalid rounds    Faults               Shift
+===================================================  ================  ===================  =========
+One missing sample                                   1                 missing              0
+Drop of 1, 15, 16, 17 or 32 samples                  1 per drop        overflow             0
+Band clock stopped for 14 rounds, then run at        7                 underflow            0
+twice the rate until it has caught up
+Band clock stopped for 12 rounds                     71                underflow, recentre  -10
+Band clock 5000 ppm fast for 3,200 rounds            9 per recentring  4 recentres          +4 each
+Band clock 5000 ppm slow, ``LIMIT`` 20               28                underflow, recentre  -8
+Reads held for 20,000 band clocks                    57                overflow, recentre   +19,998
+Band clock stopped for 20,000 rounds                 20,000            underflow, recentre  -20,000
+Band reset of 5 band clocks                          16                reset                none
+Core reset                                           12 from the       none                 none
+                                                     release
+===================================================  ================  ===================  =========
+
+The shift of -10 for a band clock stopped for 12 rounds is 12 less the 2
+samples the band had been ahead of the centre. The two long holds of the reads
+took SLIP to +32,767, and the long stop then brought it to +12,767. With the
+band clock 100 ppm fast or slow for 25,000 rounds no fault was seen.
 
 Resets
 ------
@@ -182,4 +235,5 @@ Slot   Step
 13     ``sample_o`` and ``fault_o`` loaded for the next round
 =====  ===========================================================
 
-Discards in Wait can happen in any slot but 0.
+Late entries in Run and surplus entries in Wait are discarded in any slot but
+0. The FIFO is emptied for a recentring in any slot.

@@ -22,11 +22,16 @@ module csh_band_if
 
   localparam int unsigned Depth = 16;
   localparam int unsigned PtrW = $clog2(Depth) + 1;
-  localparam int unsigned TagW = 5;
+  localparam int unsigned TagW = 16;
   localparam int unsigned DropW = 4;
   localparam int unsigned AgcW = 6;
   localparam int unsigned EntryW = TagW + 16;
   localparam logic [PtrW-1:0] HalfLevel = PtrW'(Depth / 2);
+  // the write side sees pops a few band clocks late and drops from about 14 entries on
+  localparam logic [PtrW-1:0] TopLevel = PtrW'(Depth - 4);
+  localparam int unsigned LimitW = 8;
+  localparam logic [LimitW-1:0] LimitReset = 8'd63;
+  localparam int unsigned SlipW = 16;
   localparam logic [AgcW-1:0] AgcReset = 6'h20;
   localparam slot_t LastSlot = slot_t'(SLOTS - 1);
   localparam int unsigned MagSumW = 25;
@@ -48,6 +53,8 @@ module csh_band_if
   localparam logic [7:0] OffStatFull = 8'h28;
   localparam logic [7:0] OffStartLo = 8'h2C;
   localparam logic [7:0] OffStartHi = 8'h30;
+  localparam logic [7:0] OffSlip = 8'h34;
+  localparam logic [7:0] OffRecentre = 8'h38;
 
   localparam logic [23:0] RequantReset = 24'h30_20_10;
   localparam logic [WindowW-1:0] WindowReset = WindowW'(4092 - 1);
@@ -59,6 +66,7 @@ module csh_band_if
 
   typedef struct packed {
     logic reset;
+    logic recentre;
     logic missing;
     logic overflow;
     logic underflow;
@@ -94,6 +102,15 @@ module csh_band_if
 
   function automatic logic full_scale(logic [7:0] x);
     return x == 8'h80 || x == 8'h7F;
+  endfunction
+
+  function automatic logic [SlipW-1:0] add_saturated(logic [SlipW-1:0] sum, logic [SlipW-1:0] step);
+    logic [SlipW:0] wide;
+    wide = {sum[SlipW-1], sum} + {step[SlipW-1], step};
+    if (wide[SlipW] != wide[SlipW-1]) begin
+      return wide[SlipW] ? {1'b1, {(SlipW - 1) {1'b0}}} : {1'b0, {(SlipW - 1) {1'b1}}};
+    end
+    return wide[SlipW-1:0];
   endfunction
 
   // band domain: tag counts every band clock edge
@@ -175,39 +192,62 @@ module csh_band_if
   logic               wr_agc;
   logic               wr_requant;
   logic               wr_window;
+  logic               wr_limit;
   logic               rd_stat_seq;
   logic [   AgcW-1:0] agc_q;
   logic               agc_pending_q;
   logic               agc_src_ready;
   logic [       23:0] requant_q;
   logic [WindowW-1:0] window_m1_q;
+  logic [ LimitW-1:0] limit_q;
 
   assign wr_agc      = req_write && req_off == OffAgc;
   assign wr_requant  = req_write && req_off == OffRequant;
   assign wr_window   = req_write && req_off == OffStatWindow;
+  assign wr_limit    = req_write && req_off == OffRecentre;
   assign rd_stat_seq = req_read && req_off == OffStatSeq;
 
-  // read side: one pop per round, recentring after a fault
-  read_state_e             state_q;
-  logic                    round_start;
-  logic                    last_slot;
-  logic                    live_q;
-  logic                    in_reset_q;
-  logic                    reset_event;
-  logic                    reset_pending_q;
-  logic         [TagW-1:0] expect_tag_q;
-  logic                    discard;
-  logic                    take;
-  fault_cause_t            cause;
-  logic                    deliver;
+  // read side: each round takes the entry whose tag it expects
+  read_state_e               state_q;
+  logic                      recentre_q;
+  logic                      flush_q;
+  logic                      in_fault_q;
+  logic                      round_start;
+  logic                      last_slot;
+  logic                      live_q;
+  logic                      in_reset_q;
+  logic                      reset_event;
+  logic                      reset_pending_q;
+  logic         [  TagW-1:0] expect_tag_q;
+  logic         [  TagW-1:0] tag_diff;
+  logic                      head_late;
+  logic                      head_match;
+  logic                      at_top;
+  logic                      at_bottom;
+  logic         [LimitW-1:0] top_count_q;
+  logic         [LimitW-1:0] bottom_count_q;
+  logic                      recentre_due;
+  logic                      discard;
+  logic                      take;
+  fault_cause_t              cause;
+  logic                      deliver;
 
   // the index and epoch flag are not needed here
-  logic                    unused_round;
+  logic                      unused_round;
   assign unused_round = ^{round_i.index, round_i.meas_epoch};
 
   assign round_start = round_i.start;
   assign last_slot = round_i.slot == LastSlot;
   assign reset_event = live_q & rd_in_reset & ~in_reset_q;
+
+  // the head is late when its tag lies behind the expected one (modular compare)
+  assign tag_diff = rd_entry.tag - expect_tag_q;
+  assign head_late = !rd_empty && tag_diff[TagW-1];
+  assign head_match = !rd_empty && tag_diff == '0;
+  assign at_top = rd_level >= TopLevel;
+  assign at_bottom = rd_empty || head_late;
+  assign recentre_due = (at_top && top_count_q >= limit_q) ||
+                        (at_bottom && bottom_count_q >= limit_q);
 
   always_comb begin
     cause   = '0;
@@ -218,24 +258,33 @@ module csh_band_if
       if (reset_pending_q || reset_event) begin
         cause.reset = 1'b1;
       end else if (state_q == StRun) begin
-        if (rd_empty) begin
-          cause.underflow = 1'b1;
+        if (recentre_due) begin
+          cause.recentre = 1'b1;
+        end else if (head_match) begin
+          take    = 1'b1;
+          deliver = 1'b1;
         end else begin
-          take = 1'b1;
-          if (rd_gap) begin
-            cause.overflow = 1'b1;
-          end else if (rd_entry.tag != expect_tag_q) begin
-            cause.missing = 1'b1;
-          end else begin
-            deliver = 1'b1;
+          discard = head_late;
+          if (!in_fault_q) begin
+            if (at_bottom) begin
+              cause.underflow = 1'b1;
+            end else if (rd_gap) begin
+              cause.overflow = 1'b1;
+            end else begin
+              cause.missing = 1'b1;
+            end
           end
         end
+      end else if (flush_q) begin
+        discard = !rd_empty;
       end else if (!rd_empty && rd_level >= HalfLevel) begin
         take    = 1'b1;
         deliver = 1'b1;
       end
-    end else if (state_q == StWait && !rd_empty && rd_level > HalfLevel) begin
-      discard = 1'b1;
+    end else if (state_q == StWait) begin
+      discard = !rd_empty && (flush_q || rd_level > HalfLevel);
+    end else begin
+      discard = head_late;
     end
   end
 
@@ -244,10 +293,15 @@ module csh_band_if
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q         <= StWait;
+      recentre_q      <= 1'b0;
+      flush_q         <= 1'b0;
+      in_fault_q      <= 1'b1;
       live_q          <= 1'b0;
       in_reset_q      <= 1'b1;
       reset_pending_q <= 1'b0;
       expect_tag_q    <= '0;
+      top_count_q     <= '0;
+      bottom_count_q  <= '0;
     end else begin
       in_reset_q <= rd_in_reset;
       if (!rd_in_reset) begin
@@ -260,31 +314,68 @@ module csh_band_if
         reset_pending_q <= 1'b1;
       end
 
-      if (round_start) begin
-        state_q <= deliver ? StRun : StWait;
+      // a recentring empties the fifo once, so that the samples dropped while the band waited
+      // at the top are not left behind as a gap
+      if (round_start && cause.recentre) begin
+        flush_q <= 1'b1;
+      end else if (rd_empty || (round_start && cause.reset)) begin
+        flush_q <= 1'b0;
       end
-      if (take) begin
-        expect_tag_q <= rd_entry.tag + TagW'(1);
+
+      if (round_start) begin
+        in_fault_q   <= !deliver;
+        expect_tag_q <= take ? rd_entry.tag + TagW'(1) : expect_tag_q + TagW'(1);
+        if (cause.reset || cause.recentre) begin
+          state_q    <= StWait;
+          recentre_q <= cause.recentre;
+        end else if (take) begin
+          state_q <= StRun;
+        end
+
+        if (state_q != StRun || cause.reset || cause.recentre) begin
+          top_count_q    <= '0;
+          bottom_count_q <= '0;
+        end else begin
+          top_count_q    <= at_top ? top_count_q + LimitW'(1) : '0;
+          bottom_count_q <= at_bottom ? bottom_count_q + LimitW'(1) : '0;
+        end
       end
     end
   end
 
-  // index of the round that carries the first sample after a start or recentring
-  logic seed_q;
-  index_t start_index_q;
-  logic [15:0] start_hi_latch_q;
+  // START_INDEX: set by the first sample after a start, moved by every recentring
+  logic               seed_q;
+  logic               shift_valid;
+  logic   [SlipW-1:0] shift;
+  index_t             start_index_q;
+  logic   [     15:0] start_hi_latch_q;
+  logic   [SlipW-1:0] slip_q;
+  logic   [      7:0] recentre_count_q;
+
+  assign shift_valid = round_start && take && state_q == StWait && recentre_q;
+  assign shift = SlipW'(tag_diff);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       seed_q           <= 1'b0;
       start_index_q    <= '0;
       start_hi_latch_q <= '0;
+      slip_q           <= '0;
+      recentre_count_q <= '0;
     end else begin
       if (round_start) begin
-        seed_q <= deliver && state_q == StWait;
+        seed_q <= take && state_q == StWait && !recentre_q;
         if (seed_q) begin
           start_index_q <= round_i.index;
+        end else if (shift_valid) begin
+          start_index_q <= start_index_q - index_t'($signed(shift));
         end
+      end
+      if (shift_valid) begin
+        slip_q <= add_saturated(slip_q, shift);
+      end
+      if (round_start && cause.recentre) begin
+        recentre_count_q <= recentre_count_q + 8'd1;
       end
       if (req_read && req_off == OffStartLo) begin
         start_hi_latch_q <= start_index_q[47:32];
@@ -499,6 +590,7 @@ module csh_band_if
       agc_q       <= AgcReset;
       requant_q   <= RequantReset;
       window_m1_q <= WindowReset;
+      limit_q     <= LimitReset;
     end else begin
       if (wr_agc && wstrb[0]) begin
         agc_q <= wdata[AgcW-1:0];
@@ -508,6 +600,9 @@ module csh_band_if
       end
       if (wr_window) begin
         window_m1_q <= WindowW'(merge_bytes({16'h0, window_m1_q}, wdata, wstrb));
+      end
+      if (wr_limit && wstrb[0]) begin
+        limit_q <= wdata[LimitW-1:0];
       end
     end
   end
@@ -579,6 +674,11 @@ module csh_band_if
       OffStatFull: rsp_rdata_d = 32'(full_read_q);
       OffStartLo: rsp_rdata_d = start_index_q[31:0];
       OffStartHi: rsp_rdata_d = {16'h0, start_hi_latch_q};
+      OffSlip: rsp_rdata_d = {recentre_count_q, 8'h0, slip_q};
+      OffRecentre: begin
+        rsp_rdata_d = {24'h0, limit_q};
+        read_only   = 1'b0;
+      end
       default: rsp_err_d = 1'b1;
     endcase
     if (reg_req_i.write && read_only) begin
@@ -610,14 +710,19 @@ module csh_band_if
 
   `CSH_ASSERT_STATIC(BandInRange, BandIndex < MAX_BANDS)
   `CSH_ASSERT_STATIC(TagOutlastsFifo, (1 << TagW) >= 2 * Depth)
-  `CSH_ASSERT(OnePopPerRoundInRun, state_q == StRun && !round_start |-> !rd_pop, clk_i, rst_ni)
+  `CSH_ASSERT(OnlyLatePopsBetweenStarts, state_q == StRun && !round_start && rd_pop |-> head_late,
+              clk_i, rst_ni)
+  `CSH_ASSERT(DeliverOnExpectedTag, deliver && state_q == StRun |-> head_match, clk_i, rst_ni)
+  `CSH_ASSERT(ExpectAdvancesEveryRound, round_start && !take |=> expect_tag_q == $past
+                                        (expect_tag_q) + TagW'(1), clk_i, rst_ni)
   `CSH_ASSERT(NoPopWhenEmpty, rd_pop |-> !rd_empty, clk_i, rst_ni)
   `CSH_ASSERT(SampleChangesAtStart, !round_i.start |-> $stable(sample_o), clk_i, rst_ni)
   `CSH_ASSERT(FaultAtStart, fault_o |-> round_i.start, clk_i, rst_ni)
   `CSH_ASSERT(FaultGivesInvalid, fault_o |-> !sample_o.valid, clk_i, rst_ni)
   `CSH_ASSERT(OneCausePerEvent, $onehot0(cause), clk_i, rst_ni)
   `CSH_ASSERT(CauseOnlyAtStart, cause != '0 |-> round_start, clk_i, rst_ni)
-  `CSH_ASSERT(DiscardOnlyAboveHalf, discard |-> rd_level > HalfLevel, clk_i, rst_ni)
+  `CSH_ASSERT(WaitDiscardsAboveHalf,
+              state_q == StWait && discard |-> flush_q || rd_level > HalfLevel, clk_i, rst_ni)
   `CSH_ASSERT(RspOnlyOnRequest, reg_rsp_o.ready |-> reg_req_i.valid, clk_i, rst_ni)
   `CSH_ASSERT(RspPulse, reg_rsp_o.ready |=> !reg_rsp_o.ready, clk_i, rst_ni)
   `CSH_ASSERT_KNOWN(SampleKnown, sample_o, clk_i, rst_ni)
@@ -627,5 +732,7 @@ module csh_band_if
   `CSH_COVER(SeenMissing, cause.missing, clk_i, rst_ni)
   `CSH_COVER(SeenUnderflow, cause.underflow, clk_i, rst_ni)
   `CSH_COVER(SeenDiscard, discard, clk_i, rst_ni)
+  `CSH_COVER(SeenRecentre, cause.recentre, clk_i, rst_ni)
+  `CSH_COVER(SeenLateHead, head_late && state_q == StRun, clk_i, rst_ni)
 
 endmodule

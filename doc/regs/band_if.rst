@@ -8,11 +8,12 @@ read-only register returns SLVERR and changes nothing.
 ==============  ======  =====  ==========  =========================================================
 Register        Offset  Bits   Reset       Meaning
 ==============  ======  =====  ==========  =========================================================
-STATUS          0x00    0      0           RUNNING, the band delivers valid samples, read only
+STATUS          0x00    0      0           RUNNING, the read side is in Run, read only
 \                       1      1           IN_RESET, the FIFO is held in reset by either side
 \                       12:8   0           LEVEL, FIFO entries seen by the read side
 \                       31:30  b           BAND, the band index
-FAULT_COUNT     0x04    31:0   0           Fault events, read only, wraps
+FAULT_COUNT     0x04    31:0   0           Fault events of every cause, recentrings included, read
+                                           only, wraps
 FAULT_CAUSE     0x08    7:0    0           Underflow faults, read only, wraps
 \                       15:8   0           Overflow faults
 \                       23:16  0           Missing-sample faults
@@ -32,6 +33,11 @@ STAT_FULL       0x28    16:0   0           Full-scale samples of the captured wi
 START_LO        0x2C    31:0   0           START_INDEX bits 31:0, read only. A read latches the
                                            high word
 START_HI        0x30    15:0   0           START_INDEX bits 47:32 as latched, read only
+SLIP            0x34    15:0   0           Sum of the recentring shifts in samples, two's
+                                           complement, saturating at -32768 and +32767, read only
+\                       31:24  0           RECENTRES, recentrings, wraps
+RECENTRE        0x38    7:0    63          LIMIT, a top or bottom condition at more than LIMIT
+                                           consecutive round starts recentres the band
 ==============  ======  =====  ==========  =========================================================
 
 STAT_MAG, STAT_POW and STAT_FULL return the values captured by the last read
@@ -42,3 +48,9 @@ A write to STAT_WINDOW restarts the window and clears the running sums. When it
 falls in the cycle in which a window completes, the write wins and that window
 is not captured. A write to AGC is sent to the band domain even when it repeats
 the current value.
+
+START_INDEX is set when the first sample after a start is presented and moves
+only by recentrings, by minus their shift. SLIP and RECENTRES count only
+recentrings. A band reset restarts the band and sets START_INDEX afresh, and
+leaves both unchanged. A RECENTRE write applies from the next round start, and
+a write of 0 recentres at the first round start that meets a condition.

@@ -3,7 +3,7 @@
 module tb_band_if;
   import csh_pkg::*;
 
-  localparam longint Watchdog = 3_000_000;
+  localparam longint Watchdog = 8_000_000;
   localparam real CorePeriod = 1.746;
   localparam real BandNominal = 14.0 * CorePeriod;
 
@@ -21,9 +21,15 @@ module tb_band_if;
   localparam logic [19:0] StatFull = Base + 20'h28;
   localparam logic [19:0] StartLo = Base + 20'h2C;
   localparam logic [19:0] StartHi = Base + 20'h30;
+  localparam logic [19:0] Slip = Base + 20'h34;
+  localparam logic [19:0] Recentre = Base + 20'h38;
+  localparam int unsigned LimitDefault = 63;
+  localparam int unsigned TopLevel = 12;
 
   // samples lost in the write-side reset synchronizer after a release
   localparam int unsigned ReleaseEdges = 3;
+  // band edges the write side needs to see the first pop after the reads were held
+  localparam int unsigned DropLag = 2;
 
   logic       clk;
   logic       rst_n;
@@ -71,7 +77,8 @@ module tb_band_if;
   endtask
 
   // core clock and the round counter a time base would drive; the drop tests may hold it
-  bit freeze_rounds;
+  bit     freeze_rounds;
+  longint round_count;
 
   initial clk = 1'b0;
   always #(CorePeriod / 2) clk = ~clk;
@@ -87,6 +94,7 @@ module tb_band_if;
       round.start <= round.slot == 13;
       if (round.slot == 13) begin
         round.index <= round.index + 1;
+        round_count++;
       end
     end
   end
@@ -165,7 +173,7 @@ module tb_band_if;
     band_q = s.q;
     band_valid = !drop_valid_once;
     drop_valid_once = 1'b0;
-    if (history.exists(n_next - 400)) history.delete(n_next - 400);
+    if (history.exists(n_next - 40000)) history.delete(n_next - 40000);
   end
 
   always @(posedge band_clk) begin
@@ -195,12 +203,13 @@ module tb_band_if;
     return int'(code);
   endfunction
 
-  // output checker: every valid sample after the first of a run must follow its predecessor
+  // output checker. Band edge n rides round n + offset from the first sample after a start on;
+  // only a recentring may change the offset, and the change must show in SLIP.
   longint      offset;
-  bit          aligned;
-  bit          fault_since_valid;
-  longint      last_valid_round;
-  longint      last_n;
+  bit          started;
+  bit          restart_pending;
+  bit          in_invalid_run;
+  longint      n_start;
   longint      last_align_round;
   int unsigned fault_pulses;
   int unsigned valid_rounds;
@@ -213,6 +222,17 @@ module tb_band_if;
   int unsigned skip_data_checks;
   longint      first_n_after_reset;
   bit          expect_first;
+  bit          shifts_allowed;
+  int unsigned shift_events;
+  longint      shift_total;
+  longint      last_shift;
+  int          slip_model;
+  int unsigned pulse_runs[$];
+
+  // the fifo level at each round start, for the recentring limit (read at the fifo's port)
+  int unsigned top_run;
+  int unsigned top_run_prev;
+  int unsigned top_runs_at_pulse[$];
 
   // window sums of the samples presented, for the power statistics
   bit          stat_on;
@@ -230,25 +250,52 @@ module tb_band_if;
     return $signed(x) * $signed(x);
   endfunction
 
+  function automatic int saturate16(longint value);
+    if (value > 32767) return 32767;
+    if (value < -32768) return -32768;
+    return int'(value);
+  endfunction
+
+  // the latest band edge whose timeline code matches the sample; the band path is far
+  // shorter than the 64-sample period of the timeline
+  function automatic longint learn_edge();
+    int residue;
+    longint n;
+    residue = code_to_timeline(sample.i) + 8 * code_to_timeline(sample.q);
+    n = n_next - 1;
+    while (n % 64 != residue) n--;
+    return n;
+  endfunction
+
+  function automatic bit sample_matches(longint n);
+    if (!history.exists(n)) return 1'b0;
+    return sample.i == ref_code(history[n].i) && sample.q == ref_code(history[n].q);
+  endfunction
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      aligned           = 1'b0;
-      fault_since_valid = 1'b1;
-      invalid_run       = 0;
+      started        = 1'b0;
+      in_invalid_run = 1'b0;
+      invalid_run    = 0;
+      top_run        = 0;
     end else if (round.start) begin
       longint r;
       r = longint'(round.index);
-      if (fault) fault_pulses++;
-      if (fault) fault_since_valid = 1'b1;
+      top_run_prev = top_run;
+      top_run = dut.u_fifo.rd_level_o >= TopLevel ? top_run + 1 : 0;
+      if (fault) begin
+        fault_pulses++;
+        pulse_runs.push_back(invalid_run + 1);
+        top_runs_at_pulse.push_back(top_run_prev);
+      end
       if (!sample.valid) begin
-        if (aligned && !fault) begin
+        if (started && !in_invalid_run && !fault) begin
           shift_errors++;
           $error("round %0d: invalid sample without a fault pulse", r);
         end
+        in_invalid_run = 1'b1;
         invalid_rounds++;
         invalid_run++;
-        fault_since_valid = fault_since_valid | aligned;
-        aligned = 1'b0;
         check(sample.i == 0 && sample.q == 0 && !sample.blanked, "invalid sample not zero");
       end else begin
         longint n;
@@ -259,15 +306,11 @@ module tb_band_if;
         end
         invalid_run = 0;
         check(!sample.blanked, "band interface set blanked");
-        if (!aligned) begin
-          // learn the sample number from the timeline code
-          int residue;
-          residue = code_to_timeline(sample.i) + 8 * code_to_timeline(sample.q);
-          n = n_next - 1;
-          while (n % 64 != residue) n--;
+        if (!started || (restart_pending && in_invalid_run)) begin
+          n = learn_edge();
           if (!history.exists(n) || !history[n].timeline) begin
             data_errors++;
-            $error("round %0d: realigned on a sample that is not a timeline sample", r);
+            $error("round %0d: started on a sample that is not a timeline sample", r);
           end
           if (expect_first) begin
             check(n == first_n_after_reset, $sformatf(
@@ -275,29 +318,41 @@ module tb_band_if;
                   first_n_after_reset));
             expect_first = 1'b0;
           end
-          offset  = r - n;
-          aligned = 1'b1;
+          offset = r - n;
+          n_start = n;
+          started = 1'b1;
+          restart_pending = 1'b0;
           last_align_round = r;
         end else begin
           n = r - offset;
-          if (!fault_since_valid && n - last_n != r - last_valid_round) begin
-            shift_errors++;
+          // after a run of substitutes the sample is located afresh, which finds a shift of any size
+          if (in_invalid_run && data_mode == DataTimeline && skip_data_checks == 0) begin
+            longint found;
+            found = learn_edge();
+            if (found != n) begin
+              last_shift = found - n;
+              shift_events++;
+              shift_total += last_shift;
+              slip_model = saturate16(longint'(slip_model) + last_shift);
+              $display("round %0d: band moved by %0d samples", r, last_shift);
+              if (!shifts_allowed) begin
+                shift_errors++;
+                $error("round %0d: band moved by %0d samples where no recentring was due", r,
+                       last_shift);
+              end
+              offset = r - found;
+              n = found;
+            end
           end
           if (!history.exists(n)) begin
             data_errors++;
             $error("round %0d: no band sample %0d", r, n);
-          end else if (skip_data_checks == 0) begin
-            logic [2:0] exp_i;
-            logic [2:0] exp_q;
-            exp_i = ref_code(history[n].i);
-            exp_q = ref_code(history[n].q);
-            if (sample.i != exp_i || sample.q != exp_q) begin
-              data_errors++;
-              if (data_errors < 10) begin
-                $error("round %0d sample %0d: code %0d/%0d, expected %0d/%0d from %0d/%0d", r,
-                       n, sample.i, sample.q, exp_i, exp_q, $signed(history[n].i),
-                       $signed(history[n].q));
-              end
+          end else if (skip_data_checks == 0 && !sample_matches(n)) begin
+            data_errors++;
+            if (data_errors < 10) begin
+              $error("round %0d sample %0d: code %0d/%0d, expected %0d/%0d from %0d/%0d", r, n,
+                     sample.i, sample.q, ref_code(history[n].i), ref_code(history[n].q),
+                     $signed(history[n].i), $signed(history[n].q));
             end
           end
         end
@@ -309,9 +364,7 @@ module tb_band_if;
           stat_full[w] += (history[n].i == 8'h80 || history[n].i == 8'h7F ||
                            history[n].q == 8'h80 || history[n].q == 8'h7F);
         end
-        fault_since_valid = 1'b0;
-        last_n = n;
-        last_valid_round = r;
+        in_invalid_run = 1'b0;
       end
       if (skip_data_checks > 0) skip_data_checks--;
     end
@@ -361,69 +414,135 @@ module tb_band_if;
   // fault counters as the host sees them, against the pulses the testbench counted
   int unsigned base_faults;
   logic [31:0] base_causes;
+  logic [31:0] base_slip;
+  int unsigned base_invalid;
+  int unsigned base_shifts;
+  longint      base_start;
+
+  function automatic int slip_of(logic [31:0] value);
+    return int'($signed(value[15:0]));
+  endfunction
+
+  task automatic read_start(output longint value);
+    logic [31:0] low;
+    logic [31:0] high;
+    read_reg(StartLo, low);
+    read_reg(StartHi, high);
+    value = longint'({high[15:0], low});
+  endtask
 
   task automatic snapshot_faults();
     read_reg(FaultCount, base_faults);
     read_reg(FaultCause, base_causes);
+    read_reg(Slip, base_slip);
+    read_start(base_start);
+    base_invalid = invalid_rounds;
+    base_shifts  = shift_events;
+    pulse_runs.delete();
+    top_runs_at_pulse.delete();
     check(base_faults == fault_pulses, $sformatf("FAULT_COUNT %0d, fault pulses %0d", base_faults,
                                                  fault_pulses));
   endtask
 
+  // cause fields: 0 underflow, 1 overflow, 2 missing, 3 band reset, 4 recentring (in SLIP)
   task automatic expect_faults(int unsigned min_total, int unsigned max_total,
                                int unsigned cause_field, int unsigned min_cause, string what);
     logic [31:0] total;
     logic [31:0] causes;
-    int unsigned grown[4];
+    logic [31:0] slip;
+    int unsigned grown[5];
     read_reg(FaultCount, total);
     read_reg(FaultCause, causes);
+    read_reg(Slip, slip);
     for (int k = 0; k < 4; k++) begin
       grown[k] = 8'(causes[8*k+:8] - base_causes[8*k+:8]);
     end
+    grown[4] = 8'(slip[31:24] - base_slip[31:24]);
     check(total - base_faults >= min_total && total - base_faults <= max_total,
           $sformatf("%s: %0d faults, expected %0d to %0d", what, total - base_faults, min_total,
                     max_total));
     check(grown[cause_field] >= min_cause, $sformatf("%s: cause %0d grew by %0d", what,
                                                      cause_field, grown[cause_field]));
-    check(grown[0] + grown[1] + grown[2] + grown[3] == total - base_faults,
+    check(grown[0] + grown[1] + grown[2] + grown[3] + grown[4] == total - base_faults,
           $sformatf("%s: causes do not add up to the fault count", what));
     check(total == fault_pulses, $sformatf("%s: FAULT_COUNT %0d, pulses %0d", what, total,
                                            fault_pulses));
-    $display("%s: %0d fault(s), causes underflow %0d overflow %0d missing %0d reset %0d, last invalid run %0d rounds, %0d dropped in all",
-             what, total - base_faults, grown[0], grown[1], grown[2], grown[3], last_invalid_run,
-             drops_seen);
+    check(slip_of(slip) == slip_model, $sformatf("%s: SLIP %0d, moves seen add up to %0d", what,
+                                                 slip_of(slip), slip_model));
+    $display("%s: %0d fault(s), causes underflow %0d overflow %0d missing %0d reset %0d recentre %0d, %0d invalid rounds, last invalid run %0d rounds, %0d dropped in all, SLIP %0d",
+             what, total - base_faults, grown[0], grown[1], grown[2], grown[3], grown[4],
+             invalid_rounds - base_invalid, last_invalid_run, drops_seen, slip_of(slip));
+  endtask
+
+  // the band kept its place: no move, START_INDEX unchanged, and exactly the samples that
+  // never reached the fifo in time rode as substitutes
+  task automatic expect_no_shift(int unsigned min_invalid, int unsigned max_invalid, string what);
+    longint start_now;
+    read_start(start_now);
+    check(shift_events == base_shifts, $sformatf("%s: band moved %0d times", what,
+                                                 shift_events - base_shifts));
+    check(start_now == base_start, $sformatf("%s: START_INDEX moved from %0d to %0d", what,
+                                             base_start, start_now));
+    check(invalid_rounds - base_invalid >= min_invalid &&
+          invalid_rounds - base_invalid <= max_invalid, $sformatf(
+          "%s: %0d substitute rounds, expected %0d to %0d", what, invalid_rounds - base_invalid,
+          min_invalid, max_invalid));
   endtask
 
   task automatic expect_running(string what);
     logic [31:0] status;
-    logic [31:0] low;
-    logic [31:0] high;
+    longint      start_now;
     read_reg(Status, status);
-    check(status[0] == 1'b1 && aligned, $sformatf("%s: band not delivering (status %08h)", what,
+    check(status[0] == 1'b1 && started, $sformatf("%s: band not delivering (status %08h)", what,
                                                   status));
-    read_reg(StartLo, low);
-    read_reg(StartHi, high);
-    check({high[15:0], low} == 48'(last_align_round), $sformatf(
-          "%s: START_INDEX %0d, first sample of the run in round %0d", what, {high[15:0], low},
-          last_align_round));
+    read_start(start_now);
+    check(48'(start_now) == 48'(offset + n_start), $sformatf(
+          "%s: START_INDEX %0d, but band edge %0d of the start rides round %0d", what, start_now,
+          n_start, offset + n_start));
   endtask
 
-  // drop exactly count samples in one run. With the reads held the fifo fills and every band
-  // edge drops; reads resume after count - 2 drops, and the write side sees the first read two
-  // edges later. A single drop comes from a slow upward drift of the fifo level instead.
+  // band edges ahead of rounds, counted from the start of the test
+  function automatic longint band_phase();
+    return n_next - round_count;
+  endfunction
+
+  // bring the band back to a phase by running it slow or fast, then return to nominal
+  task automatic restore_phase(longint target, real slow_rate, real fast_rate);
+    if (band_phase() > target) begin
+      band_half = BandNominal / 2 / slow_rate;
+      while (band_phase() > target) @(posedge clk);
+    end else if (band_phase() < target) begin
+      band_half = BandNominal / 2 / fast_rate;
+      while (band_phase() < target) @(posedge clk);
+    end
+    band_half = BandNominal / 2;
+  endtask
+
+  // drop exactly count samples in one run, then bring the band back to where it was. With the
+  // reads held the fifo fills and every band edge drops; reads resume DropLag edges before the
+  // last drop. A single drop comes from a fast drift of the fifo level, with the recentring
+  // limit raised so that the top is held long enough. The band then runs at a quarter rate
+  // until it is back, which keeps the fifo between empty and full while the dropped samples'
+  // rounds pass.
   task automatic drop_samples(int unsigned count);
     int unsigned start;
+    longint      home;
     start = drops_seen;
+    home  = band_phase();
     if (count == 1) begin
-      band_half = BandNominal / 2 * (1.0 - 2000.0e-6);
+      write_reg(Recentre, 32'd255);
+      band_half = BandNominal / 2 * (1.0 - 20000.0e-6);
       wait (drops_seen - start >= 1);
-      band_half = BandNominal / 2;
     end else begin
       while (round.slot != 7) @(negedge clk);
       freeze_rounds = 1'b1;
-      wait (drops_seen - start >= count - 2);
+      wait (drops_seen - start >= count - DropLag);
       @(negedge clk);
       freeze_rounds = 1'b0;
+      wait (drops_seen - start >= count);
     end
+    restore_phase(home, 0.25, 1.0);
+    if (count == 1) write_reg(Recentre, LimitDefault);
     wait_rounds(40);
     check(drops_seen - start == count, $sformatf("dropped %0d samples for a drop of %0d",
                                                  drops_seen - start, count));
@@ -443,6 +562,8 @@ module tb_band_if;
     logic [31:0] seq_before;
     int ppm_runs[3];
     longint unsigned drop_counts[5];
+    longint home;
+    longint edges;
 
     passed = 0;
     failed = 0;
@@ -453,6 +574,11 @@ module tb_band_if;
     longest_invalid_run = 0;
     last_invalid_run = 0;
     shift_errors = 0;
+    shifts_allowed = 1'b0;
+    shift_events = 0;
+    shift_total = 0;
+    slip_model = 0;
+    restart_pending = 1'b0;
     data_errors = 0;
     skip_data_checks = 0;
     drops_seen = 0;
@@ -486,11 +612,14 @@ module tb_band_if;
     expect_reg(Requant, 32'h0030_2010, "REQUANT reset");
     expect_reg(StatWindow, 32'd4091, "STAT_WINDOW reset");
     expect_reg(FaultCount, 32'h0, "FAULT_COUNT reset");
+    expect_reg(Slip, 32'h0, "SLIP reset");
+    expect_reg(Recentre, LimitDefault, "RECENTRE reset");
     write_reg(FaultCount, 32'h1, 1'b1);
     write_reg(Status, 32'h1, 1'b1);
     write_reg(StartLo, 32'h1, 1'b1);
-    write_reg(Base + 20'h34, 32'h1, 1'b1);
-    read_reg(Base + 20'h34, value, 1'b1);
+    write_reg(Slip, 32'h1, 1'b1);
+    write_reg(Base + 20'h3C, 32'h1, 1'b1);
+    read_reg(Base + 20'h3C, value, 1'b1);
     read_reg(Base + 20'h11, value, 1'b1);
     check(band_agc == 6'h20, "band_agc_o reset value");
 
@@ -515,21 +644,23 @@ module tb_band_if;
     band_half = BandNominal / 2;
     wait_rounds(20);
 
-    // a missing sample is a fault, never a shift
+    // a missing sample rides as one substitute and the band keeps its place
     snapshot_faults();
     @(posedge band_clk);
     drop_valid_once = 1'b1;
     wait_rounds(30);
     expect_faults(1, 1, 2, 1, "one missing sample");
+    expect_no_shift(1, 1, "one missing sample");
     expect_running("after missing sample");
 
-    // overflow drops, each seen
+    // overflow drops, each seen; the dropped samples ride as substitutes and nothing moves
     drop_counts = '{1, 15, 16, 17, 32};
     for (int k = 0; k < 5; k++) begin
       snapshot_faults();
       drop_samples(drop_counts[k]);
       wait_rounds(20);
       expect_faults(1, 1, 1, 1, $sformatf("drop of %0d", drop_counts[k]));
+      expect_no_shift(drop_counts[k], drop_counts[k], $sformatf("drop of %0d", drop_counts[k]));
       expect_running("after drop");
     end
     read_reg(DropCount, value);
@@ -537,14 +668,108 @@ module tb_band_if;
     check(value == 1 + 15 + 15 + 15 + 15, $sformatf("DROP_COUNT %0d for %0d dropped", value,
                                                      drops_seen));
 
-    // underflow: band clock stops for 12 rounds
+    // underflow of a few samples: the band stops for 14 rounds and catches up at twice the
+    // rate; the late samples are thrown away and the rest keep their rounds
     snapshot_faults();
+    home = band_phase();
+    band_stopped = 1'b1;
+    while (band_phase() > home - 14) @(posedge clk);
+    band_stopped = 1'b0;
+    restore_phase(home, 0.5, 2.0);
+    wait_rounds(30);
+    expect_faults(1, 1, 0, 1, "short underflow");
+    expect_no_shift(2, 20, "short underflow");
+    expect_running("after short underflow");
+
+    // band clock stopped for 12 rounds without catching up: the band is really 12 samples
+    // late, the fifo stays at the bottom and the band is recentred once the limit passes
+    snapshot_faults();
+    shifts_allowed = 1'b1;
     band_stopped = 1'b1;
     wait_rounds(12);
     band_stopped = 1'b0;
-    wait_rounds(30);
-    expect_faults(1, 1, 0, 1, "underflow");
-    expect_running("after underflow");
+    wait_rounds(LimitDefault + 40);
+    shifts_allowed = 1'b0;
+    expect_faults(2, 2, 0, 1, "band clock stopped");
+    expect_faults(2, 2, 4, 1, "band clock stopped");
+    check(shift_events == base_shifts + 1 && last_shift < 0, $sformatf(
+          "band clock stopped: %0d moves, last %0d", shift_events - base_shifts, last_shift));
+    check(pulse_runs.size() == 2 && pulse_runs[1] == LimitDefault + 1, $sformatf(
+          "band clock stopped: recentred after %0d substitutes, limit %0d",
+          pulse_runs.size() == 2 ? pulse_runs[1] : 0, LimitDefault));
+    expect_running("after the stopped band clock");
+
+    // band 5000 ppm fast: the fifo climbs to the top and is recentred after LIMIT + 1 rounds
+    // there, each time without a drop; every fault is a recentring
+    snapshot_faults();
+    shifts_allowed = 1'b1;
+    edges = drops_seen;
+    band_half = BandNominal / 2 * (1.0 - 5000.0e-6);
+    wait_rounds(3200);
+    band_half = BandNominal / 2;
+    wait_rounds(40);
+    shifts_allowed = 1'b0;
+    expect_faults(2, 8, 4, 2, "band 5000 ppm fast");
+    check(fault_pulses - base_faults == shift_events - base_shifts && last_shift > 0, $sformatf(
+          "band 5000 ppm fast: %0d faults, %0d moves, last %0d", fault_pulses - base_faults,
+          shift_events - base_shifts, last_shift));
+    check(drops_seen == edges, "band 5000 ppm fast: samples were dropped");
+    foreach (top_runs_at_pulse[k]) begin
+      check(top_runs_at_pulse[k] == LimitDefault + 1, $sformatf(
+            "band 5000 ppm fast: recentred after %0d rounds at the top, limit %0d",
+            top_runs_at_pulse[k], LimitDefault));
+    end
+    expect_running("after 5000 ppm fast");
+
+    // band 5000 ppm slow with a limit of 20: the fifo runs dry, an underflow, and a recentring
+    // once the bottom has held for 21 rounds
+    write_reg(Recentre, 32'd20);
+    expect_reg(Recentre, 32'd20, "RECENTRE written");
+    snapshot_faults();
+    shifts_allowed = 1'b1;
+    band_half = BandNominal / 2 * (1.0 + 5000.0e-6);
+    wait_rounds(2000);
+    band_half = BandNominal / 2;
+    wait_rounds(40);
+    shifts_allowed = 1'b0;
+    expect_faults(2, 2, 4, 1, "band 5000 ppm slow");
+    check(shift_events == base_shifts + 1 && last_shift < 0, $sformatf(
+          "band 5000 ppm slow: %0d moves, last %0d", shift_events - base_shifts, last_shift));
+    check(pulse_runs.size() == 2 && pulse_runs[1] == 21, $sformatf(
+          "band 5000 ppm slow: recentred after %0d substitutes, limit 20",
+          pulse_runs.size() == 2 ? pulse_runs[1] : 0));
+    expect_running("after 5000 ppm slow");
+    write_reg(Recentre, LimitDefault);
+
+    // SLIP saturates: the reads are held for 20,000 band clocks twice, which moves the band by
+    // about 20,000 samples each time, then the band clock stops for 20,000 rounds
+    for (int k = 0; k < 3; k++) begin
+      snapshot_faults();
+      shifts_allowed = 1'b1;
+      edges = n_next;
+      if (k < 2) begin
+        while (round.slot != 7) @(negedge clk);
+        freeze_rounds = 1'b1;
+        wait (n_next - edges >= 20000);
+        @(negedge clk);
+        freeze_rounds = 1'b0;
+      end else begin
+        band_stopped = 1'b1;
+        wait_rounds(20000);
+        band_stopped = 1'b0;
+      end
+      wait_rounds(LimitDefault + 60);
+      shifts_allowed = 1'b0;
+      expect_faults(1, 2, 4, 1, $sformatf("long move %0d", k));
+      check(shift_events == base_shifts + 1, $sformatf("long move %0d: %0d moves", k,
+                                                        shift_events - base_shifts));
+      expect_running("after a long move");
+      if (k == 1) begin
+        // expect_faults compared SLIP with the saturated sum; make sure the sum did saturate
+        check(slip_model == 32767 && shift_total > 32767, $sformatf(
+              "SLIP model %0d for moves adding up to %0d", slip_model, shift_total));
+      end
+    end
 
     // requantizer on random data with several threshold sets
     data_mode = DataRandom;
@@ -607,6 +832,7 @@ module tb_band_if;
     snapshot_faults();
     @(negedge band_clk);
     band_rst_n = 1'b0;
+    restart_pending = 1'b1;
     #1;
     check(band_agc == 6'h20, "band_agc_o during band reset");
     repeat (5) @(posedge band_clk);
@@ -629,17 +855,22 @@ module tb_band_if;
     check(band_agc == 6'h15, "band_agc_o holds during core reset");
     check(!sample.valid && !fault, "outputs idle during core reset");
     fault_pulses = 0;
+    slip_model = 0;
     release_core_reset();
     expect_reg(FaultCount, 32'h0, "FAULT_COUNT after core reset");
+    expect_reg(Slip, 32'h0, "SLIP after core reset");
+    expect_reg(Recentre, LimitDefault, "RECENTRE after core reset");
     wait_rounds(30);
     check(!expect_first, "a first sample was delivered after the core reset");
     expect_running("after core reset");
     check(band_agc == 6'h20, $sformatf("band_agc_o %02h after core reset", band_agc));
     base_faults = 0;
     base_causes = 0;
+    base_slip = 0;
     expect_faults(0, 0, 0, 0, "core reset");
 
     check(shift_errors == 0, $sformatf("%0d samples shifted without a fault", shift_errors));
+    $display("%0d moves seen, adding up to %0d samples", shift_events, shift_total);
     check(data_errors == 0, $sformatf("%0d sample mismatches", data_errors));
     $display("%0d valid and %0d invalid rounds, longest invalid run %0d, %0d samples dropped",
              valid_rounds, invalid_rounds, longest_invalid_run, drops_seen);
