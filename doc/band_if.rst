@@ -229,8 +229,9 @@ Pipeline
 Slot   Step
 =====  ===========================================================
 0      Fault decision and pop, entry captured
-1      Requantization, magnitudes, squares, full-scale flags
-2      Power ``I^2 + Q^2``
+1      Requantization, magnitudes, squares, full-scale flags, fault counters,
+       SLIP
+2      Power ``I^2 + Q^2``, START_INDEX moved by a recentring
 3      Window sums
 13     ``sample_o`` and ``fault_o`` loaded for the next round
 =====  ===========================================================

@@ -226,7 +226,9 @@ module csh_band_if
   logic                      at_bottom;
   logic         [LimitW-1:0] top_count_q;
   logic         [LimitW-1:0] bottom_count_q;
-  logic                      recentre_due;
+  logic                      top_due;
+  logic                      bottom_due;
+  logic                      late_seen_q;
   logic                      discard;
   logic                      take;
   fault_cause_t              cause;
@@ -240,14 +242,16 @@ module csh_band_if
   assign last_slot = round_i.slot == LastSlot;
   assign reset_event = live_q & rd_in_reset & ~in_reset_q;
 
-  // the head is late when its tag lies behind the expected one (modular compare)
+  // the head is late when its tag lies behind the expected one (modular compare). Pops use
+  // only the equality and the lateness registered a cycle earlier, because the subtract
+  // behind the fifo's read mux does not fit in the same cycle as the pointer update.
   assign tag_diff = rd_entry.tag - expect_tag_q;
   assign head_late = !rd_empty && tag_diff[TagW-1];
-  assign head_match = !rd_empty && tag_diff == '0;
+  assign head_match = !rd_empty && rd_entry.tag == expect_tag_q;
   assign at_top = rd_level >= TopLevel;
   assign at_bottom = rd_empty || head_late;
-  assign recentre_due = (at_top && top_count_q >= limit_q) ||
-                        (at_bottom && bottom_count_q >= limit_q);
+  assign top_due = at_top && top_count_q >= limit_q;
+  assign bottom_due = at_bottom && bottom_count_q >= limit_q;
 
   always_comb begin
     cause   = '0;
@@ -258,13 +262,13 @@ module csh_band_if
       if (reset_pending_q || reset_event) begin
         cause.reset = 1'b1;
       end else if (state_q == StRun) begin
-        if (recentre_due) begin
-          cause.recentre = 1'b1;
-        end else if (head_match) begin
+        discard = late_seen_q;
+        if (head_match && !top_due) begin
           take    = 1'b1;
           deliver = 1'b1;
+        end else if (top_due || bottom_due) begin
+          cause.recentre = 1'b1;
         end else begin
-          discard = head_late;
           if (!in_fault_q) begin
             if (at_bottom) begin
               cause.underflow = 1'b1;
@@ -284,7 +288,7 @@ module csh_band_if
     end else if (state_q == StWait) begin
       discard = !rd_empty && (flush_q || rd_level > HalfLevel);
     end else begin
-      discard = head_late;
+      discard = late_seen_q;
     end
   end
 
@@ -296,6 +300,7 @@ module csh_band_if
       recentre_q      <= 1'b0;
       flush_q         <= 1'b0;
       in_fault_q      <= 1'b1;
+      late_seen_q     <= 1'b0;
       live_q          <= 1'b0;
       in_reset_q      <= 1'b1;
       reset_pending_q <= 1'b0;
@@ -303,7 +308,8 @@ module csh_band_if
       top_count_q     <= '0;
       bottom_count_q  <= '0;
     end else begin
-      in_reset_q <= rd_in_reset;
+      in_reset_q  <= rd_in_reset;
+      late_seen_q <= head_late && !rd_pop;
       if (!rd_in_reset) begin
         live_q <= 1'b1;
       end
@@ -345,37 +351,43 @@ module csh_band_if
 
   // START_INDEX: set by the first sample after a start, moved by every recentring
   logic               seed_q;
-  logic               shift_valid;
-  logic   [SlipW-1:0] shift;
+  logic               count_q;
+  logic               shift_valid_q;
+  logic   [SlipW-1:0] shift_q;
+  logic               move_valid_q;
+  index_t             move_q;
   index_t             start_index_q;
   logic   [     15:0] start_hi_latch_q;
   logic   [SlipW-1:0] slip_q;
-  logic   [      7:0] recentre_count_q;
 
-  assign shift_valid = round_start && take && state_q == StWait && recentre_q;
-  assign shift = SlipW'(tag_diff);
-
+  // the shift is registered and negated before it is applied, to keep the tag compare and the
+  // negation off the 48-bit add
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       seed_q           <= 1'b0;
+      shift_valid_q    <= 1'b0;
+      shift_q          <= '0;
+      move_valid_q     <= 1'b0;
+      move_q           <= '0;
       start_index_q    <= '0;
       start_hi_latch_q <= '0;
       slip_q           <= '0;
-      recentre_count_q <= '0;
     end else begin
+      shift_valid_q <= round_start && take && state_q == StWait && recentre_q;
+      shift_q       <= SlipW'(tag_diff);
       if (round_start) begin
         seed_q <= take && state_q == StWait && !recentre_q;
         if (seed_q) begin
           start_index_q <= round_i.index;
-        end else if (shift_valid) begin
-          start_index_q <= start_index_q - index_t'($signed(shift));
         end
       end
-      if (shift_valid) begin
-        slip_q <= add_saturated(slip_q, shift);
+      move_valid_q <= shift_valid_q;
+      move_q       <= -index_t'($signed(shift_q));
+      if (shift_valid_q) begin
+        slip_q <= add_saturated(slip_q, shift_q);
       end
-      if (round_start && cause.recentre) begin
-        recentre_count_q <= recentre_count_q + 8'd1;
+      if (move_valid_q) begin
+        start_index_q <= start_index_q + move_q;
       end
       if (req_read && req_off == OffStartLo) begin
         start_hi_latch_q <= start_index_q[47:32];
@@ -397,12 +409,14 @@ module csh_band_if
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      count_q     <= 1'b0;
       ent_q       <= '0;
       ent_valid_q <= 1'b0;
       ent_cause_q <= '0;
       ent_gap_q   <= 1'b0;
       ent_drop_q  <= '0;
     end else begin
+      count_q <= round_start;
       if (round_start) begin
         ent_q       <= deliver ? '{i: rd_entry.i, q: rd_entry.q} : '0;
         ent_valid_q <= deliver;
@@ -482,7 +496,9 @@ module csh_band_if
   logic [ 7:0] missing_count_q;
   logic [ 7:0] reset_count_q;
   logic [31:0] drop_count_q;
+  logic [ 7:0] recentre_count_q;
 
+  // counted in the cycle after the round start, from the registered cause
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fault_count_q     <= '0;
@@ -491,13 +507,15 @@ module csh_band_if
       missing_count_q   <= '0;
       reset_count_q     <= '0;
       drop_count_q      <= '0;
+      recentre_count_q  <= '0;
     end else begin
-      if (round_start && cause != '0) begin
+      if (count_q && ent_cause_q != '0) begin
         fault_count_q     <= fault_count_q + 32'd1;
-        underflow_count_q <= underflow_count_q + 8'(cause.underflow);
-        overflow_count_q  <= overflow_count_q + 8'(cause.overflow);
-        missing_count_q   <= missing_count_q + 8'(cause.missing);
-        reset_count_q     <= reset_count_q + 8'(cause.reset);
+        underflow_count_q <= underflow_count_q + 8'(ent_cause_q.underflow);
+        overflow_count_q  <= overflow_count_q + 8'(ent_cause_q.overflow);
+        missing_count_q   <= missing_count_q + 8'(ent_cause_q.missing);
+        reset_count_q     <= reset_count_q + 8'(ent_cause_q.reset);
+        recentre_count_q  <= recentre_count_q + 8'(ent_cause_q.recentre);
       end
       if (ent_gap_q) begin
         drop_count_q <= drop_count_q + 32'(ent_drop_q);
@@ -712,6 +730,7 @@ module csh_band_if
   `CSH_ASSERT_STATIC(TagOutlastsFifo, (1 << TagW) >= 2 * Depth)
   `CSH_ASSERT(OnlyLatePopsBetweenStarts, state_q == StRun && !round_start && rd_pop |-> head_late,
               clk_i, rst_ni)
+  `CSH_ASSERT(RunDiscardsOnlyLate, state_q == StRun && discard |-> head_late, clk_i, rst_ni)
   `CSH_ASSERT(DeliverOnExpectedTag, deliver && state_q == StRun |-> head_match, clk_i, rst_ni)
   `CSH_ASSERT(ExpectAdvancesEveryRound, round_start && !take |=> expect_tag_q == $past
                                         (expect_tag_q) + TagW'(1), clk_i, rst_ni)
