@@ -72,6 +72,7 @@ package csh_tb_env_pkg;
       band_vif = new[num_bands];
       bands = new[num_bands];
       model = new(channels, num_bands);
+      model.verbose = $test$plusargs("model_verbose");
       board = new(model);
       start_index = new[num_bands];
       model_lag = 16;

@@ -328,6 +328,7 @@ package csh_model_pkg;
     longint      commit_hs;
     longint      commit_bresp;
     longint      take_round;
+    longint      not_before;
     // a commit that a newer one replaces, until the lane takes the newer one
     bit          prev_valid;
     commit_cmd_e prev_cmd;
@@ -335,6 +336,7 @@ package csh_model_pkg;
     longint      prev_hs;
     longint      prev_bresp;
     longint      prev_take_round;
+    longint      prev_not_before;
 
     // live state
     longint unsigned carr_phase;
@@ -449,9 +451,10 @@ package csh_model_pkg;
       c.state = state; c.gen = gen; c.reseed_gen = reseed_gen; c.reseed_flag = reseed_flag;
       c.active = active; c.seq = seq;
       c.commit_valid = commit_valid; c.commit_cmd = commit_cmd; c.commit_cfg = commit_cfg;
-      c.commit_hs = commit_hs; c.commit_bresp = commit_bresp; c.take_round = take_round;
+      c.commit_hs = commit_hs; c.commit_bresp = commit_bresp; c.take_round = take_round; c.not_before = not_before;
       c.prev_valid = prev_valid; c.prev_cmd = prev_cmd; c.prev_cfg = prev_cfg; c.prev_hs = prev_hs;
       c.prev_bresp = prev_bresp; c.prev_take_round = prev_take_round;
+      c.prev_not_before = prev_not_before;
       c.carr_phase = carr_phase; c.chip = chip; c.code_frac = code_frac;
       c.carr_freq = carr_freq; c.code_freq = code_freq; c.slew_rem = slew_rem;
       c.epoch_next = epoch_next; c.period_count = period_count; c.sec_period = sec_period;
@@ -683,12 +686,14 @@ package csh_model_pkg;
         m.prev_hs = m.commit_hs;
         m.prev_bresp = m.commit_bresp;
         m.prev_take_round = m.take_round;
+        m.prev_not_before = m.not_before;
         m.commit_valid = 1'b1;
         m.commit_cmd = cmd;
         m.commit_cfg = cfg;
         m.commit_hs = hs_cycle;
         m.commit_bresp = bresp_cycle;
         m.take_round = -1;
+        m.not_before = -1;
       end
     endfunction
 
@@ -719,6 +724,7 @@ package csh_model_pkg;
     function int taken(csh_chan_model m, longint r);
       longint pass_cycle;
       if (m.take_round >= 0) return (r >= m.take_round) ? 1 : 0;
+      if (r < m.not_before) return 0;
       pass_cycle = r * ROUND_CYCLES + m.slot;
       if (pass_cycle < m.commit_hs - TAKE_MARGIN) return 0;
       if (pass_cycle > m.commit_bresp + TAKE_MARGIN) return 1;
@@ -937,17 +943,37 @@ package csh_model_pkg;
 
     // records waiting for a stopped, starting or stopping channel are dropped and counted
     function void discard_waiting(csh_chan_model m);
-      if (m.upd_lock.valid || m.upd_loop.valid || m.upd_int.valid || m.upd_host.valid) begin
+      if (m.upd_lock.valid || m.upd_loop.valid || m.upd_int.valid || m.upd_host.valid ||
+          m.pending_int_valid) begin
         m.flags_seen.discarded = 1'b1;
+        if (verbose) $display("model: channel %0d drops waiting records (%b%b%b%b)", m.chan,
+                              m.upd_lock.valid, m.upd_loop.valid, m.upd_int.valid, m.upd_host.valid);
       end
       m.upd_lock.valid = 1'b0;
       m.upd_loop.valid = 1'b0;
       m.upd_int.valid = 1'b0;
       m.upd_host.valid = 1'b0;
+      m.pending_int_valid = 1'b0;
     endfunction
 
     // update records at the pass of their apply index (step 4)
+    function void intctl_due(csh_chan_model m, longint r);
+      byte age;
+      if (!m.upd_int.valid || (r - longint'(m.upd_int.upd.apply_index)) < 0) return;
+      age = byte'(m.upd_int.upd.gen - m.reseed_gen);
+      m.upd_int.valid = 1'b0;
+      if (age < 0) begin
+        m.flags_seen.discarded = 1'b1;
+        if (verbose) $display("model: channel %0d discards integration control of generation %0d at %0d",
+                              m.chan, m.upd_int.upd.gen, r);
+      end else begin
+        m.pending_int_valid = 1'b1;
+        m.pending_int_periods = int'(m.upd_int.upd.int_periods);
+      end
+    endfunction
+
     function void apply_updates(csh_chan_model m, longint r);
+      intctl_due(m, r);
       apply_one(m, r, m.upd_lock);
       apply_one(m, r, m.upd_loop);
       if (m.upd_host.valid && longint'(m.upd_host.upd.apply_index) == (r & INDEX_MASK)) begin
@@ -966,6 +992,8 @@ package csh_model_pkg;
       age = byte'(u.gen - m.reseed_gen);
       if (m.state == ChIdle || m.state == ChArmed || (!u.host && age < 0)) begin
         m.flags_seen.discarded = 1'b1;
+        if (verbose) $display("model: channel %0d discards a record of generation %0d at %0d (reseed %0d)",
+                              m.chan, u.gen, r, m.reseed_gen);
         return;
       end
       if (u.cn0_vld) m.cn0 = u.cn0;
@@ -1018,6 +1046,8 @@ package csh_model_pkg;
       u.apply_index = INDEX_W'(longint'(d.index) + wait_rounds);
       u.intctl_vld = 1'b1;
       u.int_periods = PERIODS_W'(post);
+      if (verbose) $display("model: channel %0d posts %0d periods, generation %0d, from dump %0d (pc %0d, flags %b)",
+                            m.chan, post, d.gen, d.index, d.period_count, d.flags);
       m.upd_int.valid = 1'b1;
       m.upd_int.upd = u;
       m.dm_known = 1'b1;
@@ -1202,18 +1232,11 @@ package csh_model_pkg;
       m.sec_period = m.sec_period + 1;
       m.periods_in_int++;
       disable_now = apply_commit && m.commit_cfg.disable_ch;
-      intctl = 1'b0;
-      if (m.upd_int.valid && (r - longint'(m.upd_int.upd.apply_index)) >= 0) begin
-        byte age;
-        age = byte'(m.upd_int.upd.gen - m.reseed_gen);
-        m.upd_int.valid = 1'b0;
-        if (age < 0) begin
-          m.flags_seen.discarded = 1'b1;
-        end else begin
-          intctl = 1'b1;
-          m.pending_int_periods = int'(m.upd_int.upd.int_periods);
-        end
-      end
+      // an integration-control record due at this epoch is checked here, one due
+      // earlier was checked at its own pass and waits in pending_int
+      intctl_due(m, r);
+      intctl = m.pending_int_valid;
+      m.pending_int_valid = 1'b0;
       if (m.periods_in_int >= m.int_periods || apply_commit || intctl) begin
         close_dump(m, r, m.periods_in_int < m.int_periods);
       end
@@ -1250,6 +1273,10 @@ package csh_model_pkg;
       longint      hs;
       longint      bresp;
       longint      take;
+      longint      earliest;
+      earliest = m.not_before;
+      m.not_before = m.prev_not_before;
+      m.prev_not_before = earliest;
       valid = m.commit_valid; cmd = m.commit_cmd; cfg = m.commit_cfg;
       hs = m.commit_hs; bresp = m.commit_bresp; take = m.take_round;
       m.commit_valid = m.prev_valid; m.commit_cmd = m.prev_cmd; m.commit_cfg = m.prev_cfg;
@@ -1281,7 +1308,7 @@ package csh_model_pkg;
           m.tag = {m.tag, "y"};
           m.take_round = r;
           m.prev_valid = 1'b0;
-          later.take_round = r + 1;
+          later.not_before = r + 1;
           pass(later, r, samples, out);
         end
       end
@@ -1320,7 +1347,7 @@ package csh_model_pkg;
           later.forks++;
           m.tag = {m.tag, "y"};
           m.take_round = r;
-          later.take_round = r + 1;
+          later.not_before = r + 1;
           pass(later, r, samples, out);
         end else if (t == 1 && (m.state == ChIdle) && m.commit_cmd == CmdCommit) begin
           m.state = ChArmed;
