@@ -32,6 +32,7 @@ module csh_band_if
   localparam int unsigned LimitW = 8;
   localparam logic [LimitW-1:0] LimitReset = 8'd63;
   localparam int unsigned SlipW = 16;
+  localparam int unsigned HalfIndexW = INDEX_W / 2;
   localparam logic [AgcW-1:0] AgcReset = 6'h20;
   localparam slot_t LastSlot = slot_t'(SLOTS - 1);
   localparam int unsigned MagSumW = 25;
@@ -229,6 +230,7 @@ module csh_band_if
   logic                      top_due;
   logic                      bottom_due;
   logic                      late_seen_q;
+  logic                      head_known_q;
   logic                      discard;
   logic                      take;
   fault_cause_t              cause;
@@ -242,14 +244,15 @@ module csh_band_if
   assign last_slot = round_i.slot == LastSlot;
   assign reset_event = live_q & rd_in_reset & ~in_reset_q;
 
-  // the head is late when its tag lies behind the expected one (modular compare). Pops use
-  // only the equality and the lateness registered a cycle earlier, because the subtract
-  // behind the fifo's read mux does not fit in the same cycle as the pointer update.
+  // The head is late when its tag lies behind the expected one (modular compare). The round
+  // start uses only the equality and the lateness registered a cycle earlier, because the
+  // subtract behind the fifo's read mux does not fit in the same cycle as its users. A head
+  // that is new in that cycle and does not match is taken as late.
   assign tag_diff = rd_entry.tag - expect_tag_q;
   assign head_late = !rd_empty && tag_diff[TagW-1];
   assign head_match = !rd_empty && rd_entry.tag == expect_tag_q;
   assign at_top = rd_level >= TopLevel;
-  assign at_bottom = rd_empty || head_late;
+  assign at_bottom = rd_empty || (!head_match && (late_seen_q || !head_known_q));
   assign top_due = at_top && top_count_q >= limit_q;
   assign bottom_due = at_bottom && bottom_count_q >= limit_q;
 
@@ -301,6 +304,7 @@ module csh_band_if
       flush_q         <= 1'b0;
       in_fault_q      <= 1'b1;
       late_seen_q     <= 1'b0;
+      head_known_q    <= 1'b0;
       live_q          <= 1'b0;
       in_reset_q      <= 1'b1;
       reset_pending_q <= 1'b0;
@@ -308,8 +312,9 @@ module csh_band_if
       top_count_q     <= '0;
       bottom_count_q  <= '0;
     end else begin
-      in_reset_q  <= rd_in_reset;
-      late_seen_q <= head_late && !rd_pop;
+      in_reset_q   <= rd_in_reset;
+      late_seen_q  <= head_late && !rd_pop;
+      head_known_q <= !rd_empty && !rd_pop;
       if (!rd_in_reset) begin
         live_q <= 1'b1;
       end
@@ -350,18 +355,21 @@ module csh_band_if
   end
 
   // START_INDEX: set by the first sample after a start, moved by every recentring
-  logic               seed_q;
-  logic               count_q;
-  logic               shift_valid_q;
-  logic   [SlipW-1:0] shift_q;
-  logic               move_valid_q;
-  index_t             move_q;
-  index_t             start_index_q;
-  logic   [     15:0] start_hi_latch_q;
-  logic   [SlipW-1:0] slip_q;
+  logic                    seed_q;
+  logic                    count_q;
+  logic                    shift_valid_q;
+  logic   [     SlipW-1:0] shift_q;
+  logic                    move_valid_q;
+  index_t                  move_q;
+  logic                    sum_valid_q;
+  logic   [  HalfIndexW:0] sum_low_q;
+  logic   [HalfIndexW-1:0] sum_high_q;
+  index_t                  start_index_q;
+  logic   [          15:0] start_hi_latch_q;
+  logic   [     SlipW-1:0] slip_q;
 
-  // the shift is registered and negated before it is applied, to keep the tag compare and the
-  // negation off the 48-bit add
+  // the shift is registered, negated and added in two halves before it is applied, to keep the
+  // tag compare and a 48-bit carry out of one cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       seed_q           <= 1'b0;
@@ -369,6 +377,9 @@ module csh_band_if
       shift_q          <= '0;
       move_valid_q     <= 1'b0;
       move_q           <= '0;
+      sum_valid_q      <= 1'b0;
+      sum_low_q        <= '0;
+      sum_high_q       <= '0;
       start_index_q    <= '0;
       start_hi_latch_q <= '0;
       slip_q           <= '0;
@@ -386,8 +397,13 @@ module csh_band_if
       if (shift_valid_q) begin
         slip_q <= add_saturated(slip_q, shift_q);
       end
-      if (move_valid_q) begin
-        start_index_q <= start_index_q + move_q;
+      sum_valid_q <= move_valid_q;
+      sum_low_q   <= {1'b0, start_index_q[HalfIndexW-1:0]} + {1'b0, move_q[HalfIndexW-1:0]};
+      sum_high_q  <= start_index_q[INDEX_W-1:HalfIndexW] + move_q[INDEX_W-1:HalfIndexW];
+      if (sum_valid_q) begin
+        start_index_q <= {
+          sum_high_q + HalfIndexW'(sum_low_q[HalfIndexW]), sum_low_q[HalfIndexW-1:0]
+        };
       end
       if (req_read && req_off == OffStartLo) begin
         start_hi_latch_q <= start_index_q[47:32];
