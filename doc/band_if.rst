@@ -102,8 +102,11 @@ Top        The FIFO holds 12 or more entries, as seen by the read side
 Bottom     The FIFO is empty, or its head entry is behind the expected tag
 =========  ==================================================================
 
-The top lies below 16 because the write side sees the read side's pops a few
-band clocks late and starts to drop samples from about 14 entries on.
+The lateness of the head is registered a cycle before the round start uses it.
+A head entry that became the head in that cycle and does not carry the expected
+tag therefore counts as behind. The top lies below 16 because the write side
+sees the read side's pops a few band clocks late and starts to drop samples
+from about 14 entries on.
 
 When a condition has held at more than ``RECENTRE.LIMIT`` consecutive round
 starts (64 with the reset value of 63), the band is recentred. That round gets
@@ -154,36 +157,65 @@ Event                                                Invalid rounds    Faults   
 ===================================================  ================  ===================  =========
 One missing sample                                   1                 missing              0
 Drop of 1, 15, 16, 17 or 32 samples                  1 per drop        overflow             0
-Band clock stopped for 14 rounds, then run at        7                 underflow            0
+Band clock stopped for 14 rounds, then run at        16                underflow            0
 twice the rate until it has caught up
-Band clock stopped for 12 rounds                     71                underflow, recentre  -10
+Band clock stopped for 12 rounds                     71                underflow, recentre  -13
 Band clock 5000 ppm fast for 3,200 rounds            9 per recentring  4 recentres          +4 each
 Band clock 5000 ppm slow, ``LIMIT`` 20               28                underflow, recentre  -8
-Reads held for 20,000 band clocks                    57                overflow, recentre   +19,998
+Reads held for 20,000 band clocks, twice             58 each           overflow, recentre   +19,997,
+                                                                                            +19,999
 Band clock stopped for 20,000 rounds                 20,000            underflow, recentre  -20,000
-Band reset of 5 band clocks                          16                reset                none
-Core reset                                           12 from the       none                 none
+Band reset of 5 band clocks                          19                reset                none
+Core reset                                           14 from the       none                 none
                                                      release
 ===================================================  ================  ===================  =========
 
-The shift of -10 for a band clock stopped for 12 rounds is 12 less the 2
-samples the band had been ahead of the centre. The two long holds of the reads
-took SLIP to +32,767, and the long stop then brought it to +12,767. With the
+The shift of -13 for a band clock stopped for 12 rounds is the 12 samples the
+band lost and the one sample it had already been behind the centre. The two
+long holds of the reads took SLIP to +32,767, and the long stop then brought it
+to +12,767. The testbench also checks that the FIFO's read side and the AGC
+output change only at edges of their own clocks through both resets, and that
+``band_agc_o`` holds through a core reset. With the
 band clock 100 ppm fast or slow for 25,000 rounds no fault was seen.
 
 Resets
 ------
 
-A band reset clears the FIFO, the tag counter and the AGC output (0x20). The
-FIFO holds both of its sides in reset while either reset is asserted, so no
-sample is stored while the band domain or the core is in reset. The read side
-sees the band reset as a fault of cause reset, once per assertion, and then
-waits for the FIFO to fill again. A FIFO that is already in reset when the core
-leaves reset is not counted.
+A band reset clears the FIFO's write side, the tag counter and the AGC output
+(0x20) at once. A core reset clears the FIFO's read side and every core
+register at once. Each reset reaches the other domain only through the reset
+handshakes of ``csh_async_fifo`` and ``csh_handshake_sync``, which assert it
+there on that domain's own clock. No core flop therefore sees ``rd_empty``,
+``rd_level``, the head entry or ``rd_in_reset`` change between core clock
+edges when the band is reset, and no band flop sees the AGC handshake change
+between band clock edges when the core is reset.
 
-After either reset is released, the first sample stored is the one on the
-fourth band clock edge after the release. The first three edges fall in the
-write side's reset synchronizer and the FIFO's start-up cycle.
+The other side of the FIFO closes within two of its own clock edges after a
+reset is asserted, flushes itself and stays closed until both sides have
+finished. Samples that the write side stores in the first band clocks of a
+core reset are flushed with the rest and never reach the read side.
+
+The read side sees the band reset as a fault of cause reset, once per
+assertion, at the first round start after its side of the FIFO has closed, and
+then waits in Wait for the FIFO to fill again. A FIFO that is already in reset
+when the core leaves reset is not counted.
+
+The first sample stored after a reset is given below, with the band clock edge
+after the release counted as the first. Each count assumes that no synchronizer
+flop goes metastable, and every first flop that does can add one edge of its
+clock.
+
+===========  ==================================================================
+Reset        First sample stored
+===========  ==================================================================
+Band         On the eighth band clock edge after the release
+Core         On the third band clock edge after the band clock edge that
+             follows the end of the read side's request. The request ends on
+             the fifth core clock edge after the release, or on the third core
+             clock edge after the write side's answer if that is later. The
+             write side answers on the third band clock edge after the core
+             reset is asserted
+===========  ==================================================================
 
 Requantizer
 -----------
@@ -219,8 +251,10 @@ The AGC register is carried to ``band_agc_o`` through ``csh_handshake_sync``.
 A write to AGC, a band reset and the end of a core reset each send the
 register's value again, so ``band_agc_o`` returns to the register value a few
 band clocks after either reset. During a core reset ``band_agc_o`` keeps its
-value. The AGC loop is not built: the word changes only when software writes
-it.
+value. The one exception is a word that the handshake took just before the
+core reset, which is either delivered whole within three band clocks of the
+assertion or lost. The AGC loop is not built: the word changes only when
+software writes it.
 
 Pipeline
 --------

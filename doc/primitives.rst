@@ -43,8 +43,10 @@ band. The source takes a word when ``src_valid_i`` and ``src_ready_o`` are both
 high, toggles its request and holds the word in its own register until the
 acknowledge returns. The destination sees the request through two flops,
 copies the word, and raises ``dst_valid_o`` for one cycle together with the new
-``dst_data_o``. A transfer takes about three destination cycles plus three
-source cycles, and ``src_ready_o`` is low for that time.
+``dst_data_o``. The request and the acknowledge each cross through two
+synchronizer flops and one more register. A transfer takes about four
+destination cycles plus four source cycles, and ``src_ready_o`` is low for that
+time.
 
 =============  =====  ======  ===========================================
 Port           Dir    Width   Meaning
@@ -60,12 +62,20 @@ dst_valid_o    out    1       one-cycle pulse for each word delivered
 dst_data_o     out    Width   last word delivered, held between transfers
 =============  =====  ======  ===========================================
 
-Either reset holds the request and acknowledge logic of both sides in reset,
-so the two sides always restart in step. A word in flight when a reset is
-asserted is lost. ``src_ready_o`` is low while either side is in reset and for
-the cycle after the source leaves it. ``dst_data_o`` follows the destination
-reset alone and returns to ``ResetValue`` (0x20 for the AGC word), so a reset
-of the source side leaves the last delivered word in place.
+Each reset is asserted asynchronously only in its own side and reaches the
+other side through the reset handshake described under the asynchronous FIFO,
+with the request toggle in place of the pointers. ``src_ready_o`` is low while
+the source is in reset, from at most two source clock edges after a
+destination reset is asserted, and until both sides have finished. The source
+word register has no reset, because the destination may be copying it when the
+source reset arrives. It is only ever copied after an accept has loaded it.
+
+A word in flight when the destination is reset is lost. A word in flight when
+the source is reset is either delivered whole within three destination clocks
+of the assertion or lost. Nothing else reaches ``dst_data_o`` during a source
+reset. ``dst_data_o`` follows the destination reset alone and returns to
+``ResetValue`` (0x20 for the AGC word), so a reset of the source side leaves
+the last delivered word in place.
 
 Asynchronous FIFO
 -----------------
@@ -107,31 +117,61 @@ count 1, and drops of 15, 16, 17 and 32 samples all read back as gap 1 and
 count 15. A drop of any length is therefore seen, even one that is a whole
 multiple of the depth.
 
-``rd_level_o`` lags the write side by the two synchronizer flops. It never
-counts an entry that has not been written, so a reader can rely on it as a
-lower bound.
+``rd_level_o`` lags the write side by the two synchronizer flops and the
+register behind them. It never counts an entry that has not been written, so a
+reader can rely on it as a lower bound. The write side in turn sees a pop three
+write clock edges late, so a steady stream fills the FIFO to fewer than
+``Depth`` entries as seen from the read side before the first write is
+dropped.
 
 Resets
 ~~~~~~
 
-Each side's reset also holds the other side in reset. The two resets are
-combined and synchronized into each domain with ``csh_rst_sync``, so both
-sides enter reset at once and each leaves it two of its own clock edges after
-both inputs are high. A reset of either side alone therefore empties the FIFO
-and clears the drop count.
+Each side's reset is synchronized into that side with ``csh_rst_sync`` and
+asserted asynchronously there only. It reaches the other side through a reset
+handshake, so every flop of one side sees the other side's reset on its own
+clock.
 
-While the write side is held in reset, ``wr_in_reset_o`` and ``wr_full_o`` are
-high, ``wr_drop_o`` is low and every write is ignored. While the read side is
-held in reset, ``rd_in_reset_o`` and ``rd_empty_o`` are high and ``rd_level_o``
-is zero. Each side opens one clock edge after its synchronized reset is
-released (``wr_in_reset_o`` or ``rd_in_reset_o`` falls), and a write in that
-first open cycle is stored. The read side shows that entry once its
-synchronizer has carried the write pointer across.
+A side in reset raises its request flag. The other side sees the flag through a
+``csh_sync2``, clears its pointer (and, on the write side, the drop count) on
+its next clock edge and raises its busy flag. The requesting side holds its
+request until it sees that busy flag. A side is open only while neither side
+requests and the other side is not busy, and it then opens one clock edge
+after its own busy flag has fallen.
+
+=========================  ==================================================================
+Event                      Effect
+=========================  ==================================================================
+Own reset asserted         The side closes and clears its pointer at once
+Other side's reset         The side closes within two of its own clock edges and clears its
+asserted                   pointer on the edge that closes it
+Both sides finished        Both pointers are zero, and each side opens once it sees the other
+                           side neither requesting nor busy
+=========================  ==================================================================
+
+The pointers cross through one flop more than the flags. A pointer that a reset
+clears at once is therefore never seen by the other side before the flag that
+closes that side, so no side acts on a pointer that is changing under a reset.
+A reset of either side alone empties the FIFO and clears the drop count.
+Samples that the write side stores in its last open edges after a read reset
+are flushed. Entries that the read side pops in its last open edges after a
+write reset were stored before that reset and are delivered whole. The counts
+of edges in this section assume that no synchronizer flop goes metastable, and
+every first flop that does can add one edge of its clock.
+
+While the write side is closed, ``wr_in_reset_o`` and ``wr_full_o`` are high,
+``wr_drop_o`` is low and every write is ignored. While the read side is closed,
+``rd_in_reset_o`` and ``rd_empty_o`` are high and ``rd_level_o`` is zero. Every
+output changes only at an edge of its own side's clock, except at the
+assertion of that side's own reset. A write in the first open cycle is stored.
+The read side shows that entry once its synchronizer has carried the write
+pointer across.
 
 Assertions check that no pop is made while the FIFO is empty, that each
-pointer changes in one Gray bit per step and matches its binary copy, that the
-level never exceeds the depth, and that the write side is full only with
-``Depth`` entries outstanding.
+pointer changes in one Gray bit per step except when it is flushed and matches
+its binary copy, that a busy side holds a zero pointer, that a request is held
+until it is answered, that the level never exceeds the depth, and that the
+open write side is full only with ``Depth`` entries outstanding.
 
 Register file
 -------------
@@ -274,8 +314,10 @@ prim_fifo    ``csh_async_fifo`` against a queue model at the nominal clocks (40.
              write, 572.88 MHz read), the reverse and ten random ratios with random valid
              and pop gaps. Drops of 1, 15, 16, 17 and 32 samples, each checked for the gap
              flag and the saturated count. A reset of each side alone in mid-traffic, the
-             flags of both sides during it, and a write in the first open cycle after it.
-             Full, empty and level checked against the model once the pointers settle.
+             flags of both sides during it (the other side closed within two of its clock
+             edges), and a write in the first open cycle after it. Full, empty and level
+             checked against the model once the pointers settle. Every output of each
+             side checked to change only at that side's clock edges or own reset.
 prim_ram     ``csh_ram_sp`` at 64 x 32 (flops), 512 x 72 and 4,096 x 256 (macros), and
              ``csh_ram_1r1w`` at 32 x 64 (flops) and 200 x 100 (macros), against a reference
              array with random enables and addresses, including reads of the word being
@@ -283,7 +325,10 @@ prim_ram     ``csh_ram_sp`` at 64 x 32 (flops), 512 x 72 and 4,096 x 256 (macros
 prim_sync    ``csh_handshake_sync`` data integrity and order at core-to-band, band-to-core
              and eight random clock ratios, a reset of each side alone in mid-traffic, the
              kept and restored output word, and a transfer in the first ready cycle after
-             each reset.
+             each reset. Source resets 0 to 5 destination clocks after an accept at two
+             clock ratios, each leaving the last word or delivering the accepted one
+             whole. Every output checked to change only at its own clock edges or own
+             reset.
 ===========  ================================================================================
 
 The register file, the synchronizers and the clock gate have no test of their

@@ -9,7 +9,8 @@ read-only register returns SLVERR and changes nothing.
 Register        Offset  Bits   Reset       Meaning
 ==============  ======  =====  ==========  =========================================================
 STATUS          0x00    0      0           RUNNING, the read side is in Run, read only
-\                       1      1           IN_RESET, the FIFO is held in reset by either side
+\                       1      1           IN_RESET, the FIFO's read side is closed by a reset of
+                                           either side
 \                       12:8   0           LEVEL, FIFO entries seen by the read side
 \                       31:30  b           BAND, the band index
 FAULT_COUNT     0x04    31:0   0           Fault events of every cause, recentrings included, read

@@ -47,32 +47,96 @@ module csh_async_fifo #(
     return bin;
   endfunction
 
-  // either reset holds both sides, so the pointers always restart together
-  logic both_rst_n;
+  // own reset of each side, asserted asynchronously in that side only
   logic wr_rst_n;
   logic rd_rst_n;
 
-  assign both_rst_n = wr_rst_ni & rd_rst_ni;
-
   csh_rst_sync u_wr_rst_sync (
       .clk_i (wr_clk_i),
-      .rst_ni(both_rst_n),
+      .rst_ni(wr_rst_ni),
       .rst_no(wr_rst_n)
   );
 
   csh_rst_sync u_rd_rst_sync (
       .clk_i (rd_clk_i),
-      .rst_ni(both_rst_n),
+      .rst_ni(rd_rst_ni),
       .rst_no(rd_rst_n)
   );
 
-  entry_t             mem_q        [Depth];
+  // Reset handshake. A side in reset raises its request until the other side answers busy.
+  // The other side sees the request through a synchronizer and flushes itself on its own
+  // clock, and a side is live only while neither side requests nor is busy. The pointers
+  // cross through one flop more than the flags, so a pointer that a reset clears is never
+  // seen before the flag that closes the side looking at it.
+  logic wr_req_q;
+  logic wr_busy_q;
+  logic wr_req_d;
+  logic rd_req_q;
+  logic rd_busy_q;
+  logic rd_req_d;
+  logic rd_req_sync;
+  logic rd_busy_sync;
+  logic wr_req_sync;
+  logic wr_busy_sync;
+  logic wr_flush;
+  logic rd_flush;
+  logic wr_live;
+  logic rd_live;
+
+  assign wr_req_d = wr_req_q & ~rd_busy_sync;
+  assign rd_req_d = rd_req_q & ~wr_busy_sync;
+  assign wr_flush = wr_req_q | rd_req_sync;
+  assign rd_flush = rd_req_q | wr_req_sync;
+  assign wr_live  = ~wr_busy_q & ~rd_req_sync & ~rd_busy_sync;
+  assign rd_live  = ~rd_busy_q & ~wr_req_sync & ~wr_busy_sync;
+
+  always_ff @(posedge wr_clk_i or negedge wr_rst_n) begin
+    if (!wr_rst_n) begin
+      wr_req_q  <= 1'b1;
+      wr_busy_q <= 1'b1;
+    end else begin
+      wr_req_q  <= wr_req_d;
+      wr_busy_q <= wr_req_d | rd_req_sync;
+    end
+  end
+
+  always_ff @(posedge rd_clk_i or negedge rd_rst_n) begin
+    if (!rd_rst_n) begin
+      rd_req_q  <= 1'b1;
+      rd_busy_q <= 1'b1;
+    end else begin
+      rd_req_q  <= rd_req_d;
+      rd_busy_q <= rd_req_d | wr_req_sync;
+    end
+  end
+
+  csh_sync2 #(
+      .Width(2)
+  ) u_rd_flags_sync (
+      .clk_i (wr_clk_i),
+      .rst_ni(wr_rst_n),
+      .d_i   ({rd_req_q, rd_busy_q}),
+      .q_o   ({rd_req_sync, rd_busy_sync})
+  );
+
+  csh_sync2 #(
+      .Width(2)
+  ) u_wr_flags_sync (
+      .clk_i (rd_clk_i),
+      .rst_ni(rd_rst_n),
+      .d_i   ({wr_req_q, wr_busy_q}),
+      .q_o   ({wr_req_sync, wr_busy_sync})
+  );
+
+  entry_t             mem_q          [Depth];
   logic   [ PtrW-1:0] wr_bin_q;
   logic   [ PtrW-1:0] wr_gray_q;
-  logic   [ PtrW-1:0] wr_gray_sync;
+  logic   [ PtrW-1:0] wr_gray_meta;
+  logic   [ PtrW-1:0] wr_gray_sync_q;
   logic   [ PtrW-1:0] rd_bin_q;
   logic   [ PtrW-1:0] rd_gray_q;
-  logic   [ PtrW-1:0] rd_gray_sync;
+  logic   [ PtrW-1:0] rd_gray_meta;
+  logic   [ PtrW-1:0] rd_gray_sync_q;
   logic               full;
   logic               push;
   logic               drop;
@@ -82,25 +146,20 @@ module csh_async_fifo #(
   logic   [ PtrW-1:0] rd_bin_next;
   logic               empty;
   logic               pop;
-  logic               wr_live_q;
-  logic               rd_live_q;
 
   // write side
-  assign full = wr_gray_q == {~rd_gray_sync[PtrW-1-:2], rd_gray_sync[PtrW-3:0]};
-  assign push = wr_valid_i & ~full & wr_live_q;
-  assign drop = wr_valid_i & full & wr_live_q;
+  assign full = wr_gray_q == {~rd_gray_sync_q[PtrW-1-:2], rd_gray_sync_q[PtrW-3:0]};
+  assign push = wr_valid_i & ~full & wr_live;
+  assign drop = wr_valid_i & full & wr_live;
   assign wr_bin_next = wr_bin_q + PtrW'(1);
 
   always_ff @(posedge wr_clk_i or negedge wr_rst_n) begin
     if (!wr_rst_n) begin
-      wr_live_q <= 1'b0;
-    end else begin
-      wr_live_q <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge wr_clk_i or negedge wr_rst_n) begin
-    if (!wr_rst_n) begin
+      wr_bin_q     <= '0;
+      wr_gray_q    <= '0;
+      gap_q        <= 1'b0;
+      drop_count_q <= '0;
+    end else if (wr_flush) begin
       wr_bin_q     <= '0;
       wr_gray_q    <= '0;
       gap_q        <= 1'b0;
@@ -130,28 +189,31 @@ module csh_async_fifo #(
       .clk_i (wr_clk_i),
       .rst_ni(wr_rst_n),
       .d_i   (rd_gray_q),
-      .q_o   (rd_gray_sync)
+      .q_o   (rd_gray_meta)
   );
 
-  assign wr_full_o     = full | ~wr_live_q;
+  always_ff @(posedge wr_clk_i or negedge wr_rst_n) begin
+    if (!wr_rst_n) begin
+      rd_gray_sync_q <= '0;
+    end else begin
+      rd_gray_sync_q <= rd_gray_meta;
+    end
+  end
+
+  assign wr_full_o     = full | ~wr_live;
   assign wr_drop_o     = drop;
-  assign wr_in_reset_o = ~wr_live_q;
+  assign wr_in_reset_o = ~wr_live;
 
   // read side
-  assign empty         = rd_gray_q == wr_gray_sync;
-  assign pop           = rd_pop_i & ~empty & rd_live_q;
+  assign empty         = rd_gray_q == wr_gray_sync_q;
+  assign pop           = rd_pop_i & ~empty & rd_live;
   assign rd_bin_next   = rd_bin_q + PtrW'(1);
 
   always_ff @(posedge rd_clk_i or negedge rd_rst_n) begin
     if (!rd_rst_n) begin
-      rd_live_q <= 1'b0;
-    end else begin
-      rd_live_q <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge rd_clk_i or negedge rd_rst_n) begin
-    if (!rd_rst_n) begin
+      rd_bin_q  <= '0;
+      rd_gray_q <= '0;
+    end else if (rd_flush) begin
       rd_bin_q  <= '0;
       rd_gray_q <= '0;
     end else if (pop) begin
@@ -166,28 +228,44 @@ module csh_async_fifo #(
       .clk_i (rd_clk_i),
       .rst_ni(rd_rst_n),
       .d_i   (wr_gray_q),
-      .q_o   (wr_gray_sync)
+      .q_o   (wr_gray_meta)
   );
+
+  always_ff @(posedge rd_clk_i or negedge rd_rst_n) begin
+    if (!rd_rst_n) begin
+      wr_gray_sync_q <= '0;
+    end else begin
+      wr_gray_sync_q <= wr_gray_meta;
+    end
+  end
 
   assign rd_data_o       = mem_q[rd_bin_q[AddrW-1:0]].data;
   assign rd_gap_o        = mem_q[rd_bin_q[AddrW-1:0]].gap;
   assign rd_drop_count_o = mem_q[rd_bin_q[AddrW-1:0]].drop_count;
-  assign rd_empty_o      = empty | ~rd_live_q;
-  assign rd_level_o      = rd_live_q ? gray2bin(wr_gray_sync) - rd_bin_q : '0;
-  assign rd_in_reset_o   = ~rd_live_q;
+  assign rd_empty_o      = empty | ~rd_live;
+  assign rd_level_o      = rd_live ? gray2bin(wr_gray_sync_q) - rd_bin_q : '0;
+  assign rd_in_reset_o   = ~rd_live;
 
   `CSH_ASSERT_STATIC(DepthPowerOfTwo, Depth >= 4 && (Depth & (Depth - 1)) == 0)
   `CSH_ASSERT_STATIC(DropWidth, DropW >= 1)
   `CSH_ASSERT_NEVER(PopWhenEmpty, rd_pop_i && rd_empty_o, rd_clk_i, rd_rst_n)
-  `CSH_ASSERT(WrGrayStep, $countones(wr_gray_q ^ $past(wr_gray_q)) <= 1, wr_clk_i, wr_rst_n)
-  `CSH_ASSERT(RdGrayStep, $countones(rd_gray_q ^ $past(rd_gray_q)) <= 1, rd_clk_i, rd_rst_n)
+  `CSH_ASSERT(WrGrayStep, $past(wr_flush) || $countones(wr_gray_q ^ $past(wr_gray_q)) <= 1,
+              wr_clk_i, wr_rst_n)
+  `CSH_ASSERT(RdGrayStep, $past(rd_flush) || $countones(rd_gray_q ^ $past(rd_gray_q)) <= 1,
+              rd_clk_i, rd_rst_n)
   `CSH_ASSERT(WrGrayMatchesBin, wr_gray_q == bin2gray(wr_bin_q), wr_clk_i, wr_rst_n)
   `CSH_ASSERT(RdGrayMatchesBin, rd_gray_q == bin2gray(rd_bin_q), rd_clk_i, rd_rst_n)
+  `CSH_ASSERT(WrEmptyWhileBusy, wr_busy_q |-> wr_bin_q == '0 && !gap_q, wr_clk_i, wr_rst_n)
+  `CSH_ASSERT(RdEmptyWhileBusy, rd_busy_q |-> rd_bin_q == '0, rd_clk_i, rd_rst_n)
+  `CSH_ASSERT(WrReqHeldForAnswer, wr_req_q && !rd_busy_sync |=> wr_req_q, wr_clk_i, wr_rst_n)
+  `CSH_ASSERT(RdReqHeldForAnswer, rd_req_q && !wr_busy_sync |=> rd_req_q, rd_clk_i, rd_rst_n)
   `CSH_ASSERT(LevelBounded, rd_level_o <= PtrW'(Depth), rd_clk_i, rd_rst_n)
-  `CSH_ASSERT(FullLevel, full |-> wr_bin_q - gray2bin(rd_gray_sync) == PtrW'(Depth), wr_clk_i,
-              wr_rst_n)
+  `CSH_ASSERT(FullLevel, wr_live && full |-> wr_bin_q - gray2bin(rd_gray_sync_q) == PtrW'(Depth),
+              wr_clk_i, wr_rst_n)
   `CSH_ASSERT_KNOWN(EmptyKnown, rd_empty_o, rd_clk_i, rd_rst_ni)
   `CSH_ASSERT_KNOWN(FullKnown, wr_full_o, wr_clk_i, wr_rst_ni)
   `CSH_COVER(Dropped, drop, wr_clk_i, wr_rst_n)
+  `CSH_COVER(FlushedByRead, rd_req_sync && !wr_req_q, wr_clk_i, wr_rst_n)
+  `CSH_COVER(FlushedByWrite, wr_req_sync && !rd_req_q, rd_clk_i, rd_rst_n)
 
 endmodule

@@ -26,10 +26,18 @@ module tb_band_if;
   localparam int unsigned LimitDefault = 63;
   localparam int unsigned TopLevel = 12;
 
-  // samples lost in the write-side reset synchronizer after a release
-  localparam int unsigned ReleaseEdges = 3;
+  // After a band reset the first sample stored is on the eighth band edge after the release.
+  // After a core reset the read side drops its request on the fifth core edge after the
+  // release, or on the third core edge after the write side has answered (the third band edge
+  // after the assertion) if that is later. The first sample stored is on the third band edge
+  // after the band edge that follows.
+  localparam int unsigned BandReleaseEdges = 7;
+  localparam int unsigned CoreReleaseCycles = 5;
+  localparam int unsigned AnswerEdges = 3;
+  localparam int unsigned AnswerCycles = 3;
+  localparam int unsigned CoreReleaseEdges = 3;
   // band edges the write side needs to see the first pop after the reads were held
-  localparam int unsigned DropLag = 2;
+  localparam int unsigned DropLag = 3;
 
   logic       clk;
   logic       rst_n;
@@ -183,6 +191,43 @@ module tb_band_if;
       watch_release = 1'b0;
     end
     n_next++;
+  end
+
+  // The core flops of the band interface see the fifo's read side; every signal they take from
+  // it must change only at a core clock edge, whatever the band reset does. The AGC output
+  // changes only at band clock edges and keeps its value while the core is in reset.
+  realtime     core_edge_time = -1;
+  realtime     band_edge_time = -1;
+  int unsigned crossing_errors = 0;
+  bit          core_reset_seen = 1'b0;
+
+  always @(posedge clk) core_edge_time = $realtime;
+  always @(posedge band_clk) band_edge_time = $realtime;
+
+  always @(dut.rd_empty or dut.rd_level or dut.rd_in_reset) begin
+    if (rst_n && core_reset_seen && $realtime != core_edge_time) begin
+      crossing_errors++;
+      $error("fifo read side changed between core clock edges (empty %0b level %0d in reset %0b)",
+             dut.rd_empty, dut.rd_level, dut.rd_in_reset);
+    end
+  end
+
+  always @(dut.rd_entry or dut.rd_gap or dut.rd_drop_count) begin
+    if (rst_n && core_reset_seen && !dut.rd_empty && $realtime != core_edge_time) begin
+      crossing_errors++;
+      $error("fifo head entry changed between core clock edges while shown");
+    end
+  end
+
+  always @(band_agc) begin
+    if (band_rst_n && core_reset_seen && $realtime != band_edge_time) begin
+      crossing_errors++;
+      $error("band_agc_o changed between band clock edges");
+    end
+    if (band_rst_n && core_reset_seen && !rst_n) begin
+      crossing_errors++;
+      $error("band_agc_o changed to %02h during a core reset", band_agc);
+    end
   end
 
   // requantizer reference
@@ -548,12 +593,29 @@ module tb_band_if;
                                                  drops_seen - start, count));
   endtask
 
+  bit answer_seen;
+
+  task automatic assert_core_reset();
+    @(negedge clk);
+    rst_n = 1'b0;
+    answer_seen = 1'b0;
+    fork
+      begin
+        repeat (AnswerEdges) @(posedge band_clk);
+        repeat (AnswerCycles) @(posedge clk);
+        answer_seen = 1'b1;
+      end
+    join_none
+  endtask
+
   task automatic release_core_reset();
     @(negedge clk);
     rst_n = 1'b1;
+    repeat (CoreReleaseCycles) @(posedge clk);
+    wait (answer_seen);
     watch_release = 1'b1;
     wait (!watch_release);
-    first_n_after_reset = release_edge + ReleaseEdges;
+    first_n_after_reset = release_edge + CoreReleaseEdges;
     expect_first = 1'b1;
   endtask
 
@@ -586,6 +648,8 @@ module tb_band_if;
     stat_on = 1'b0;
     expect_first = 1'b0;
     watch_release = 1'b0;
+    answer_seen = 1'b1;
+    crossing_errors = 0;
     drop_valid_once = 1'b0;
     data_mode = DataTimeline;
     n_next = 0;
@@ -600,12 +664,14 @@ module tb_band_if;
     band_rst_n = 1'b0;
     void'($urandom(7));
 
-    // band out of reset first, then the core: first sample stored is on the third band edge
+    // band out of reset first, long enough for its side of the fifo to have settled, then the
+    // core, whose release alone then decides the first sample
     repeat (30) @(posedge clk);
     @(negedge band_clk);
     band_rst_n = 1'b1;
-    repeat (3) @(posedge band_clk);
+    repeat (12) @(posedge band_clk);
     release_core_reset();
+    core_reset_seen = 1'b1;
 
     // reset values and illegal accesses
     expect_reg(Agc, 32'h20, "AGC reset");
@@ -707,7 +773,7 @@ module tb_band_if;
     band_half = BandNominal / 2 * (1.0 - 5000.0e-6);
     wait_rounds(3200);
     band_half = BandNominal / 2;
-    wait_rounds(40);
+    wait_rounds(LimitDefault + 40);
     shifts_allowed = 1'b0;
     expect_faults(2, 8, 4, 2, "band 5000 ppm fast");
     check(fault_pulses - base_faults == shift_events - base_shifts && last_shift > 0, $sformatf(
@@ -840,7 +906,7 @@ module tb_band_if;
     band_rst_n = 1'b1;
     watch_release = 1'b1;
     wait (!watch_release);
-    first_n_after_reset = release_edge + ReleaseEdges;
+    first_n_after_reset = release_edge + BandReleaseEdges;
     expect_first = 1'b1;
     wait_rounds(30);
     expect_faults(1, 1, 3, 1, "band reset");
@@ -849,8 +915,7 @@ module tb_band_if;
     check(band_agc == 6'h15, $sformatf("band_agc_o %02h after band reset", band_agc));
 
     // core reset alone in mid traffic: agc holds, counters clear, restart from half full
-    @(negedge clk);
-    rst_n = 1'b0;
+    assert_core_reset();
     repeat (20) @(posedge clk);
     check(band_agc == 6'h15, "band_agc_o holds during core reset");
     check(!sample.valid && !fault, "outputs idle during core reset");
@@ -872,6 +937,8 @@ module tb_band_if;
     check(shift_errors == 0, $sformatf("%0d samples shifted without a fault", shift_errors));
     $display("%0d moves seen, adding up to %0d samples", shift_events, shift_total);
     check(data_errors == 0, $sformatf("%0d sample mismatches", data_errors));
+    check(crossing_errors == 0, $sformatf("%0d changes across a clock domain between edges",
+                                          crossing_errors));
     $display("%0d valid and %0d invalid rounds, longest invalid run %0d, %0d samples dropped",
              valid_rounds, invalid_rounds, longest_invalid_run, drops_seen);
     $display("%0d passed, %0d failed", passed, failed);

@@ -108,12 +108,55 @@ module tb_prim_fifo;
   // checked only from its second cycle on
   bit checks_on = 1'b0;
 
+  // A reset reaches the other side through its synchronizer, so that side may go on for two
+  // of its own clock edges; these count the edges since the other side's reset fell.
+  localparam int unsigned OpenEdges = 2;
+  int unsigned wr_edges_since_rd_reset = 100;
+  int unsigned rd_edges_since_wr_reset = 100;
+
+  always @(negedge rd_rst_n) wr_edges_since_rd_reset = 0;
+  always @(negedge wr_rst_n) rd_edges_since_wr_reset = 0;
+  always @(posedge wr_clk) if (wr_edges_since_rd_reset < 100) wr_edges_since_rd_reset++;
+  always @(posedge rd_clk) if (rd_edges_since_wr_reset < 100) rd_edges_since_wr_reset++;
+
+  // every output changes only at an edge of its own clock, or when its own side's reset
+  // falls; a reset of the other side must not reach it asynchronously
+  realtime     wr_edge_time = -1;
+  realtime     rd_edge_time = -1;
+  int unsigned async_changes = 0;
+
+  always @(posedge wr_clk) wr_edge_time = $realtime;
+  always @(posedge rd_clk) rd_edge_time = $realtime;
+
+  always @(wr_full or wr_drop or wr_in_reset) begin
+    if (checks_on && wr_rst_n && $realtime != wr_edge_time) begin
+      async_changes++;
+      fail($sformatf("write-side output changed between write clock edges (full %0b in reset %0b)",
+                     wr_full, wr_in_reset));
+    end
+  end
+
+  always @(rd_empty or rd_level or rd_in_reset) begin
+    if (checks_on && rd_rst_n && $realtime != rd_edge_time) begin
+      async_changes++;
+      fail($sformatf("read-side output changed between read clock edges (empty %0b level %0d)",
+                     rd_empty, rd_level));
+    end
+  end
+
+  always @(rd_data or rd_gap or rd_drop_count) begin
+    if (checks_on && rd_rst_n && !rd_empty && $realtime != rd_edge_time) begin
+      async_changes++;
+      fail("head entry changed between read clock edges while shown");
+    end
+  end
+
   // write monitor
   always @(posedge wr_clk) begin
     wr_cycles++;
     if (wr_cycles > WatchdogCycles) $fatal(1, "watchdog: %0d write cycles", wr_cycles);
     if (!checks_on) begin
-    end else if (!wr_rst_n || !rd_rst_n) begin
+    end else if (!wr_rst_n || (!rd_rst_n && wr_edges_since_rd_reset > OpenEdges)) begin
       if (!wr_full || !wr_in_reset || wr_drop) fail("write side open while a reset is asserted");
     end else if (!wr_in_reset && wr_valid) begin
       if (!wr_full) begin
@@ -136,8 +179,8 @@ module tb_prim_fifo;
       fail("drop pulse without a write");
     end
     // full must clear once the write side has seen the last pop
-    if (!wr_in_reset && wr_full && model.size() < Depth &&
-        $realtime - last_pop > 3 * 2 * wr_half + 2 * 2 * rd_half) begin
+    if (!wr_in_reset && !rd_in_reset && wr_full && model.size() < Depth &&
+        $realtime - last_pop > 4 * 2 * wr_half + 2 * 2 * rd_half) begin
       fail($sformatf("full with %0d entries stored", model.size()));
     end
   end
@@ -146,16 +189,16 @@ module tb_prim_fifo;
   always @(posedge rd_clk) begin
     if (rd_in_reset) rd_open = $realtime;
     if (!checks_on) begin
-    end else if (!wr_rst_n || !rd_rst_n) begin
+    end else if (!rd_rst_n || (!wr_rst_n && rd_edges_since_wr_reset > OpenEdges)) begin
       if (!rd_empty || !rd_in_reset || rd_level != 0)
         fail("read side shows data while a reset is asserted");
     end else if (!rd_in_reset) begin
       if (rd_level > model.size())
         fail($sformatf("level %0d with %0d stored", rd_level, model.size()));
-      // the write pointer reaches the read side two cycles after the later of the last push
+      // the write pointer reaches the read side three cycles after the later of the last push
       // and the end of the read side's reset
-      if ($realtime - last_push > 3 * 2 * rd_half + 2 * 2 * wr_half &&
-          $realtime - rd_open > 3 * 2 * rd_half) begin
+      if ($realtime - last_push > 4 * 2 * rd_half + 2 * 2 * wr_half &&
+          $realtime - rd_open > 4 * 2 * rd_half) begin
         if (rd_level != model.size())
           fail($sformatf("level %0d settled, %0d stored", rd_level, model.size()));
         if (rd_empty && model.size() != 0) fail($sformatf("empty with %0d stored", model.size()));
@@ -185,11 +228,24 @@ module tb_prim_fifo;
     end
   end
 
-  // either reset flushes the FIFO and the pending drop count
-  always @(negedge wr_rst_n or negedge rd_rst_n) begin
-    model.delete();
-    pending_gap   = 1'b0;
-    pending_drops = 0;
+  // Either reset flushes the FIFO, each side when it reports itself in reset: the read side
+  // may still pop what it showed until then, and what the write side stores until then is
+  // lost once the read side has flushed.
+  logic rd_in_reset_seen = 1'b1;
+  logic wr_in_reset_seen = 1'b1;
+
+  always @(posedge rd_clk) begin
+    if (rd_in_reset && !rd_in_reset_seen) model.delete();
+    rd_in_reset_seen = rd_in_reset;
+  end
+
+  always @(posedge wr_clk) begin
+    if (wr_in_reset && !wr_in_reset_seen) begin
+      if (rd_in_reset) model.delete();
+      pending_gap   = 1'b0;
+      pending_drops = 0;
+    end
+    wr_in_reset_seen = wr_in_reset;
   end
 
   task automatic set_clocks(realtime wr_h, realtime rd_h);
@@ -285,6 +341,8 @@ module tb_prim_fifo;
       repeat (3) @(posedge rd_clk);
       #(rd_half / 3) rd_rst_n = 1'b1;
     end
+    // the other side closes through its synchronizer, and both stay closed until the flush is done
+    wait (wr_in_reset && rd_in_reset);
     @(negedge rd_clk);
     rd_enable = 1'b0;
     rd_force = 1'b1;

@@ -43,6 +43,7 @@ module tb_prim_sync;
   logic        [Width-1:0] expected                   [$];
   logic        [Width-1:0] last_received = ResetValue;
   bit                      traffic = 1'b0;
+  bit                      hold_driver = 1'b0;
 
   task automatic fail(string what);
     errors++;
@@ -55,19 +56,37 @@ module tb_prim_sync;
       expected.push_back(src_data);
       sent++;
     end
-    if (!(src_valid && !src_ready)) begin
+    if (!hold_driver && !(src_valid && !src_ready)) begin
       src_valid <= traffic && ($urandom_range(gap_max, 0) == 0);
       src_data  <= Width'($urandom);
     end
   end
 
+  // A word accepted before a source reset may still arrive within a few destination clocks
+  // of that reset, or be lost; these wait for it until then.
+  localparam int unsigned LateEdges = 4;
+  logic        [Width-1:0] maybe_late[$];
+  int unsigned             late_edges = 0;
+  int unsigned             late_delivered = 0;
+
   // destination monitor
   always @(posedge dst_clk) begin
+    if (maybe_late.size() != 0 && ++late_edges > LateEdges) begin
+      lost += maybe_late.size();
+      maybe_late.delete();
+    end
     if (!dst_rst_n) begin
       last_received = ResetValue;
     end else if (dst_valid) begin
       received++;
-      if (expected.size() == 0) begin
+      if (expected.size() == 0 && maybe_late.size() != 0) begin
+        logic [Width-1:0] want;
+        want = maybe_late.pop_front();
+        late_delivered++;
+        if (dst_data !== want) begin
+          fail($sformatf("delivered 0x%0h after the source reset, sent 0x%0h", dst_data, want));
+        end
+      end else if (expected.size() == 0) begin
         fail($sformatf("word 0x%0h delivered with none in flight", dst_data));
       end else begin
         logic [Width-1:0] want;
@@ -86,17 +105,53 @@ module tb_prim_sync;
   // checked only from its second cycle on
   bit checks_on = 1'b0;
 
-  // no transfer may be accepted while either side is held in reset
+  // No transfer may be accepted while either side is held in reset. A destination reset
+  // reaches the source through its synchronizer, so the source may stay ready for two of its
+  // own clock edges after it.
+  localparam int unsigned OpenEdges = 2;
+  int unsigned src_edges_since_dst_reset = 100;
+
+  always @(negedge dst_rst_n) src_edges_since_dst_reset = 0;
+
   always @(posedge src_clk) begin
-    if (checks_on && (!src_rst_n || !dst_rst_n) && src_ready) begin
+    if (src_edges_since_dst_reset < 100) src_edges_since_dst_reset++;
+    if (checks_on && src_ready &&
+        (!src_rst_n || (!dst_rst_n && src_edges_since_dst_reset > OpenEdges))) begin
       fail("ready high while a reset is asserted");
     end
   end
 
-  // a reset drops the word in flight, if any
-  always @(negedge src_rst_n or negedge dst_rst_n) begin
-    lost += expected.size();
+  // a destination reset drops the word in flight; after a source reset it may still arrive
+  always @(negedge dst_rst_n) begin
+    lost += expected.size() + maybe_late.size();
     expected.delete();
+    maybe_late.delete();
+  end
+
+  always @(negedge src_rst_n) begin
+    foreach (expected[k]) maybe_late.push_back(expected[k]);
+    expected.delete();
+    late_edges = 0;
+  end
+
+  // every output changes only at an edge of its own clock, or when its own side's reset
+  // falls; a reset of the other side must not reach it asynchronously
+  realtime     src_edge_time = -1;
+  realtime     dst_edge_time = -1;
+
+  always @(posedge src_clk) src_edge_time = $realtime;
+  always @(posedge dst_clk) dst_edge_time = $realtime;
+
+  always @(src_ready) begin
+    if (checks_on && src_rst_n && $realtime != src_edge_time) begin
+      fail("src_ready_o changed between source clock edges");
+    end
+  end
+
+  always @(dst_valid or dst_data) begin
+    if (checks_on && dst_rst_n && $realtime != dst_edge_time) begin
+      fail("a destination output changed between destination clock edges");
+    end
   end
 
   int unsigned cycles = 0;
@@ -114,7 +169,7 @@ module tb_prim_sync;
     traffic  = 1'b1;
     while (sent < target) @(posedge src_clk);
     traffic = 1'b0;
-    repeat (8) @(posedge dst_clk);
+    repeat (12) @(posedge dst_clk);
     repeat (8) @(posedge src_clk);
     if (expected.size() != 0) fail($sformatf("%0d words not delivered", expected.size()));
     $display("phase src %0t dst %0t: %0d sent, %0d received", src_h * 2, dst_h * 2, sent, received);
@@ -147,10 +202,45 @@ module tb_prim_sync;
     traffic = 1'b1;
     repeat (200) @(posedge src_clk);
     traffic = 1'b0;
-    repeat (8) @(posedge dst_clk);
+    repeat (12) @(posedge dst_clk);
     repeat (8) @(posedge src_clk);
     if (expected.size() != 0)
       fail($sformatf("%0d words not delivered after reset", expected.size()));
+  endtask
+
+  // One word is accepted and the source is reset a given number of destination clocks later.
+  // The destination either delivers that word whole or keeps its last word, and never shows
+  // anything else while the source is in reset.
+  int unsigned resets = 0;
+
+  task automatic source_reset_in_flight(int unsigned dst_edges);
+    int unsigned sent_before;
+    logic [Width-1:0] old_word;
+    traffic = 1'b0;
+    repeat (12) @(posedge dst_clk);
+    repeat (8) @(posedge src_clk);
+    old_word = last_received;
+    sent_before = sent;
+    hold_driver = 1'b1;
+    @(posedge src_clk iff src_ready);
+    src_valid <= 1'b1;
+    src_data  <= ~old_word;
+    wait (sent > sent_before);
+    @(negedge src_clk);
+    src_valid <= 1'b0;
+    repeat (dst_edges) @(posedge dst_clk);
+    #(dst_half / 2) src_rst_n = 1'b0;
+    resets++;
+    repeat (3) @(posedge src_clk);
+    #(src_half / 3) src_rst_n = 1'b1;
+    repeat (LateEdges + 2) @(posedge dst_clk);
+    if (dst_data !== old_word && dst_data !== ~old_word)
+      fail($sformatf("output word %0h after a source reset, neither %0h nor %0h", dst_data, old_word,
+                     ~old_word));
+    $display("source reset %0d destination clocks after an accept: %s", dst_edges,
+             dst_data === old_word ? "word lost, output kept" : "word delivered");
+    hold_driver = 1'b0;
+    @(posedge src_clk iff src_ready);
   endtask
 
   initial begin
@@ -190,11 +280,19 @@ module tb_prim_sync;
     reset_one_side(1'b0);
     if (kept === ResetValue) $display("note: last word before the resets equalled the reset value");
 
+    // source resets timed against a word in flight, in both clock orders
+    for (int k = 0; k < 6; k++) source_reset_in_flight(k);
+    src_half = 0.873ns;
+    dst_half = 12.22ns;
+    for (int k = 0; k < 6; k++) source_reset_in_flight(k);
+    if (late_delivered == 0) fail("no word in flight was delivered after a source reset");
+
     if (received < 1000) fail($sformatf("only %0d words received", received));
     if (sent != received + lost)
       fail($sformatf("%0d sent, %0d received, %0d lost in resets", sent, received, lost));
-    if (lost > 4) fail($sformatf("%0d words lost in four resets", lost));
-    $display("%0d sent, %0d received, %0d lost in resets", sent, received, lost);
+    if (lost > 4 + resets) fail($sformatf("%0d words lost in %0d resets", lost, 4 + resets));
+    $display("%0d sent, %0d received (%0d after a source reset), %0d lost in resets", sent,
+             received, late_delivered, lost);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
