@@ -6,10 +6,25 @@ wrote. The specification decides which side is fixed.
 
 | test | stimulus | expected (model) | got (block) | status |
 |---|---|---|---|---|
+| every top-level test | Core and band resets low from time 0, band resets released at core edge 40, `rst_ni` at edge 50, no sample, no access (band interface at the revision that takes pops from the tag equality and a registered lateness). The order of the two releases does not matter. | no assertion fails after reset | `ExpectAdvancesEveryRound` of both band interfaces fails once, at the edge where the synchronized core reset is released (edge 52, 90.769 ns) | open, for the band interface; records still match the model |
 
-No disagreement has been found by `model_codes`, `main_path`, `isolation`,
-`reconfig`, `commit_epoch` and `ring_errors` on seed 1. Each compared every
-prompt record and measurement entry it read (for example 54 prompt records and
-1,344 entries in `main_path`), and a deliberate change of the model's carrier
-wipeoff sign, applied to a copy of the model, made `main_path` report 216
-mismatches.
+Apart from the assertion above, no disagreement has been found by `model_codes`,
+`main_path`, `isolation`, `reconfig`, `commit_epoch`, `ring_errors` (seed 1) and
+`random_mix` (seeds 1 to 13, run by hand). Each compared every prompt record
+and measurement entry it read (for example 54 prompt records and 1,344 entries
+in `main_path`), and a deliberate change of the model's carrier wipeoff sign,
+applied to a copy of the model, made `main_path` report 216 mismatches.
+
+## Model corrections
+
+Random seeds found the following differences, which were traced to the model.
+Two of them rest on a reading of the specification that the specification does
+not state in so many words; the reading is given, and the question stays open
+until the specification settles it.
+
+| case | model before | block | resolution |
+|---|---|---|---|
+| host code slew of -84,461 (2^-24 chip) on a tracking channel, consumed within one sample | dump `slew` flag and entry `slew_active` clear, because the remainder was zero at the start of every pass | both set | The remainder is non-zero for the sample of the applying pass, since updates (step 4) come before the code advance (step 6). The model now checks after step 4. Open question: which sample a slew counts for. |
+| integration-control record of generation 1 posted from the last dump before a `loop_reset` commit, apply index 256 rounds later, next epoch 40,920 rounds later | record kept until that epoch and discarded there, `discarded` set in the entry of that epoch | discarded earlier, flag in the earlier entry | The model now makes the generation check at the record's apply pass, like every other record, and the length waits for the epoch. Open question: when the check of a waiting integration-control record is made. |
+| disable now whose write ends a few rounds after its handshake | histories only for the first undecided pass and the one after it | applied two passes later | Model error: a later history now stays undecided over the whole take window. |
+| second commit to a channel while the first is armed, its take undecided at the epoch | first commit lost at once | first commit applied at the epoch | Model error: a replaced commit now stays in force until the lane takes its successor. |
