@@ -55,7 +55,8 @@ module csh_corr_lane
     carr_state_t           carr;
     code_state_t           code;
     misc_state_t           misc;
-    logic [INDEX_HALF_W:0] start_diff_lo;
+    logic                  start_reached;
+    logic                  start_passed;
     logic [INDEX_HALF_W:0] next_index_lo;
     index_t                next_index;
     logic                  start;
@@ -109,9 +110,22 @@ module csh_corr_lane
   logic                         nco_advance;
   logic                         nco_wrap;
 
+  // head slot
+  // The round's slot counts 0 to 13 from the reset on and never stalls, so the lane keeps its own
+  // count in step with it and reads its state files with that register instead of the input port.
+  slot_t                        head_slot_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_slot_q <= '0;
+    end else begin
+      head_slot_q <= head_slot_q == slot_t'(SLOTS - 1) ? '0 : head_slot_q + slot_t'(1);
+    end
+  end
+
   // measurement epoch, decided once at the round start for all lanes alike
-  logic                         meas_round_q;
-  logic                         meas_now;
+  logic meas_round_q;
+  logic meas_now;
 
   assign meas_now = round_i.start ? round_i.meas_epoch && !meas_hold_i : meas_round_q;
 
@@ -134,7 +148,7 @@ module csh_corr_lane
   csh_lane_ctrl u_ctrl (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
-      .head_slot_i         (round_i.slot),
+      .head_slot_i         (head_slot_q),
       .head_ctl_o          (head_ctl),
       .head_active_band_o  (head_active_band),
       .head_active_len_m1_o(head_active_len_m1),
@@ -160,7 +174,7 @@ module csh_corr_lane
   misc_state_t [1:0] misc_rd;
   slot_t       [1:0] misc_raddr;
 
-  assign misc_raddr[0] = round_i.slot;
+  assign misc_raddr[0] = head_slot_q;
   assign misc_raddr[1] = pipe_q[MiscReadStage].slot;
 
   csh_regfile #(
@@ -173,7 +187,7 @@ module csh_corr_lane
       .we_i   (pipe_q[LANE_WB].valid),
       .waddr_i(pipe_q[LANE_WB].slot),
       .wdata_i(pipe_q[LANE_WB].wb_carr),
-      .raddr_i(round_i.slot),
+      .raddr_i(head_slot_q),
       .rdata_o(head_carr)
   );
 
@@ -187,7 +201,7 @@ module csh_corr_lane
       .we_i   (pipe_q[LANE_WB].valid),
       .waddr_i(pipe_q[LANE_WB].slot),
       .wdata_i(pipe_q[LANE_WB].wb_code),
-      .raddr_i(round_i.slot),
+      .raddr_i(head_slot_q),
       .rdata_o(head_code)
   );
 
@@ -218,10 +232,10 @@ module csh_corr_lane
       .rst_ni       (rst_ni),
       .upd_valid_i  (upd_valid_i),
       .upd_i        (upd_i),
-      .head_slot_i  (round_i.slot),
+      .head_slot_i  (head_slot_q),
       .head_index_i (round_i.index),
       .running_i    (pipe_d[2].running),
-      .reseed_gen_i (pipe_q[2].misc.reseed_gen),
+      .reseed_gen_i (pipe_q[1].misc.reseed_gen),
       .outcome_o    (upd_outcome),
       .intctl_take_i(intctl_take)
   );
@@ -298,7 +312,7 @@ module csh_corr_lane
       .sample_i  (pick_sample(s1_samples_q, pipe_q[1].active_band)),
       .acc_en_i  (pipe_q[3].tracking),
       .taps_i    (codegen_rsp.taps),
-      .acc_slot_i(pipe_q[LANE_WB-1].slot),
+      .acc_slot_i(pipe_q[IncStage].slot),
       .wb_valid_i(pipe_q[LANE_WB].valid),
       .wb_slot_i (pipe_q[LANE_WB].slot),
       .wb_keep_i (pipe_q[LANE_WB].acc_keep),
@@ -347,7 +361,7 @@ module csh_corr_lane
   always_comb begin
     pipe_d[0] = '0;
     pipe_d[0].valid = 1'b1;
-    pipe_d[0].slot = round_i.slot;
+    pipe_d[0].slot = head_slot_q;
     pipe_d[0].index = round_i.index;
     pipe_d[0].meas = meas_now;
     pipe_d[0].ctl = head_ctl;
@@ -359,26 +373,22 @@ module csh_corr_lane
     pipe_d[0].misc = misc_rd[0];
   end
 
-  // stage 1: low halves of the index arithmetic
+  // stage 1: start index difference and the low half of the next index
   always_comb begin
     pipe_d[1] = pipe_q[1];
-    pipe_d[1].start_diff_lo = {1'b0, pipe_q[1].index[INDEX_HALF_W-1:0]}
-                            - {1'b0, pipe_q[1].standby.start_index[INDEX_HALF_W-1:0]};
+    pipe_d[1].start_reached = !index_before(pipe_q[1].index, pipe_q[1].standby.start_index);
+    pipe_d[1].start_passed = pipe_q[1].index != pipe_q[1].standby.start_index;
     pipe_d[1].next_index_lo = {1'b0, pipe_q[1].index[INDEX_HALF_W-1:0]} + (INDEX_HALF_W + 1)'(1);
   end
 
   // stage 2: start decision and the pass's mode
-  logic [INDEX_HALF_W-1:0] s2_start_diff_hi;
-  logic                    s2_start_due;
-  logic                    s2_start_late;
-  logic                    s2_idle;
-  logic [             1:0] s2_flags;
+  logic       s2_start_due;
+  logic       s2_start_late;
+  logic       s2_idle;
+  logic [1:0] s2_flags;
 
-  assign s2_start_diff_hi = pipe_q[2].index[INDEX_W-1:INDEX_HALF_W]
-                          - pipe_q[2].standby.start_index[INDEX_W-1:INDEX_HALF_W]
-                          - INDEX_HALF_W'(pipe_q[2].start_diff_lo[INDEX_HALF_W]);
-  assign s2_start_due = !s2_start_diff_hi[INDEX_HALF_W-1];
-  assign s2_start_late = s2_start_diff_hi != '0 || pipe_q[2].start_diff_lo[INDEX_HALF_W-1:0] != '0;
+  assign s2_start_due = pipe_q[2].start_reached;
+  assign s2_start_late = pipe_q[2].start_passed;
   assign s2_idle = pipe_q[2].ctl.state == ChIdle || pipe_q[2].ctl.state == ChArmed;
 
   always_comb begin
@@ -714,6 +724,7 @@ module csh_corr_lane
 
   // slot pipeline integrity
   `CSH_ASSERT_STATIC(WriteBackInRound, LANE_WB <= SLOTS - 1)
+  `CSH_ASSERT(HeadSlotFollowsRound, head_slot_q == round_i.slot, clk_i, rst_ni)
   `CSH_ASSERT(RoundAdvances, pipe_q[1].valid |-> round_i.slot == ($past(round_i.slot)
                              == slot_t'(SLOTS - 1) ? '0 : $past(round_i.slot) + 1'b1), clk_i,
               rst_ni)
@@ -730,7 +741,7 @@ module csh_corr_lane
 `else
   // the response slot and valid are only checked
   logic unused_codegen_rsp;
-  assign unused_codegen_rsp = ^{codegen_rsp_valid, codegen_rsp.slot};
+  assign unused_codegen_rsp = ^{codegen_rsp_valid, codegen_rsp.slot, round_i.slot};
 `endif
   for (genvar s = 1; s <= LANE_WB; s++) begin : g_no_bypass
     `CSH_ASSERT_NEVER(HeadSlotInFlight, pipe_q[s].valid && pipe_q[s].slot == round_i.slot, clk_i,

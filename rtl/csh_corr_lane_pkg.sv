@@ -25,6 +25,28 @@ package csh_corr_lane_pkg;
 
   localparam int unsigned INDEX_HALF_W = INDEX_W / 2;
 
+  // Index compares work on three 16-bit parts, so that no 48-bit carry chain is needed.
+  localparam int unsigned INDEX_PART_W = INDEX_W / 3;
+
+  // a - b < 0 as a 48-bit two's complement difference; a borrow into the high part flips its
+  // sign only when the bits below the sign are zero
+  function automatic logic index_before(index_t a, index_t b);
+    logic [INDEX_PART_W-1:0] high;
+    logic                    borrow;
+    high = a[INDEX_W-1:2*INDEX_PART_W] - b[INDEX_W-1:2*INDEX_PART_W];
+    borrow = a[2*INDEX_PART_W-1:INDEX_PART_W] < b[2*INDEX_PART_W-1:INDEX_PART_W]
+        || (a[2*INDEX_PART_W-1:INDEX_PART_W] == b[2*INDEX_PART_W-1:INDEX_PART_W]
+            && a[INDEX_PART_W-1:0] < b[INDEX_PART_W-1:0]);
+    return high[INDEX_PART_W-1] ^ (borrow && high[INDEX_PART_W-2:0] == '0);
+  endfunction
+
+  // a - b == -1
+  function automatic logic index_just_before(index_t a, index_t b);
+    logic [INDEX_PART_W-1:0] low;
+    low = a[INDEX_PART_W-1:0] - b[INDEX_PART_W-1:0];
+    return low == '1 && a[INDEX_W-1:INDEX_PART_W] == b[INDEX_W-1:INDEX_PART_W];
+  endfunction
+
   // the reseed generation trails the generation by at most this much
   localparam int unsigned RESEED_LAG_MAX = 64;
 
@@ -143,7 +165,7 @@ package csh_corr_lane_pkg;
   // a waiting slew, its sum held in carry-save form so that adding a record needs no carry chain
   typedef struct packed {
     upd_meta_t             meta;
-    logic [SLEW_W-1:0]     sum;
+    logic [SLEW_W-1:0]     partial;
     logic [SLEW_W-1:0]     carry;
     logic [SLEW_CNT_W-1:0] count;
   } slew_wait_t;

@@ -17,7 +17,7 @@ module csh_lane_corr
     // stage 9, from the code generator
     input tap_val_t [TAPS-1:0] taps_i,
 
-    // stage 10
+    // stage 9
     input slot_t acc_slot_i,
 
     // stage 11, write-back
@@ -36,8 +36,24 @@ module csh_lane_corr
     return code[2] ? -magnitude : magnitude;
   endfunction
 
-  function automatic logic [ACC_W-1:0] widen(wipe_t value);
-    return {{(ACC_W - WIPE_W) {value[WIPE_W-1]}}, value};
+  // The addend is a 9-bit product, so the upper half of a sum can only step by one. It is formed
+  // beside the lower half and picked by that half's carry and the product's sign, which keeps
+  // the add at 16 bits.
+  localparam int unsigned AccHalf = ACC_W / 2;
+
+  function automatic logic [ACC_W-1:0] add_product(logic [ACC_W-1:0] acc, wipe_t product);
+    logic [  AccHalf:0] low;
+    logic [AccHalf-1:0] high;
+    logic               negative;
+    negative = product[WIPE_W-1];
+    low = {1'b0, acc[AccHalf-1:0]} + {1'b0, {(AccHalf - WIPE_W) {negative}}, product};
+    high = acc[ACC_W-1:AccHalf];
+    if (low[AccHalf] && !negative) begin
+      high = high + AccHalf'(1);
+    end else if (!low[AccHalf] && negative) begin
+      high = high - AccHalf'(1);
+    end
+    return {high, low[AccHalf-1:0]};
   endfunction
 
   // table and sample levels
@@ -182,6 +198,8 @@ module csh_lane_corr
     assign acc_q_wr[k] = wb_keep_i ? sum_o[k].q : '0;
   end
 
+  // The sums are read a stage ahead of the add, so that the read and the add each have a
+  // cycle. The slot's last write-back was 12 cycles before the read.
   csh_regfile #(
       .Depth        (SLOTS),
       .Width        (TAPS * ACC_W),
@@ -210,13 +228,26 @@ module csh_lane_corr
       .rdata_o(acc_q_rd)
   );
 
+  logic [TAPS-1:0][ACC_W-1:0] acc_i_rd_q;
+  logic [TAPS-1:0][ACC_W-1:0] acc_q_rd_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acc_i_rd_q <= '0;
+      acc_q_rd_q <= '0;
+    end else begin
+      acc_i_rd_q <= acc_i_rd;
+      acc_q_rd_q <= acc_q_rd;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sum_o <= '0;
     end else begin
       for (int k = 0; k < TAPS; k++) begin
-        sum_o[k].i <= acc_i_rd[k] + widen(prod_q[k].i);
-        sum_o[k].q <= acc_q_rd[k] + widen(prod_q[k].q);
+        sum_o[k].i <= add_product(acc_i_rd_q[k], prod_q[k].i);
+        sum_o[k].q <= add_product(acc_q_rd_q[k], prod_q[k].q);
       end
     end
   end

@@ -91,10 +91,26 @@ module csh_lane_ctrl
     );
   end
 
+  // The bank select of the next head slot is read a cycle early, so that the bank read does not
+  // wait for the select read. Only a write-back flips it, and the write-back slot is never the
+  // next head slot.
+  slot_t next_slot;
+  logic  head_bank_q;
+
+  assign next_slot = head_slot_i == slot_t'(SLOTS - 1) ? '0 : head_slot_i + slot_t'(1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_bank_q <= 1'b0;
+    end else begin
+      head_bank_q <= ctl_d[next_slot].bank;
+    end
+  end
+
   assign head_ctl_o = ctl_q[head_slot_i];
-  assign head_active_band_o = head_bank[ctl_q[head_slot_i].bank].band;
-  assign head_active_len_m1_o = head_bank[ctl_q[head_slot_i].bank].len_m1;
-  assign head_standby_o = head_bank[~ctl_q[head_slot_i].bank];
+  assign head_active_band_o = head_bank[head_bank_q].band;
+  assign head_active_len_m1_o = head_bank[head_bank_q].len_m1;
+  assign head_standby_o = head_bank[~head_bank_q];
 
   // code part goes to the generator in the same cycle
   assign codegen_wr_valid_o = commit_take && commit_i.cmd == CmdCommit;
@@ -147,6 +163,8 @@ module csh_lane_ctrl
             commit_pending: ctl_q[s].arm
         };
   end
+
+  `CSH_ASSERT(HeadBankPrefetched, head_bank_q == ctl_q[head_slot_i].bank, clk_i, rst_ni)
 
   // commit atomicity
   `CSH_ASSERT_NEVER(CommitOnWriteBack, commit_take && wb_valid_i && commit_i.slot == wb_slot_i,

@@ -33,8 +33,6 @@ module csh_lane_nco
     output logic                         wrap_o
 );
 
-  localparam logic signed [SLEW_REM_W-1:0] ExtraMax = SLEW_REM_W'(1) << SLEW_EXTRA_MAX_LOG2;
-
   // carrier increment, slew remainder and the next chip index
   logic                         s4_hold_q;
   logic        [          31:0] s4_carr_cycles_q;
@@ -90,72 +88,141 @@ module csh_lane_nco
     end
   end
 
-  // code step
-  // A backward slew takes min(-rem, code_freq) from the step, which is max(code_freq + rem, 0),
-  // so one add gives both the step and the new remainder.
-  logic signed [SLEW_REM_W-1:0] s4_back;
-  logic        [     NCO_W-1:0] s4_extra;
-  logic        [     NCO_W-1:0] s4_step;
-  logic signed [SLEW_REM_W-1:0] s4_rem_next;
-  logic        [       NCO_W:0] s4_carr_low;
+  // the carrier fraction is added in halves over stages 4 and 5
+  localparam int unsigned CarrHalf = NCO_W / 2;
 
-  assign s4_back = s4_rem_q + SLEW_REM_W'(s4_code_freq_q);
-  assign s4_extra = s4_rem_q >= ExtraMax ? NCO_W'(ExtraMax) : NCO_W'(s4_rem_q);
-  assign s4_carr_low = {1'b0, s4_carr_frac_q} + {1'b0, s4_carr_inc_q[NCO_W-1:0]};
+  // code step
+  // One add serves both signs of the remainder. For a remainder in (0, 2^30) it is the step
+  // code_freq + rem. For a negative one above -2^32 its carry tells whether code_freq + rem is
+  // still positive, and its low word is then the step. Larger remainders need no add.
+  localparam int unsigned ExtraBit = SLEW_EXTRA_MAX_LOG2;
+
+  logic [   NCO_W:0] s4_sum;
+  logic              s4_rem_zero;
+  logic              s4_rem_negative;
+  logic              s4_rem_big;
+  logic              s4_rem_near;
+  logic              s4_back_positive;
+  logic [ NCO_W-1:0] s4_step;
+  logic [CarrHalf:0] s4_carr_low;
+
+  assign s4_sum = {1'b0, s4_code_freq_q} + {1'b0, s4_rem_q[NCO_W-1:0]};
+  assign s4_rem_zero = s4_rem_q == '0;
+  assign s4_rem_negative = s4_rem_q[SLEW_REM_W-1];
+  assign s4_rem_big = !s4_rem_negative && s4_rem_q[SLEW_REM_W-2:ExtraBit] != '0;
+  assign s4_rem_near = s4_rem_q[SLEW_REM_W-1:NCO_W] == '1;
+  assign s4_back_positive = s4_rem_near && s4_sum[NCO_W];
+  assign s4_carr_low = {1'b0, s4_carr_frac_q[CarrHalf-1:0]} + {1'b0, s4_carr_inc_q[CarrHalf-1:0]};
 
   always_comb begin
     if (s4_hold_q) begin
       s4_step = '0;
-      s4_rem_next = s4_rem_q;
-    end else if (s4_rem_q > 0) begin
-      s4_step = s4_code_freq_q + s4_extra;
-      s4_rem_next = s4_rem_q - SLEW_REM_W'(s4_extra);
-    end else if (s4_rem_q < 0) begin
-      s4_step = s4_back[SLEW_REM_W-1] ? '0 : NCO_W'(s4_back);
-      s4_rem_next = s4_back[SLEW_REM_W-1] ? s4_back : '0;
-    end else begin
+    end else if (s4_rem_zero) begin
       s4_step = s4_code_freq_q;
-      s4_rem_next = '0;
+    end else if (s4_rem_negative) begin
+      s4_step = s4_back_positive ? s4_sum[NCO_W-1:0] : '0;
+    end else if (s4_rem_big) begin
+      s4_step = {s4_code_freq_q[NCO_W-1:ExtraBit] + 1'b1, s4_code_freq_q[ExtraBit-1:0]};
+    end else begin
+      s4_step = s4_sum[NCO_W-1:0];
     end
   end
 
-  logic        [          31:0] s5_carr_cycles_q;
-  logic                         s5_carr_sign_q;
-  logic                         s5_carr_carry_q;
-  logic        [     NCO_W-1:0] s5_carr_frac_q;
-  logic        [    CHIP_W-1:0] s5_chip_q;
-  logic        [    CHIP_W-1:0] s5_chip_next_q;
-  logic                         s5_last_q;
-  logic        [     NCO_W-1:0] s5_code_frac_q;
-  logic        [     NCO_W-1:0] s5_step_q;
-  logic signed [SLEW_REM_W-1:0] s5_rem_q;
-  logic                         s5_busy_q;
+  logic        [            31:0] s5_carr_cycles_q;
+  logic                           s5_carr_sign_q;
+  logic        [NCO_W-1:CarrHalf] s5_carr_frac_high_q;
+  logic        [NCO_W-1:CarrHalf] s5_carr_inc_high_q;
+  logic        [      CarrHalf:0] s5_carr_low_q;
+  logic        [      CHIP_W-1:0] s5_chip_q;
+  logic        [      CHIP_W-1:0] s5_chip_next_q;
+  logic                           s5_last_q;
+  logic        [       NCO_W-1:0] s5_code_frac_q;
+  logic        [       NCO_W-1:0] s5_step_q;
+  logic signed [  SLEW_REM_W-1:0] s5_rem_q;
+  logic        [         NCO_W:0] s5_sum_q;
+  logic                           s5_hold_q;
+  logic                           s5_rem_zero_q;
+  logic                           s5_rem_negative_q;
+  logic                           s5_rem_big_q;
+  logic                           s5_back_positive_q;
+  logic                           s5_busy_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s5_carr_cycles_q <= '0;
       s5_carr_sign_q <= 1'b0;
-      s5_carr_carry_q <= 1'b0;
-      s5_carr_frac_q <= '0;
+      s5_carr_frac_high_q <= '0;
+      s5_carr_inc_high_q <= '0;
+      s5_carr_low_q <= '0;
       s5_chip_q <= '0;
       s5_chip_next_q <= '0;
       s5_last_q <= 1'b0;
       s5_code_frac_q <= '0;
       s5_step_q <= '0;
       s5_rem_q <= '0;
+      s5_sum_q <= '0;
+      s5_hold_q <= 1'b1;
+      s5_rem_zero_q <= 1'b1;
+      s5_rem_negative_q <= 1'b0;
+      s5_rem_big_q <= 1'b0;
+      s5_back_positive_q <= 1'b0;
       s5_busy_q <= 1'b0;
     end else begin
       s5_carr_cycles_q <= s4_carr_cycles_q;
       s5_carr_sign_q <= s4_carr_inc_q[NCO_W];
-      s5_carr_carry_q <= s4_carr_low[NCO_W];
-      s5_carr_frac_q <= s4_carr_low[NCO_W-1:0];
+      s5_carr_frac_high_q <= s4_carr_frac_q[NCO_W-1:CarrHalf];
+      s5_carr_inc_high_q <= s4_carr_inc_q[NCO_W-1:CarrHalf];
+      s5_carr_low_q <= s4_carr_low;
       s5_chip_q <= s4_chip_q;
       s5_chip_next_q <= s4_chip_next_q;
       s5_last_q <= s4_last_q;
       s5_code_frac_q <= s4_code_frac_q;
       s5_step_q <= s4_step;
-      s5_rem_q <= s4_rem_next;
-      s5_busy_q <= !s4_hold_q && s4_rem_q != '0;
+      s5_rem_q <= s4_rem_q;
+      s5_sum_q <= s4_sum;
+      s5_hold_q <= s4_hold_q;
+      s5_rem_zero_q <= s4_rem_zero;
+      s5_rem_negative_q <= s4_rem_negative;
+      s5_rem_big_q <= s4_rem_big;
+      s5_back_positive_q <= s4_back_positive;
+      s5_busy_q <= !s4_hold_q && !s4_rem_zero;
+    end
+  end
+
+  // remainder after the step, a stage after the step itself
+  logic signed [SLEW_REM_W-1:0] s5_rem_next;
+
+  always_comb begin
+    if (s5_hold_q) begin
+      s5_rem_next = s5_rem_q;
+    end else if (s5_rem_zero_q) begin
+      s5_rem_next = '0;
+    end else if (s5_rem_negative_q) begin
+      s5_rem_next = s5_back_positive_q ? '0 : {
+        s5_rem_q[SLEW_REM_W-1:NCO_W] + (SLEW_REM_W - NCO_W)'(s5_sum_q[NCO_W]), s5_sum_q[NCO_W-1:0]
+      };
+    end else if (s5_rem_big_q) begin
+      s5_rem_next = {s5_rem_q[SLEW_REM_W-1:ExtraBit] - 1'b1, s5_rem_q[ExtraBit-1:0]};
+    end else begin
+      s5_rem_next = '0;
+    end
+  end
+
+  // High half of the carrier fraction. The cycle count then moves by at most one, so both
+  // neighbours are formed beside the add and its carry picks one.
+  logic [CarrHalf:0] s5_carr_high;
+  logic [      31:0] s5_carr_cycles;
+
+  assign s5_carr_high = {1'b0, s5_carr_frac_high_q} + {1'b0, s5_carr_inc_high_q}
+                      + (CarrHalf + 1)'(s5_carr_low_q[CarrHalf]);
+
+  always_comb begin
+    if (s5_carr_high[CarrHalf] == s5_carr_sign_q) begin
+      s5_carr_cycles = s5_carr_cycles_q;
+    end else if (s5_carr_high[CarrHalf]) begin
+      s5_carr_cycles = s5_carr_cycles_q + 32'd1;
+    end else begin
+      s5_carr_cycles = s5_carr_cycles_q - 32'd1;
     end
   end
 
@@ -175,11 +242,11 @@ module csh_lane_nco
       advance_o <= 1'b0;
       wrap_o <= 1'b0;
     end else begin
-      carr_cycles_o <= s5_carr_cycles_q + {NCO_W{s5_carr_sign_q}} + NCO_W'(s5_carr_carry_q);
-      carr_frac_o <= s5_carr_frac_q;
+      carr_cycles_o <= s5_carr_cycles;
+      carr_frac_o <= {s5_carr_high[CarrHalf-1:0], s5_carr_low_q[CarrHalf-1:0]};
       chip_o <= s5_code_sum[NCO_W] ? s5_chip_next_q : s5_chip_q;
       code_frac_o <= s5_code_sum[NCO_W-1:0];
-      slew_rem_o <= s5_rem_q;
+      slew_rem_o <= s5_rem_next;
       slew_busy_o <= s5_busy_q;
       advance_o <= s5_code_sum[NCO_W];
       wrap_o <= s5_code_sum[NCO_W] && s5_last_q;

@@ -19,9 +19,9 @@ module csh_lane_update
     input slot_t  head_slot_i,
     input index_t head_index_i,
 
-    // stage 2 of the pass
-    input logic running_i,
+    // stages 1 and 2 of the pass
     input gen_t reseed_gen_i,
+    input logic running_i,
 
     // stage 3 of the pass
     output upd_outcome_t outcome_o,
@@ -89,10 +89,9 @@ module csh_lane_update
   tag_t [SLOTS-1:0][G-1:0] tag_q;
   tag_t [SLOTS-1:0][G-1:0] tag_d;
 
-  // slot, index and bits of a pass in stages 1 and 2
+  // slot and bits of a pass in stages 1 and 2
   typedef struct packed {
     slot_t        slot;
-    index_t       index;
     logic [G-1:0] pending;
     logic [G-1:0] unseen;
     tag_t [G-1:0] tag;
@@ -100,7 +99,7 @@ module csh_lane_update
 
   upd_pass_t                   s1_q;
   upd_pass_t                   s2_q;
-  upd_slew_t   [SlewKinds-1:0] s2_slew_q;
+  slew_wait_t  [SlewKinds-1:0] s2_slew_q;
   logic        [        G-1:0] s2_clear;
 
   // record files
@@ -155,7 +154,7 @@ module csh_lane_update
   // form so that the update port adds a record without a carry chain, and it sits in flops
   // because both the update port and the pass write it.
   typedef struct packed {
-    logic [SLEW_W-1:0] sum;
+    logic [SLEW_W-1:0] partial;
     logic [SLEW_W-1:0] carry;
   } carry_save_t;
 
@@ -164,7 +163,7 @@ module csh_lane_update
     logic [SLEW_W-2:0] majority;
     majority = (a[SLEW_W-2:0] & b[SLEW_W-2:0]) | (a[SLEW_W-2:0] & c[SLEW_W-2:0])
              | (b[SLEW_W-2:0] & c[SLEW_W-2:0]);
-    return '{sum: a ^ b ^ c, carry: {majority, carry_in}};
+    return '{partial: a ^ b ^ c, carry: {majority, carry_in}};
   endfunction
 
   slew_wait_t [SlewKinds-1:0] rd_slew;
@@ -174,7 +173,6 @@ module csh_lane_update
 
     logic       [SLEW_W-1:0] wr_slew;
     logic       [ SLOTS-1:0] pending;
-    logic                    first;
     logic                    take;
     logic                    take_rest;
     slew_wait_t [ SLOTS-1:0] wait_q;
@@ -192,74 +190,77 @@ module csh_lane_update
 
     assign rd_slew[k] = wait_q[head_slot_i];
 
-    // The pass of a slot in stages 0 to 2 may still take the record it read, so the first write
-    // after its head read keeps its metadata aside for what the take leaves.
-    assign first = upd_slot == head_slot_i
-        || (upd_slot == s1_q.slot && tag_q[upd_slot][Group] == s1_q.tag[Group])
-        || (upd_slot == s2_q.slot && tag_q[upd_slot][Group] == s2_q.tag[Group]);
-
-    // the take subtracts what the pass read, leaving the records written after its head read
-    carry_save_t                  taken;
-    logic        [SLEW_CNT_W-1:0] taken_count;
-    carry_save_t                  rest_sum;
-    slew_wait_t                   rest;
+    // The take subtracts what the pass read at its head, leaving the records written since. Their
+    // number is the step of the write tag since that read.
+    tag_t        rest_writes;
+    carry_save_t rest_part;
+    carry_save_t rest_sum;
+    carry_save_t rest_merged;
+    slew_wait_t  rest;
+    slew_wait_t  rest_added;
+    slew_wait_t  fresh;
 
     assign take = s2_clear[Group];
     assign take_rest = tag_q[s2_q.slot][Group] != s2_q.tag[Group];
-    assign taken = '{sum: wait_q[s2_q.slot].sum, carry: wait_q[s2_q.slot].carry};
-    assign taken_count = wait_q[s2_q.slot].count;
-    assign rest_sum = add3(taken.sum, taken.carry, ~s2_slew_q[k].slew, 1'b1);
+    assign rest_writes = tag_q[s2_q.slot][Group] - s2_q.tag[Group];
+    assign rest_part = add3(
+        wait_q[s2_q.slot].partial, wait_q[s2_q.slot].carry, ~s2_slew_q[k].partial, 1'b1
+    );
+    assign rest_sum = add3(rest_part.partial, rest_part.carry, ~s2_slew_q[k].carry, 1'b1);
     assign rest = '{
             meta: first_meta_q[s2_q.slot],
-            sum: rest_sum.sum,
+            partial: rest_sum.partial,
             carry: rest_sum.carry,
-            count: taken_count - s2_slew_q[k].count
+            count: SLEW_CNT_W'(rest_writes)
         };
-
-    // the record that a write adds to
-    logic        base_valid;
-    slew_wait_t  base;
-    carry_save_t merged;
-    slew_wait_t  written;
-
-    always_comb begin
-      if (take && s2_q.slot == upd_slot) begin
-        base_valid = take_rest;
-        base = rest;
-      end else begin
-        base_valid = pending[upd_slot];
-        base = wait_q[upd_slot];
-      end
-    end
-
-    assign merged = add3(base.sum, base.carry, wr_slew, 1'b0);
-
-    always_comb begin
-      if (base_valid) begin
-        written = '{
-            meta: base.meta,
-            sum: merged.sum,
-            carry: merged.carry,
-            count: base.count + SLEW_CNT_W'(1)
+    assign rest_merged = add3(rest.partial, rest.carry, wr_slew, 1'b0);
+    assign rest_added = '{
+            meta: rest.meta,
+            partial: rest_merged.partial,
+            carry: rest_merged.carry,
+            count: rest.count + SLEW_CNT_W'(1)
         };
-      end else begin
-        written = '{meta: upd_meta, sum: wr_slew, carry: '0, count: SLEW_CNT_W'(1)};
-      end
-    end
+    assign fresh = '{meta: upd_meta, partial: wr_slew, carry: '0, count: SLEW_CNT_W'(1)};
 
-    // a write of the taken slot adds to what the take left
-    always_comb begin
-      wait_d = wait_q;
-      first_meta_d = first_meta_q;
-      if (take) begin
-        wait_d[s2_q.slot] = take_rest ? rest : '0;
-      end
-      if (upd_write[Group]) begin
-        wait_d[upd_slot] = written;
-        if (first) begin
-          first_meta_d[upd_slot] = upd_meta;
+    // Every slot adds a write to what it holds by itself, so the update port only selects the
+    // slot. The sums are formed before the take decision, which arrives late and only selects.
+    for (genvar s = 0; s < SLOTS; s++) begin : g_slot
+      logic        write;
+      logic        first;
+      carry_save_t merged;
+      slew_wait_t  added;
+
+      assign write = upd_write[Group] && upd_slot == slot_t'(s);
+
+      // the first write after the head read of a pass of this slot that may still take
+      assign first = head_slot_i == slot_t'(s)
+          || (s1_q.slot == slot_t'(s) && tag_q[s][Group] == s1_q.tag[Group])
+          || (s2_q.slot == slot_t'(s) && tag_q[s][Group] == s2_q.tag[Group]);
+
+      assign merged = add3(wait_q[s].partial, wait_q[s].carry, wr_slew, 1'b0);
+      assign added = pending[s] ?
+          '{
+              meta: wait_q[s].meta,
+              partial: merged.partial,
+              carry: merged.carry,
+              count: wait_q[s].count + SLEW_CNT_W'(1)
+          }
+          : fresh;
+
+      always_comb begin
+        if (take && s2_q.slot == slot_t'(s)) begin
+          if (write) begin
+            wait_d[s] = take_rest ? rest_added : fresh;
+          end else begin
+            wait_d[s] = take_rest ? rest : '0;
+          end
+        end else begin
+          wait_d[s] = write ? added : wait_q[s];
         end
+        first_meta_d[s] = write && first ? upd_meta : first_meta_q[s];
       end
+
+      `CSH_ASSERT(EmptyWhenNotWaiting, !pending[s] |-> wait_q[s] == '0, clk_i, rst_ni)
     end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -273,20 +274,17 @@ module csh_lane_update
     end
 
     `CSH_ASSERT(TakeOnlyWaiting, take |-> pending[s2_q.slot], clk_i, rst_ni)
-    `CSH_ASSERT(TakeAllWhenNoneAdded,
-                take && !take_rest |-> taken_count == s2_slew_q[k].count
-                && taken.sum + taken.carry == s2_slew_q[k].slew,
+    `CSH_ASSERT(RestOfTwoCycles, take && take_rest |-> 32'(rest_writes) <= 2, clk_i, rst_ni)
+    `CSH_ASSERT(TakeAllWhenNoneAdded, take && !take_rest |-> wait_q[s2_q.slot] == s2_slew_q[k],
                 clk_i, rst_ni)
-    `CSH_COVER(SlewAdded, upd_write[Group] && base_valid, clk_i, rst_ni)
+    `CSH_COVER(SlewAdded, upd_write[Group] && pending[upd_slot], clk_i, rst_ni)
     `CSH_COVER(TakeLeavesRest, take && take_rest, clk_i, rst_ni)
     `CSH_COVER(WriteOnTakeWithRest, take && take_rest && upd_write[Group] && upd_slot == s2_q.slot,
                clk_i, rst_ni)
-    for (genvar s = 0; s < SLOTS; s++) begin : g_empty
-      `CSH_ASSERT(EmptyWhenNotWaiting, !pending[s] |-> wait_q[s] == '0, clk_i, rst_ni)
-    end
   end
 
   // stage 1
+  index_t s1_index_q;
   upd_freq_t s1_freq_q;
   slew_wait_t [SlewKinds-1:0] s1_slew_q;
   upd_status_t s1_status_q;
@@ -295,6 +293,7 @@ module csh_lane_update
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s1_q <= '0;
+      s1_index_q <= '0;
       s1_freq_q <= '0;
       s1_slew_q <= '0;
       s1_status_q <= '0;
@@ -302,11 +301,11 @@ module csh_lane_update
     end else begin
       s1_q <= '{
           slot: head_slot_i,
-          index: head_index_i,
           pending: pending_q[head_slot_i],
           unseen: unseen_q[head_slot_i],
           tag: tag_q[head_slot_i]
       };
+      s1_index_q <= head_index_i;
       s1_freq_q <= rd_freq;
       s1_slew_q <= rd_slew;
       s1_status_q <= rd_status;
@@ -314,103 +313,121 @@ module csh_lane_update
     end
   end
 
-  // slew sums out of carry-save form
-  upd_slew_t [SlewKinds-1:0] s1_slew;
+  // low halves of the slew sums
+  localparam int unsigned SlewHalf = SLEW_W / 2;
 
-  for (genvar k = 0; k < SlewKinds; k++) begin : g_slew_sum
-    assign s1_slew[k] = '{
-            meta: s1_slew_q[k].meta,
-            slew: s1_slew_q[k].sum + s1_slew_q[k].carry,
-            count: s1_slew_q[k].count
-        };
+  logic [SlewKinds-1:0][SlewHalf:0] s1_slew_lo;
+
+  for (genvar k = 0; k < SlewKinds; k++) begin : g_slew_lo
+    assign s1_slew_lo[k] = {1'b0, s1_slew_q[k].partial[SlewHalf-1:0]}
+                         + {1'b0, s1_slew_q[k].carry[SlewHalf-1:0]};
   end
 
-  // low half of index minus apply index
+  // apply index and generation against the pass, decided in stage 1 for stage 2
   index_t [G-1:0] s1_apply;
-  logic [G-1:0][INDEX_HALF_W:0] s1_diff_lo;
+  gen_t   [G-1:0] s1_gen;
+  logic   [G-1:0] s1_due;
+  logic   [G-1:0] s1_past;
+  logic   [G-1:0] s1_older;
 
   assign s1_apply[GrpFreq]   = s1_freq_q.meta.apply_index;
   assign s1_apply[GrpCodeSl] = s1_slew_q[SlewCode].meta.apply_index;
   assign s1_apply[GrpCarrSl] = s1_slew_q[SlewCarr].meta.apply_index;
   assign s1_apply[GrpStatus] = s1_status_q.meta.apply_index;
   assign s1_apply[GrpIntCtl] = s1_intctl_q.meta.apply_index;
+  assign s1_gen[GrpFreq]     = s1_freq_q.meta.gen;
+  assign s1_gen[GrpCodeSl]   = s1_slew_q[SlewCode].meta.gen;
+  assign s1_gen[GrpCarrSl]   = s1_slew_q[SlewCarr].meta.gen;
+  assign s1_gen[GrpStatus]   = s1_status_q.meta.gen;
+  assign s1_gen[GrpIntCtl]   = s1_intctl_q.meta.gen;
 
-  for (genvar g = 0; g < G; g++) begin : g_diff_lo
-    assign s1_diff_lo[g] = {1'b0, s1_q.index[INDEX_HALF_W-1:0]}
-                         - {1'b0, s1_apply[g][INDEX_HALF_W-1:0]};
+  for (genvar g = 0; g < G; g++) begin : g_when
+    logic early;
+    gen_t gen_diff;
+
+    assign early = index_before(s1_index_q, s1_apply[g]);
+    assign gen_diff = s1_gen[g] - reseed_gen_i;
+    assign s1_older[g] = gen_diff[GEN_W-1];
+
+    // Integration control is ready one sample early because it acts at the epoch after the
+    // pass. It waits for an epoch anyway, so it is never late.
+    if (g == GrpIntCtl) begin : g_epoch_due
+      assign s1_due[g]  = !early || index_just_before(s1_index_q, s1_apply[g]);
+      assign s1_past[g] = 1'b0;
+    end else begin : g_pass_due
+      assign s1_due[g]  = !early;
+      assign s1_past[g] = !early && s1_index_q != s1_apply[g];
+    end
   end
 
   // stage 2
-  upd_freq_t                           s2_freq_q;
-  upd_status_t                         s2_status_q;
-  upd_intctl_t                         s2_intctl_q;
-  logic        [G-1:0][INDEX_HALF_W:0] s2_diff_lo_q;
+  upd_freq_t                               s2_freq_q;
+  upd_status_t                             s2_status_q;
+  upd_intctl_t                             s2_intctl_q;
+  logic        [        G-1:0]             s2_due_q;
+  logic        [        G-1:0]             s2_past_q;
+  logic        [        G-1:0]             s2_older_q;
+  logic        [SlewKinds-1:0][SlewHalf:0] s2_slew_lo_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s2_q <= '0;
       s2_freq_q <= '0;
       s2_slew_q <= '0;
+      s2_slew_lo_q <= '0;
       s2_status_q <= '0;
       s2_intctl_q <= '0;
-      s2_diff_lo_q <= '0;
+      s2_due_q <= '0;
+      s2_past_q <= '0;
+      s2_older_q <= '0;
     end else begin
       s2_q <= s1_q;
       s2_freq_q <= s1_freq_q;
-      s2_slew_q <= s1_slew;
+      s2_slew_q <= s1_slew_q;
+      s2_slew_lo_q <= s1_slew_lo;
       s2_status_q <= s1_status_q;
       s2_intctl_q <= s1_intctl_q;
-      s2_diff_lo_q <= s1_diff_lo;
+      s2_due_q <= s1_due;
+      s2_past_q <= s1_past;
+      s2_older_q <= s1_older;
     end
   end
 
   // decisions
-  upd_meta_t [G-1:0] s2_meta;
-  logic      [G-1:0] s2_discard;
-  logic      [G-1:0] s2_due;
-  logic      [G-1:0] s2_apply;
-  logic      [G-1:0] s2_late;
-  logic              s2_intctl_ready;
+  logic [G-1:0] s2_host;
+  logic [G-1:0] s2_discard;
+  logic [G-1:0] s2_apply;
+  logic [G-1:0] s2_late;
+  logic         s2_intctl_ready;
 
-  assign s2_meta[GrpFreq]   = s2_freq_q.meta;
-  assign s2_meta[GrpCodeSl] = s2_slew_q[SlewCode].meta;
-  assign s2_meta[GrpCarrSl] = s2_slew_q[SlewCarr].meta;
-  assign s2_meta[GrpStatus] = s2_status_q.meta;
-  assign s2_meta[GrpIntCtl] = s2_intctl_q.meta;
+  assign s2_host[GrpFreq]   = s2_freq_q.meta.host;
+  assign s2_host[GrpCodeSl] = s2_slew_q[SlewCode].meta.host;
+  assign s2_host[GrpCarrSl] = s2_slew_q[SlewCarr].meta.host;
+  assign s2_host[GrpStatus] = s2_status_q.meta.host;
+  assign s2_host[GrpIntCtl] = s2_intctl_q.meta.host;
 
   for (genvar g = 0; g < G; g++) begin : g_decide
-    logic [INDEX_HALF_W-1:0] diff_hi;
-    logic                    diff_neg;
-    gen_t                    gen_diff;
-    logic                    gen_older;
-
-    assign diff_hi = s2_q.index[INDEX_W-1:INDEX_HALF_W] - s2_meta[g].apply_index[INDEX_W-1:INDEX_HALF_W]
-                   - INDEX_HALF_W'(s2_diff_lo_q[g][INDEX_HALF_W]);
-    assign diff_neg = diff_hi[INDEX_HALF_W-1];
-
-    assign gen_diff = s2_meta[g].gen - reseed_gen_i;
-    assign gen_older = gen_diff[GEN_W-1];
-
-    assign s2_discard[g] = s2_q.pending[g] && (!running_i || (!s2_meta[g].host && gen_older));
-    // Integration control is ready one sample early because it acts at the epoch after the
-    // pass. It waits for an epoch anyway, so it is never late.
-    if (g == GrpIntCtl) begin : g_epoch_due
-      logic diff_minus_one;
-      assign diff_minus_one = diff_hi == '1 && s2_diff_lo_q[g][INDEX_HALF_W-1:0] == '1;
-      assign s2_due[g] = !diff_neg || diff_minus_one;
-      assign s2_late[g] = 1'b0;
-    end else begin : g_pass_due
-      logic diff_zero;
-      assign diff_zero = diff_hi == '0 && s2_diff_lo_q[g][INDEX_HALF_W-1:0] == '0;
-      assign s2_due[g] = !diff_neg;
-      assign s2_late[g] = s2_q.pending[g] && !s2_discard[g] && s2_q.unseen[g] && !diff_neg
-                        && !diff_zero;
-    end
-    assign s2_apply[g] = s2_q.pending[g] && !s2_discard[g] && s2_due[g];
+    assign s2_discard[g] = s2_q.pending[g] && (!running_i || (!s2_host[g] && s2_older_q[g]));
+    assign s2_apply[g] = s2_q.pending[g] && !s2_discard[g] && s2_due_q[g];
+    assign s2_late[g] = s2_q.pending[g] && !s2_discard[g] && s2_q.unseen[g] && s2_past_q[g];
     assign s2_clear[g] = s2_discard[g] || (g != GrpIntCtl && s2_apply[g]);
   end
 
   assign s2_intctl_ready = s2_apply[GrpIntCtl];
+
+  // high halves of the slew sums
+  upd_slew_t [SlewKinds-1:0] s2_slew;
+
+  for (genvar k = 0; k < SlewKinds; k++) begin : g_slew_hi
+    logic [SlewHalf-1:0] high;
+    assign high = s2_slew_q[k].partial[SLEW_W-1:SlewHalf] + s2_slew_q[k].carry[SLEW_W-1:SlewHalf]
+                + SlewHalf'(s2_slew_lo_q[k][SlewHalf]);
+    assign s2_slew[k] = '{
+            meta: s2_slew_q[k].meta,
+            slew: {high, s2_slew_lo_q[k][SlewHalf-1:0]},
+            count: s2_slew_q[k].count
+        };
+  end
 
   // stage 3
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -421,9 +438,9 @@ module csh_lane_update
           freq_apply: s2_apply[GrpFreq],
           freq: s2_freq_q,
           code_slew_apply: s2_apply[GrpCodeSl],
-          code_slew: s2_slew_q[SlewCode],
+          code_slew: s2_slew[SlewCode],
           carr_slew_apply: s2_apply[GrpCarrSl],
-          carr_slew: s2_slew_q[SlewCarr],
+          carr_slew: s2_slew[SlewCarr],
           status_apply: s2_apply[GrpStatus],
           status: s2_status_q,
           intctl_ready: s2_intctl_ready,

@@ -877,7 +877,45 @@ task automatic scenario_slews();
   end_scenario();
 endtask
 
+// The lane compares indices in three 16-bit parts. Check those compares against the model's
+// 48-bit difference at every part boundary and on random pairs.
+task automatic check_index_compares();
+  longint unsigned steps[$];
+  int unsigned     errors;
+  int unsigned     count;
+  steps = '{0, 1, 2, 3, 64'hffff, 64'h10000, 64'h10001, 64'hffff_ffff, 64'h1_0000_0000,
+            64'h1_0000_0001, 64'h7fff_ffff_ffff, 64'h8000_0000_0000, 64'h8000_0000_0001};
+  errors = 0;
+  count = 0;
+  for (int i = 0; i < 20000 + steps.size() * 64; i++) begin
+    longint unsigned a;
+    longint unsigned b;
+    longint          d;
+    a = {$urandom, $urandom} & MASK48;
+    if (i < steps.size() * 64) begin
+      longint unsigned step;
+      step = steps[(i / 4) % steps.size()];
+      // half the pairs straddle a part boundary of a
+      if ((i / 2) % 2 == 0) a = (a & ~64'hffff) | 64'hfffe;
+      b = i % 2 == 0 ? (a + step) & MASK48 : (a - step) & MASK48;
+    end else begin
+      b = {$urandom, $urandom} & MASK48;
+    end
+    d = diff48(a, b);
+    count++;
+    if (csh_corr_lane_pkg::index_before(index_t'(a), index_t'(b)) != (d < 0)
+        || csh_corr_lane_pkg::index_just_before(index_t'(a), index_t'(b)) != (d == -1)) begin
+      errors++;
+      if (errors <= 5) $display("index compare of %h and %h, difference %0d", a, b, d);
+    end
+  end
+  scenario = "index_compare";
+  check(errors == 0, $sformatf("%0d of %0d index compares differ from the 48-bit difference",
+                               errors, count));
+endtask
+
 task automatic run_scenarios();
+  check_index_compares();
   scenario_all_slots();
   scenario_directed();
   scenario_disable();
