@@ -50,11 +50,32 @@ module tb_prim_sync;
     $error("%s", what);
   endtask
 
+  // a register that starts at its reset value sees no reset edge, so the first reset is
+  // checked only from its second cycle on
+  bit checks_on = 1'b0;
+
+  // No transfer may be accepted while either side is held in reset. A destination reset
+  // reaches the source through its synchronizer, so the source may stay ready for two of its
+  // own clock edges after it, and a word it accepts then is flushed.
+  localparam int unsigned OpenEdges = 2;
+  int unsigned src_edges_since_dst_reset = 100;
+
+  always @(negedge dst_rst_n) src_edges_since_dst_reset = 0;
+
   // source driver: random gaps, data taken when valid and ready meet
   always @(posedge src_clk) begin
+    if (src_edges_since_dst_reset < 100) src_edges_since_dst_reset++;
+    if (checks_on && src_ready &&
+        (!src_rst_n || (!dst_rst_n && src_edges_since_dst_reset > OpenEdges))) begin
+      fail("ready high while a reset is asserted");
+    end
     if (src_valid && src_ready) begin
-      expected.push_back(src_data);
       sent++;
+      if (src_edges_since_dst_reset <= OpenEdges) begin
+        lost++;
+      end else begin
+        expected.push_back(src_data);
+      end
     end
     if (!hold_driver && !(src_valid && !src_ready)) begin
       src_valid <= traffic && ($urandom_range(gap_max, 0) == 0);
@@ -101,25 +122,7 @@ module tb_prim_sync;
     end
   end
 
-  // a register that starts at its reset value sees no reset edge, so the first reset is
-  // checked only from its second cycle on
-  bit checks_on = 1'b0;
 
-  // No transfer may be accepted while either side is held in reset. A destination reset
-  // reaches the source through its synchronizer, so the source may stay ready for two of its
-  // own clock edges after it.
-  localparam int unsigned OpenEdges = 2;
-  int unsigned src_edges_since_dst_reset = 100;
-
-  always @(negedge dst_rst_n) src_edges_since_dst_reset = 0;
-
-  always @(posedge src_clk) begin
-    if (src_edges_since_dst_reset < 100) src_edges_since_dst_reset++;
-    if (checks_on && src_ready &&
-        (!src_rst_n || (!dst_rst_n && src_edges_since_dst_reset > OpenEdges))) begin
-      fail("ready high while a reset is asserted");
-    end
-  end
 
   // a destination reset drops the word in flight; after a source reset it may still arrive
   always @(negedge dst_rst_n) begin
