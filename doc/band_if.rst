@@ -59,15 +59,15 @@ Head entry         Action at the round start
 Equal tag          Popped and delivered as a valid sample
 Tag ahead          Left in the FIFO. The round gets a substitute sample, because the
                    sample it expects was missing or dropped
-Tag behind         Popped and discarded. The round gets a substitute sample, because
-                   its own sample came too late
+Tag behind         Discarded at the round start or in a later cycle. The round gets a
+                   substitute sample, because its own sample came too late
 FIFO empty         The round gets a substitute sample (underflow)
 =================  ===================================================================
 
 In the other cycles of a round in Run a head entry whose tag is behind is
-popped and discarded, one per cycle, so a late sample never holds up the next
-round. Nothing else is popped outside a round start. A substitute sample is
-invalid and zero.
+popped and discarded, at most one every second cycle, so a late sample never
+holds up the next round. Nothing else is popped outside a round start. A
+substitute sample is invalid and zero.
 
 The ``k``-th band clock edge after the edge of the first sample of a start is
 therefore carried by round ``START_INDEX + k``. A missing or dropped sample,
@@ -175,8 +175,8 @@ band lost and the one sample it had already been behind the centre. The two
 long holds of the reads took SLIP to +32,767, and the long stop then brought it
 to +12,767. The testbench also checks that the FIFO's read side and the AGC
 output change only at edges of their own clocks through both resets, and that
-``band_agc_o`` holds through a core reset. With the
-band clock 100 ppm fast or slow for 25,000 rounds no fault was seen.
+``band_agc_o`` holds through a core reset. With the band clock 100 ppm fast or
+slow for 25,000 rounds no fault was seen.
 
 Resets
 ------
