@@ -28,6 +28,9 @@ module tb_random_mix;
     rand int periods;
     rand int phase;
     rand int set;
+    rand bit boc;
+    rand bit sec;
+    rand bit [19:0] sec_bits;
 
     constraint c_sat { sat inside {[0:7]}; }
     constraint c_start { start_us inside {[200:900]}; }
@@ -35,6 +38,7 @@ module tb_random_mix;
     constraint c_loop { carr_mode dist {0 := 2, 1 := 2, 2 := 1}; }
     constraint c_periods { periods inside {1, 2, 4}; phase inside {[0:3]}; phase < periods; }
     constraint c_set { set inside {[0:3]}; }
+    constraint c_code { boc dist {0 := 3, 1 := 1}; sec dist {0 := 2, 1 := 1}; }
   endclass
 
   class mix_event;
@@ -201,10 +205,15 @@ module tb_random_mix;
       cfg = env.sat_config(item.sat, start_round, '{2 * item.spacing, item.spacing, 0,
                                                     -item.spacing, -2 * item.spacing});
       cfg.loop_reset = 1'b1;
+      // shaping and secondary code on the replica only, to exercise the generator
+      cfg.code.boc = item.boc;
+      cfg.code.sec_en = item.sec;
+      cfg.code.sec_len_m1 = 7'd19;
+      cfg.code.sec_code = SEC_W'(item.sec_bits);
       env.commit(c, cfg);
       current[c] = cfg;
-      $display("channel %0d: satellite %0d, band %0d, carrier mode %0d, %0d periods", c, item.sat,
-               env.sats[item.sat].band, item.carr_mode, item.periods);
+      $display("channel %0d: satellite %0d, band %0d, carrier mode %0d, %0d periods, boc %0d, secondary %0d",
+               c, item.sat, env.sats[item.sat].band, item.carr_mode, item.periods, item.boc, item.sec);
     end
 
     foreach (events[k]) begin
