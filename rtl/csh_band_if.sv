@@ -748,7 +748,9 @@ module csh_band_if
               clk_i, rst_ni)
   `CSH_ASSERT(RunDiscardsOnlyLate, state_q == StRun && discard |-> head_late, clk_i, rst_ni)
   `CSH_ASSERT(DeliverOnExpectedTag, deliver && state_q == StRun |-> head_match, clk_i, rst_ni)
-  `CSH_ASSERT(ExpectAdvancesEveryRound, round_start && !take |=> expect_tag_q == $past
+  // the sampled reset keeps the attempt that starts on the release edge out, because the
+  // flops leave reset only one edge later
+  `CSH_ASSERT(ExpectAdvancesEveryRound, rst_ni && round_start && !take |=> expect_tag_q == $past
                                         (expect_tag_q) + TagW'(1), clk_i, rst_ni)
   `CSH_ASSERT(NoPopWhenEmpty, rd_pop |-> !rd_empty, clk_i, rst_ni)
   `CSH_ASSERT(SampleChangesAtStart, !round_i.start |-> $stable(sample_o), clk_i, rst_ni)

@@ -608,9 +608,16 @@ module tb_band_if;
     join_none
   endtask
 
-  task automatic release_core_reset();
-    @(negedge clk);
-    rst_n = 1'b1;
+  // the release comes between clock edges, or on an edge as from a reset synchronizer
+  task automatic release_core_reset(bit on_edge = 1'b0);
+    if (on_edge) begin
+      @(posedge clk);
+      rst_n <= 1'b1;
+      #0.1;
+    end else begin
+      @(negedge clk);
+      rst_n = 1'b1;
+    end
     repeat (CoreReleaseCycles) @(posedge clk);
     wait (answer_seen);
     watch_release = 1'b1;
@@ -921,7 +928,7 @@ module tb_band_if;
     check(!sample.valid && !fault, "outputs idle during core reset");
     fault_pulses = 0;
     slip_model = 0;
-    release_core_reset();
+    release_core_reset(1'b1);
     expect_reg(FaultCount, 32'h0, "FAULT_COUNT after core reset");
     expect_reg(Slip, 32'h0, "SLIP after core reset");
     expect_reg(Recentre, LimitDefault, "RECENTRE after core reset");
