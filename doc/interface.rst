@@ -60,8 +60,9 @@ all ones. ``s_axil_awprot_i`` and ``s_axil_arprot_i`` are ignored.
 
 The core clock and every band clock must be derived from one reference, so they
 are frequency-locked with an unknown phase. The sample FIFOs absorb phase and
-jitter only. A band that delivers samples at a rate other than one per 14 core
-cycles on average will underflow or overflow its FIFO and is reported as faulty.
+jitter. A band that gains or loses samples against the core by more than its
+FIFO can hold is re-centred, which moves it against the time base by a counted
+number of samples (see Time base and rounds).
 
 Clock and reset domains
 -----------------------
@@ -79,17 +80,27 @@ block. The core reset is released two core cycles after ``rst_ni`` rises.
 A core reset alone returns every core register to its reset value, stops every
 channel, clears the rings' hardware state and drops every outstanding AXI
 transaction of the master. While it is asserted the AXI4-Lite slave accepts
-nothing (all ready outputs are low), the master drives no valid, the AGC words
-keep their last values and every band FIFO write side is held in reset, so no
-sample is accepted. When it is released, the time base restarts at round 0 and
-each band waits until its FIFO is half full before it delivers samples.
+nothing (all ready outputs are low) and the master drives no valid. Each band's
+FIFO write side closes within two band clocks of the assertion and is flushed,
+so no sample taken before or during the core reset reaches the core. The AGC
+words keep their last values, except that a word that a band's AGC handshake
+accepted just before the reset is either delivered whole within three band
+clocks of the assertion or lost. When the core reset is released, the time base
+restarts at round 0 and each band waits until its FIFO is half full before it
+delivers samples. The first sample stored is the one on the third band clock
+edge after the band clock edge that follows the end of the read side's request.
+That request ends on the fifth core clock edge after the release, or on the
+third core clock edge after the band side has answered (the third band clock
+edge after the assertion) if that is later.
 
 A reset of band ``b`` alone clears that band's FIFO and its write-side sequence
 counter and sets ``band_agc_o[b]`` to its reset value (0x20). Samples presented
-while it is asserted are not stored. In the core domain the band delivers
-invalid samples from the first round in which the reset is seen until the FIFO
-is half full again, and counts one fault. Every other band and every channel on
-other bands are unaffected.
+while it is asserted are not stored, and the first sample stored is the one on
+the eighth band clock edge after the release. The core domain sees the reset
+within two core clocks of its assertion. From the next round start on, the band
+delivers invalid samples until its FIFO is half full again. It counts one fault
+of cause reset and takes a new ``START_INDEX``. Every other band and every
+channel on other bands are unaffected.
 
 Time base and rounds
 --------------------
@@ -99,10 +110,25 @@ The core works in rounds of 14 core cycles. A round is never stalled. Cycle
 is slot 0 of round 0. The round index is a 48-bit counter, and the sample index
 of a sample is the index of the round that carries it.
 
-Every band delivers exactly one sample to every round: the next FIFO entry, or
-an invalid sample when the band has a fault. The latency from a band's FIFO to
-the correlators is the same for every band, so all bands in one round carry the
-same sample index.
+Every band delivers exactly one sample to every round: the FIFO entry that
+belongs to that round, or an invalid sample. Each entry carries a tag that
+counts every band clock edge, and each round expects one tag. A missing sample
+(``band_valid_i`` low on an edge), a sample dropped at a full FIFO and a sample
+that reaches the FIFO after its round are each replaced by one invalid sample in
+their own round, and every later sample keeps its round. The latency from a
+band's FIFO to the correlators is the same for every band, so all bands in one
+round carry the same sample index.
+
+Only when a band's FIFO stays at the top (12 or more entries) or at the bottom
+(empty, or its head entry late) at more than ``LIMIT`` consecutive round starts
+(band register ``RECENTRE``, 63 after reset) is the band re-centred. One round
+gets an invalid sample, the FIFO is emptied, and the band waits until the FIFO
+holds 8 entries at a round start. The shift in samples, positive when the band
+had run ahead, is added to the band's read-only ``SLIP`` register (16-bit two's
+complement, saturating at -32768 and +32767). It is also subtracted from
+``START_INDEX`` and counted as a fault. Every fault event raises the
+``band_fault`` interrupt source, and every invalid sample sets the band's bit in
+the next measurement header.
 
 Round samples are requantized to 3 bits. The three bits ``{s, m1, m0}`` stand
 for the value ``(s ? -1 : 1) * (2 * m + 1)``, so the levels are ±1, ±3, ±5 and
@@ -110,12 +136,14 @@ for the value ``(s ? -1 : 1) * (2 * m + 1)``, so the levels are ±1, ±3, ±5 an
 a band fault, and ``blanked`` is high for a sample removed by pulse blanking.
 Neither kind of sample contributes to a correlation.
 
-Each band interface has a read-only 48-bit register ``START_INDEX`` that holds
-the index of the round that carried the first valid sample after the band last
-started or re-centred. A testbench or a software receiver that starts its
-samples after both resets are released uses it to tie every input sample to
-its sample index: the ``k``-th sample written after that point is carried by
-round ``START_INDEX + k`` until the next fault.
+Each band interface has a read-only 48-bit register ``START_INDEX``. After the
+band starts (after either reset) it holds the index of the round that carried
+the first valid sample, and every re-centring moves it by minus its shift. A
+testbench or a software receiver that starts its samples after both resets are
+released uses it to tie every input sample to its sample index. The ``k``-th
+band clock edge after the edge of that first sample is carried by round
+``START_INDEX + k``. It rides as a valid sample, or as an invalid one when the
+sample was missing, dropped or late.
 
 A measurement epoch is a round whose index is ``EPOCH_FIRST + k * EPOCH_PERIOD``
 for ``k >= 0`` while epochs are enabled. Every lane latches every channel in

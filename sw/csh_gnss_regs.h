@@ -103,6 +103,8 @@
 #define CSH_BAND_STAT_FULL(b)    (CSH_WIN_BAND(b) + 0x28u)
 #define CSH_BAND_START_LO(b)     (CSH_WIN_BAND(b) + 0x2Cu)
 #define CSH_BAND_START_HI(b)     (CSH_WIN_BAND(b) + 0x30u)
+#define CSH_BAND_SLIP(b)         (CSH_WIN_BAND(b) + 0x34u)
+#define CSH_BAND_RECENTRE(b)     (CSH_WIN_BAND(b) + 0x38u)
 
 #define CSH_BAND_STATUS_RUNNING  (1u << 0)
 #define CSH_BAND_STATUS_IN_RESET (1u << 1)
@@ -111,6 +113,9 @@
 #define CSH_BAND_REQUANT_T1      CSH_FIELD(0, 8)
 #define CSH_BAND_REQUANT_T2      CSH_FIELD(8, 8)
 #define CSH_BAND_REQUANT_T3      CSH_FIELD(16, 8)
+#define CSH_BAND_SLIP_SAMPLES    CSH_FIELD(0, 16)
+#define CSH_BAND_SLIP_RECENTRES  CSH_FIELD(24, 8)
+#define CSH_BAND_RECENTRE_LIMIT  CSH_FIELD(0, 8)
 
 /* ring DMA, ring r: 0 measurement, 1 prompt, 2 acquisition */
 #define CSH_RING_MEAS            0

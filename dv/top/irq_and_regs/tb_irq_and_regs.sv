@@ -100,8 +100,8 @@ module tb_irq_and_regs;
     write_only = '{20'h0001C, 20'h08000, 20'h08800, 20'h08804, 20'h088D8};
     foreach (write_only[k]) env.expect_read(write_only[k], RESP_SLVERR, data, "write-only");
 
-    unused = '{20'h00028, 20'h00100, 20'h00FFC, 20'h01044, 20'h01FFC, 20'h02034, 20'h020FC,
-               20'h02134, 20'h040C4, 20'h04FFC, 20'h05018, 20'h05170, 20'h0601C,
+    unused = '{20'h00028, 20'h00100, 20'h00FFC, 20'h01044, 20'h01FFC, 20'h0203C, 20'h020FC,
+               20'h0213C, 20'h040C4, 20'h04FFC, 20'h05018, 20'h05170, 20'h0601C,
                20'h06170, 20'h08020, 20'h08470, 20'h088E0, 20'h08FFC, 20'h2000C, 20'h2011C,
                20'h201FC, 20'h2F020, 20'h2FFFC};
     foreach (unused[k]) begin

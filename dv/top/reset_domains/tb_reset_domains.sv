@@ -337,7 +337,7 @@ module tb_reset_domains;
 
     // the first three band edges after the release fall in the write side's synchronizer
     env.model.bands[b].fuzzy_to[env.model.bands[b].fuzzy_to.size() - 1] = new_start - 1;
-    env.model.bands[b].add_segment(new_start, env.bands[b].seg_start[seg] + 3);
+    env.model.bands[b].add_segment(new_start, env.bands[b].seg_start[seg] + 7);
     env.model.bands[b].known_until = 64'h7FFF_FFFF_FFFF;
     env.start_index[b] = new_start;
 
