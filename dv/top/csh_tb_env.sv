@@ -309,6 +309,14 @@ package csh_tb_env_pkg;
       model.int_phase[c] = phase;
     endtask
 
+    // samples that the band leaves out; their rounds carry substitutes
+    function void add_gap(int b, longint file_pos, int length);
+      for (int k = 0; k < length; k++) begin
+        bands[b].skip[file_pos + k] = 1'b1;
+        model.bands[b].missing[file_pos + k] = 1'b1;
+      end
+    endfunction
+
     task automatic set_lock(int window_log2, int lock_count);
       host.write_ok(csh_regs::lock_ctrl(), 32'(window_log2) | (32'(lock_count) << 8));
       model.lock_cfg.window_log2 = window_log2;
@@ -481,6 +489,12 @@ package csh_tb_env_pkg;
     endfunction
 
     function void report(int minimum_prompts, int minimum_meas);
+      int flag_count[5];
+      foreach (board.seen_prompts[k]) begin
+        for (int f = 0; f < 5; f++) if (board.seen_prompts[k].flags[f]) flag_count[f]++;
+      end
+      $display("prompt flags seen: truncated %0d, invalid %0d, first %0d, slew %0d, reseed %0d",
+               flag_count[0], flag_count[1], flag_count[2], flag_count[3], flag_count[4]);
       $display("compared: %0d prompt records, %0d measurement entries in %0d records",
                board.prompt_compared, board.meas_compared, board.header_compared);
       $display("rings: %0d measurement records, %0d prompt records, %0d bursts, %0d beats",

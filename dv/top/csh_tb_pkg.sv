@@ -491,6 +491,7 @@ package csh_tb_pkg;
     longint             edges;
     longint             written;
     int                 gap_every;
+    bit                 skip[longint];
 
     function new(virtual csh_band_io io, int b);
       vif = io;
@@ -540,7 +541,11 @@ package csh_tb_pkg;
       forever begin
         @(negedge vif.clk);
         edges++;
-        if (running && vif.rst_n && file_pos < data.size() / 2) begin
+        if (running && vif.rst_n && skip.exists(file_pos)) begin
+          // a missing sample: the edge passes without valid and the file moves on
+          vif.valid <= 1'b0;
+          file_pos++;
+        end else if (running && vif.rst_n && file_pos < data.size() / 2) begin
           vif.valid <= 1'b1;
           vif.i <= data[2*file_pos];
           vif.q <= data[2*file_pos+1];

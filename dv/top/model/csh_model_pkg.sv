@@ -533,6 +533,7 @@ package csh_model_pkg;
     longint seg_round[$];
     longint seg_file[$];
     longint known_until;
+    bit     missing[longint];
     longint invalid_from[$];
     longint invalid_to[$];
     longint fuzzy_from[$];
@@ -580,7 +581,7 @@ package csh_model_pkg;
       // a later fuzzy region ends the segment
       foreach (fuzzy_from[f]) if (fuzzy_from[f] > seg_round[s] && r >= fuzzy_from[f]) return;
       pos = seg_file[s] + (r - seg_round[s]);
-      if (pos < 0 || pos >= samples()) return;
+      if (pos < 0 || pos >= samples() || missing.exists(pos)) return;
       valid = 1'b1;
       i = data[2*pos];
       q = data[2*pos+1];

@@ -187,6 +187,16 @@ module tb_random_mix;
     end
     events.sort(x) with (x.at_tenth_ms);
 
+    // missing samples on band B
+    repeat (3) begin
+      longint at;
+      int length;
+      at = 3 * 40920 + $urandom_range(4 * 40920);
+      length = $urandom_range(3, 1);
+      env.add_gap(1, at, length);
+      $display("band 1: %0d samples missing from file sample %0d", length, at);
+    end
+
     u_harness.rst_n = 1'b0;
     env.power_up();
     u_harness.rst_n = 1'b1;
