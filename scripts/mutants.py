@@ -4,18 +4,26 @@
 draw: picks lines with shuf from a fixed random source across the units' RTL,
       gives each one fault from a fixed list of operators, and appends rows to the
       table. Existing rows are never rewritten.
-run:  for each row whose test passes on the unchanged design, copies rtl/ to
-      build/mutants/<id>/, applies the fault there and runs that test against the
-      copy. A failed check or the testbench's watchdog kills the mutant; a build
-      error or a wall-clock time-out does not.
+run:  runs every named test on the unchanged design, then for each row copies rtl/
+      to build/mutants/<id>/, applies the fault there and runs that test against the
+      copy, several rows at a time. A failed check, an assertion or the testbench's
+      watchdog kills the mutant; a build error or a wall-clock time-out does not. A
+      survivor passes only with a proof, formal/mutants/<id>.eqy, that ends in PASS,
+      or with a written waiver in the table. A row whose line moved is run at its new
+      line; a row whose line is gone or that does not build fails until it leaves the
+      table. The output closes with "N passed, M failed", where killed, proved and
+      waived rows pass.
 """
 import argparse
 import hashlib
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
+import time
+from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
@@ -208,6 +216,128 @@ def draw(args):
           + (f", {sum(quota.values())} short of the count" if sum(quota.values()) else ""))
 
 
+def locate(row, old):
+    """Line number of the row's old text: the drawn line, or the nearest line holding exactly that text
+    after edits above it moved it; None when the text is no longer in the file."""
+    source = ROOT / row["file"]
+    if not source.is_file():
+        return None
+    lines = source.read_text().splitlines()
+    drawn = int(row["line"])
+    if 0 < drawn <= len(lines) and lines[drawn - 1] == old:
+        return drawn
+    found = [n for n, line in enumerate(lines, 1) if line == old]
+    return min(found, key=lambda n: (abs(n - drawn), n)) if found else None
+
+
+def run_test(test, rtl, out):
+    """One run of a unit test against the given rtl/ folder; returns (verdict, reason)."""
+    test_dir = next((d / test for d in (ROOT / "dv/unit", ROOT / "dv/top") if (d / test).is_dir()), None)
+    if test_dir is None:
+        return ("FAIL", f"no test folder for {test}")
+    env = dict(os.environ, RTL_ROOT=str(rtl), TEST_OUT=str(out),
+               TEST_WALL_LIMIT=os.environ.get("MUTANT_WALL_LIMIT", "180"))
+    done = subprocess.run([sys.executable, str(ROOT / "scripts/run_test.py"), str(test_dir.relative_to(ROOT))],
+                          cwd=ROOT, env=env, capture_output=True, text=True)
+    result = out / test / "result"
+    if done.returncode != 0 or not result.is_file():
+        return ("FAIL", f"test runner exited {done.returncode}: {(done.stderr or done.stdout).strip()[-300:]}")
+    verdict, _, reason = result.read_text().strip().partition(" ")
+    return (verdict, reason)
+
+
+def rtl_lists(row, test, folder):
+    """gold.f and gate.f in the mutant's folder: the rtl/ files of the test's file list with the macro
+    models, read from rtl/ and from the changed copy. The proof scripts read these."""
+    test_dir = next(d / test for d in (ROOT / "dv/unit", ROOT / "dv/top") if (d / test).is_dir())
+    names, seen, todo = [], set(), [test_dir / "files.f"]
+    while todo:
+        flist = todo.pop(0)
+        for raw in flist.read_text().splitlines():
+            line = raw.split("//")[0].split("#")[0].strip()
+            if line.startswith("-f "):
+                todo.append(ROOT / line[3:].strip())
+            elif line.startswith("rtl/") and line not in seen:
+                seen.add(line)
+                names.append(line[4:])
+    models = sorted(str(m.relative_to(ROOT / "rtl")) for m in (ROOT / "rtl/prim/models").glob("*.sv"))
+    for side, base in (("gold", ROOT / "rtl"), ("gate", folder / "rtl")):
+        body = [f"-I{base}"] + [str(base / name) for name in models + names]
+        (folder / f"{side}.f").write_text("\n".join(body) + "\n")
+
+
+def prove(row):
+    """Run the row's equivalence proof, formal/mutants/<id>.eqy, if there is one; (proved, reason)."""
+    script = ROOT / "formal/mutants" / f"{row['id']}.eqy"
+    if not script.is_file():
+        return (False, "")
+    work = ROOT / "build/mutants" / row["id"] / "eqy"
+    if work.exists():
+        shutil.rmtree(work)
+    env = dict(os.environ, TMPDIR="/tmp")
+    limit = int(os.environ.get("MUTANT_PROOF_LIMIT", "300"))
+    proc = subprocess.Popen(["eqy", "-j", str(PROOF_JOBS), "-d", str(work.relative_to(ROOT)),
+                             str(script.relative_to(ROOT))], cwd=ROOT, env=env, text=True,
+                            stdout=subprocess.PIPE, stderr=subprocess.STDOUT, start_new_session=True)
+    try:
+        output, _ = proc.communicate(timeout=limit)
+    except subprocess.TimeoutExpired:
+        os.killpg(proc.pid, signal.SIGKILL)
+        proc.communicate()
+        return (False, f"proof formal/mutants/{script.name} ran past {limit} s, undecided")
+    done = subprocess.CompletedProcess(proc.args, proc.returncode, output, "")
+    (ROOT / "build/mutants" / row["id"] / "eqy.log").write_text(done.stdout + done.stderr)
+    verdict = next((name for name in ("PASS", "FAIL", "UNKNOWN", "ERROR", "TIMEOUT") if (work / name).exists()), "")
+    if done.returncode == 0 and verdict == "PASS" and "DONE (PASS" in done.stdout:
+        return (True, f"equivalence proved by formal/mutants/{script.name}")
+    return (False, f"proof formal/mutants/{script.name} did not pass ({verdict or 'exit ' + str(done.returncode)})")
+
+
+def judge(row, baseline):
+    """Outcome of one row: (outcome, reason); only killed, proved equivalent and waived pass."""
+    test = row["test"]
+    old, new = unescape(row["old"]), unescape(row["new"])
+    if not test:
+        return ("not run", "no unit test is named")
+    number = locate(row, old)
+    if number is None:
+        return ("line gone", "the line is no longer in the design; the row leaves the table")
+    moved = "" if number == int(row["line"]) else f" (line moved to {number})"
+    if baseline[test][0] != "PASS":
+        return ("not run", f"{test} does not pass on the unchanged design: {baseline[test][1]}")
+    folder = ROOT / "build/mutants" / row["id"]
+    if folder.exists():
+        shutil.rmtree(folder)
+    shutil.copytree(ROOT / "rtl", folder / "rtl")
+    target = folder / row["file"]
+    text = target.read_text().splitlines(keepends=True)
+    text[number - 1] = new + "\n"
+    target.write_text("".join(text))
+    rtl_lists(row, test, folder)
+    verdict, reason = run_test(test, folder / "rtl", folder / "test")
+    outcome, why = settle(row, test, verdict, reason)
+    return (outcome, why + moved)
+
+
+def settle(row, test, verdict, reason):
+    if verdict == "PASS":
+        proved, why = prove(row)
+        if proved:
+            return ("proved equivalent", why)
+        if row["waiver"]:
+            return ("waived", row["waiver"] + (f"; {why}" if why else ""))
+        return ("survived", f"{test} passed" + (f"; {why}" if why else ""))
+    if reason.startswith("build error"):
+        return ("does not build", reason + "; the row leaves the table")
+    if reason.startswith("wall-clock") or reason.startswith("test runner"):
+        return ("not run", reason)
+    return ("killed", reason)
+
+
+PASSING = ("killed", "proved equivalent", "waived")
+PROOF_JOBS = 4
+
+
 def run(args):
     table = ROOT / args.table
     if not table.is_file():
@@ -215,54 +345,32 @@ def run(args):
     rows = read_table(table)
     if args.only:
         rows = [r for r in rows if r["id"] in args.only]
-    counts = {"killed": 0, "survived": 0, "waived": 0, "build error": 0, "time-out": 0, "not run": 0}
+    out = ROOT / "build/mutants"
+    out.mkdir(parents=True, exist_ok=True)
+    jobs = args.jobs or os.cpu_count() or 1
+    start = time.time()
+
+    # every named test first runs on the unchanged design
+    tests = sorted({r["test"] for r in rows if r["test"]})
+    with ThreadPoolExecutor(max_workers=jobs) as pool:
+        found = pool.map(lambda t: run_test(t, ROOT / "rtl", out / "baseline"), tests)
+        baseline = dict(zip(tests, found))
+    with ThreadPoolExecutor(max_workers=jobs) as pool:
+        outcomes = list(pool.map(lambda r: judge(r, baseline), rows))
+
+    counts = {}
     lines = []
-    for row in rows:
-        rid, test = row["id"], row["test"]
-        source = ROOT / row["file"]
-        old, new = unescape(row["old"]), unescape(row["new"])
-        base = ROOT / "build/test" / test / "result"
-        if not test:
-            verdict = ("not run", "no unit test names this file")
-        elif not source.is_file() or source.read_text().splitlines()[int(row["line"]) - 1:][:1] != [old]:
-            verdict = ("not run", "the line is gone; the row leaves the table")
-        elif not base.is_file() or not base.read_text().startswith("PASS"):
-            verdict = ("not run", f"test {test} does not pass on the unchanged design (run make test first)")
-        else:
-            verdict = run_one(row, test, old, new)
-        kind = verdict[0]
-        if kind == "survived" and row["waiver"]:
-            kind = "waived"
-        counts[kind] += 1
-        lines.append(f"{rid}\t{kind}\t{verdict[1]}")
-        print(f"{rid} {row['file']}:{row['line']} {row['operator']} -> {kind.upper()}: {verdict[1]}")
-    (ROOT / "build/mutants").mkdir(parents=True, exist_ok=True)
-    (ROOT / "build/mutants/results.tsv").write_text("\n".join(lines) + "\n")
-    print("mutants: " + ", ".join(f"{v} {k}" for k, v in counts.items()))
-    sys.exit(1 if counts["survived"] or counts["time-out"] else 0)
-
-
-def run_one(row, test, old, new):
-    folder = ROOT / "build/mutants" / row["id"]
-    if folder.exists():
-        shutil.rmtree(folder)
-    shutil.copytree(ROOT / "rtl", folder / "rtl")
-    target = folder / row["file"]
-    text = target.read_text().splitlines(keepends=True)
-    text[int(row["line"]) - 1] = new + "\n"
-    target.write_text("".join(text))
-    test_dir = next(d for d in (ROOT / "dv/unit", ROOT / "dv/top") if (d / test).is_dir()) / test
-    env = dict(os.environ, RTL_ROOT=str(folder / "rtl"), TEST_OUT=str(folder / "test"))
-    subprocess.run([sys.executable, str(ROOT / "scripts/run_test.py"), str(test_dir.relative_to(ROOT))],
-                   cwd=ROOT, env=env, check=True)
-    verdict, _, reason = (folder / "test" / test / "result").read_text().strip().partition(" ")
-    if verdict == "PASS":
-        return ("survived", f"{test} passed")
-    if reason.startswith("build error"):
-        return ("build error", reason)
-    if reason.startswith("wall-clock"):
-        return ("time-out", reason)
-    return ("killed", reason)
+    for row, (outcome, reason) in zip(rows, outcomes):
+        counts[outcome] = counts.get(outcome, 0) + 1
+        lines.append(f"{row['id']}\t{outcome}\t{reason}")
+        print(f"{row['id']} {row['file']}:{row['line']} {row['operator']} ({row['test']}): {outcome}, {reason}")
+    (out / "results.tsv").write_text("\n".join(lines) + "\n")
+    passed = sum(counts.get(k, 0) for k in PASSING)
+    failed = len(rows) - passed
+    print("mutants: " + ", ".join(f"{v} {k}" for k, v in sorted(counts.items()))
+          + f", wall time {time.time() - start:.0f} s on {jobs} jobs")
+    print(f"{passed} passed, {failed} failed")
+    sys.exit(1 if failed else 0)
 
 
 def main():
@@ -276,6 +384,7 @@ def main():
     p_run = sub.add_parser("run")
     p_run.add_argument("--table", default="dv/mutants.tsv")
     p_run.add_argument("--only", nargs="*")
+    p_run.add_argument("--jobs", type=int, default=0, help="parallel runs, default the number of cores")
     args = parser.parse_args()
     draw(args) if args.command == "draw" else run(args)
 
