@@ -1,0 +1,14 @@
+# csh_loop_filter against its copy with mutant M002 of dv/mutants.tsv, a deliberate test bug
+# scripts/mutants.py writes the copy and both file lists under build/mutants/M002/ and runs this from the repository root
+
+[gold]
+read_slang -D SYNTHESIS -f build/mutants/M002/gold.f --top csh_loop_filter
+prep -top csh_loop_filter
+
+[gate]
+read_slang -D SYNTHESIS -f build/mutants/M002/gate.f --top csh_loop_filter
+prep -top csh_loop_filter
+
+[strategy sat]
+use sat
+depth 5
