@@ -36,12 +36,17 @@ module csh_ring_burst
   localparam int unsigned BeatBytes = AXI_DATA_W / 8;
   localparam int unsigned PageBeats = 4096 / BeatBytes;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     BurstIdle,
     BurstSetup,
+    BurstSetupHigh,
     BurstLength,
     BurstIssue
   } burst_state_e;
+
+  // the record's first address and ring space are added in two halves over two cycles
+  localparam int unsigned AddrSplit = 20;
+  localparam int unsigned LeftSplit = 16;
 
   burst_state_e                  state_q;
   logic         [           1:0] ring_q;
@@ -54,6 +59,8 @@ module csh_ring_burst
   logic         [           4:0] beats_q;
   logic                          wrap_q;
   logic                          last_q;
+  logic                          setup_carry_q;
+  logic                          setup_borrow_q;
 
   // burst length: record, ring end, 4 KiB page and burst limit, whichever is first
   logic         [           9:0] page_left;
@@ -74,25 +81,75 @@ module csh_ring_burst
     end
   end
 
+  // next address, ring space and offset, from the low bits and a carried upper part
+  localparam int unsigned PageW = 12;
+  localparam int unsigned LeftLowW = 5;
+  localparam int unsigned OffsetLowW = 8;
+
+  logic [AXI_ADDR_W-PageW-1:0] addr_high_inc_q;
+  logic [28-LeftLowW:0] left_high_dec_q;
+  logic [31-OffsetLowW:0] offset_high_inc_q;
+
+  // these follow their pointers every cycle, and a pointer never changes in the cycle before issue
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      addr_high_inc_q   <= '0;
+      left_high_dec_q   <= '0;
+      offset_high_inc_q <= '0;
+    end else begin
+      addr_high_inc_q   <= addr_q[AXI_ADDR_W-1:PageW] + 1'b1;
+      left_high_dec_q   <= ring_left_q[28:LeftLowW] - 1'b1;
+      offset_high_inc_q <= offset_q[31:OffsetLowW] + 1'b1;
+    end
+  end
+
+  logic [PageW-3:0] addr_low_sum;
+  logic [LeftLowW:0] left_low_diff;
+  logic [OffsetLowW-3:0] offset_low_sum;
+  logic [AXI_ADDR_W-1:0] addr_step;
+  logic [28:0] left_step;
+  logic [31:0] offset_step;
+
+  assign addr_low_sum = {1'b0, addr_q[PageW-1:3]} + (PageW - 2)'(beats_q);
+  assign left_low_diff = {1'b0, ring_left_q[LeftLowW-1:0]} - (LeftLowW + 1)'(beats_q);
+  assign offset_low_sum = {1'b0, offset_q[OffsetLowW-1:3]} + (OffsetLowW - 2)'(beats_q);
+
+  assign addr_step = {
+    addr_low_sum[PageW-3] ? addr_high_inc_q : addr_q[AXI_ADDR_W-1:PageW],
+    addr_low_sum[PageW-4:0],
+    3'b000
+  };
+  assign left_step = {
+    left_low_diff[LeftLowW] ? left_high_dec_q : ring_left_q[28:LeftLowW],
+    left_low_diff[LeftLowW-1:0]
+  };
+  assign offset_step = {
+    offset_low_sum[OffsetLowW-3] ? offset_high_inc_q : offset_q[31:OffsetLowW],
+    offset_low_sum[OffsetLowW-4:0],
+    3'b000
+  };
+
   logic handshake;
   logic [31:0] next_offset;
 
   assign handshake   = awvalid_o && awready_i;
-  assign next_offset = wrap_q ? '0 : offset_q + {24'd0, beats_q, 3'b000};
+  assign next_offset = wrap_q ? '0 : offset_step;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q      <= BurstIdle;
-      ring_q       <= '0;
-      base_q       <= '0;
-      size_q       <= '0;
-      offset_q     <= '0;
-      addr_q       <= '0;
-      ring_left_q  <= '0;
-      words_left_q <= '0;
-      beats_q      <= '0;
-      wrap_q       <= 1'b0;
-      last_q       <= 1'b0;
+      state_q        <= BurstIdle;
+      ring_q         <= '0;
+      base_q         <= '0;
+      size_q         <= '0;
+      offset_q       <= '0;
+      addr_q         <= '0;
+      ring_left_q    <= '0;
+      words_left_q   <= '0;
+      beats_q        <= '0;
+      wrap_q         <= 1'b0;
+      last_q         <= 1'b0;
+      setup_carry_q  <= 1'b0;
+      setup_borrow_q <= 1'b0;
     end else begin
       unique case (state_q)
         BurstIdle: begin
@@ -106,9 +163,20 @@ module csh_ring_burst
           end
         end
         BurstSetup: begin
-          state_q     <= BurstLength;
-          addr_q      <= base_q + AXI_ADDR_W'(offset_q);
-          ring_left_q <= 29'((size_q - offset_q) >> 3);
+          state_q <= BurstSetupHigh;
+          {setup_carry_q, addr_q[AddrSplit-1:0]} <=
+              {1'b0, base_q[AddrSplit-1:0]} + {1'b0, offset_q[AddrSplit-1:0]};
+          addr_q[AXI_ADDR_W-1:AddrSplit] <= base_q[AXI_ADDR_W-1:AddrSplit];
+          {setup_borrow_q, ring_left_q[LeftSplit-4:0]} <=
+              {1'b0, size_q[LeftSplit-1:3]} - {1'b0, offset_q[LeftSplit-1:3]};
+        end
+        BurstSetupHigh: begin
+          state_q <= BurstLength;
+          addr_q[AXI_ADDR_W-1:AddrSplit] <= addr_q[AXI_ADDR_W-1:AddrSplit] +
+              (AXI_ADDR_W - AddrSplit)'(offset_q[31:AddrSplit]) +
+              (AXI_ADDR_W - AddrSplit)'(setup_carry_q);
+          ring_left_q[28:LeftSplit-3] <= size_q[31:LeftSplit] - offset_q[31:LeftSplit] -
+              (32 - LeftSplit)'(setup_borrow_q);
         end
         BurstLength: begin
           if (!track_full_i) begin
@@ -127,8 +195,8 @@ module csh_ring_burst
               addr_q      <= base_q;
               ring_left_q <= size_q[31:3];
             end else begin
-              addr_q      <= addr_q + AXI_ADDR_W'({beats_q, 3'b000});
-              ring_left_q <= ring_left_q - 29'(beats_q);
+              addr_q      <= addr_step;
+              ring_left_q <= left_step;
             end
           end
         end
@@ -157,6 +225,11 @@ module csh_ring_burst
               clk_i, rst_ni)
   `CSH_ASSERT(AddressMatchesOffset, awvalid_o |-> awaddr_o == base_q + AXI_ADDR_W'(offset_q),
               clk_i, rst_ni)
+  `CSH_ASSERT(AddressStep, awvalid_o |-> addr_step == awaddr_o + AXI_ADDR_W'({beats_q, 3'b000}),
+              clk_i, rst_ni)
+  `CSH_ASSERT(RingLeftStep, awvalid_o |-> left_step == ring_left_q - 29'(beats_q), clk_i, rst_ni)
+  `CSH_ASSERT(OffsetStep, awvalid_o |-> offset_step == offset_q + {24'd0, beats_q, 3'b000}, clk_i,
+              rst_ni)
   `CSH_ASSERT(BeatsNonZero, awvalid_o |-> beats_q != '0, clk_i, rst_ni)
   `CSH_ASSERT(AlignedAddress, awvalid_o |-> awaddr_o[2:0] == 3'b000, clk_i, rst_ni)
   `CSH_ASSERT(StartOnlyWhenIdle, start_i |-> state_q == BurstIdle, clk_i, rst_ni)

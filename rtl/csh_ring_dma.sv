@@ -504,7 +504,9 @@ module csh_ring_dma
   assign irq_prompt_written_o = ring_written[RingPrompt];
   assign irq_ring_error_o     = |ring_error;
 
-  // register window
+  // register window, decoded from a registered copy of the request
+  reg_req_t         req_q;
+  logic             req_valid_q;
   logic             reg_access;
   logic             rsp_ready_q;
   logic             rsp_err_q;
@@ -519,19 +521,33 @@ module csh_ring_dma
   logic      [31:0] reg_rdata;
   logic             reg_write;
 
-  assign reg_access = reg_req_i.valid && !rsp_ready_q;
-  assign reg_write = reg_access && reg_req_i.write;
-  assign reg_ring = reg_req_i.addr[7:6];
-  assign reg_index = ring_reg_e'({1'b0, reg_req_i.addr[4:2]});
-  assign reg_in_ring  = reg_req_i.addr[11:8] == 4'h0 && reg_req_i.addr[5] == 1'b0 &&
-      32'(reg_ring) < NumRings;
-  assign reg_is_skips = reg_req_i.addr[11:0] == MeasSkipsOffset;
-
-  for (genvar i = 0; i < 4; i++) begin : g_byte_mask
-    assign byte_mask[8*i+:8] = {8{reg_req_i.wstrb[i]}};
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_valid_q <= 1'b0;
+    end else begin
+      req_valid_q <= reg_req_i.valid && !req_valid_q && !rsp_ready_q;
+    end
   end
 
-  assign reg_wdata = (reg_old & ~byte_mask) | (reg_req_i.wdata & byte_mask);
+  always_ff @(posedge clk_i) begin
+    if (reg_req_i.valid && !req_valid_q && !rsp_ready_q) begin
+      req_q <= reg_req_i;
+    end
+  end
+
+  assign reg_access = req_valid_q;
+  assign reg_write = reg_access && req_q.write;
+  assign reg_ring = req_q.addr[7:6];
+  assign reg_index = ring_reg_e'({1'b0, req_q.addr[4:2]});
+  assign reg_in_ring  = req_q.addr[11:8] == 4'h0 && req_q.addr[5] == 1'b0 &&
+      32'(reg_ring) < NumRings;
+  assign reg_is_skips = req_q.addr[11:0] == MeasSkipsOffset;
+
+  for (genvar i = 0; i < 4; i++) begin : g_byte_mask
+    assign byte_mask[8*i+:8] = {8{req_q.wstrb[i]}};
+  end
+
+  assign reg_wdata = (reg_old & ~byte_mask) | (req_q.wdata & byte_mask);
 
   // selected ring, by compare so that the unused fourth code reads nothing
   logic [AXI_ADDR_W-1:0] sel_base;
@@ -586,7 +602,7 @@ module csh_ring_dma
         default: reg_err = 1'b1;
       endcase
       reg_rdata = reg_old;
-      if (reg_req_i.write) begin
+      if (req_q.write) begin
         unique case (reg_index)
           RegBaseLo, RegBaseHi: begin
             reg_err = sel_enable || sel_busy;
@@ -602,7 +618,7 @@ module csh_ring_dma
         endcase
       end
     end else if (reg_is_skips) begin
-      reg_err   = reg_req_i.write;
+      reg_err   = req_q.write;
       reg_rdata = meas_skips;
     end
   end
@@ -627,7 +643,7 @@ module csh_ring_dma
       rsp_ready_q <= reg_access;
       if (reg_access) begin
         rsp_err_q   <= reg_err;
-        rsp_rdata_q <= (reg_req_i.write || reg_err) ? '0 : reg_rdata;
+        rsp_rdata_q <= (req_q.write || reg_err) ? '0 : reg_rdata;
       end
     end
   end
@@ -637,7 +653,7 @@ module csh_ring_dma
   assign reg_rsp_o.rdata = rsp_rdata_q;
 
   logic unused_reg;
-  assign unused_reg = ^{reg_req_i.addr[19:12], reg_req_i.addr[1:0], m_axi_bid_i, wdesc_full};
+  assign unused_reg = ^{req_q.valid, req_q.addr[19:12], req_q.addr[1:0], m_axi_bid_i, wdesc_full};
 
   // master handshakes
   `CSH_ASSERT(WHeld, m_axi_wvalid_o && !m_axi_wready_i |=> m_axi_wvalid_o && $stable(m_axi_wdata_o)

@@ -70,16 +70,35 @@ module csh_ring_ptr
   assign retire   = resp_ok && resp_last_i && !stopped_q;
   assign restart  = clear_pending_q && inflight_q == '0;
 
-  // free space, two stages from the pointers
-  logic signed [32:0] diff_q;
-  logic signed [33:0] limit_q;
-  logic        [32:0] sum_q;
-  logic               fits_q;
-  logic        [31:0] next_resv_q;
-  logic               changed;
-  logic        [ 1:0] changed_q;
+  // free space, two stages from the pointers, in 8-byte words because every offset is aligned
+  localparam int unsigned WordW = 29;
+  localparam int unsigned LowW = 15;
+  localparam int unsigned HighW = WordW - LowW;
+  localparam logic [WordW:0] RecWords = (WordW + 1)'(RecBytes / 8);
+  localparam logic [WordW+1:0] ReserveWords = (WordW + 2)'(Reserve / 8);
+
+  // both upper halves are formed at once and picked by the lower borrow, to keep the carry chain short
+  function automatic logic [WordW:0] subtract(logic [WordW-1:0] a, logic [WordW-1:0] b);
+    logic [ LowW:0] low;
+    logic [HighW:0] high;
+    logic [HighW:0] high_borrow;
+    low         = {1'b0, a[LowW-1:0]} - {1'b0, b[LowW-1:0]};
+    high        = {1'b0, a[WordW-1:LowW]} - {1'b0, b[WordW-1:LowW]};
+    high_borrow = {1'b0, a[WordW-1:LowW]} + {1'b1, ~b[WordW-1:LowW]};
+    return low[LowW] ? {high_borrow, low[LowW-1:0]} : {high, low[LowW-1:0]};
+  endfunction
+
+  logic signed [  WordW:0] diff_q;
+  logic signed [WordW+1:0] limit_q;
+  logic        [  WordW:0] sum_q;
+  logic                    fits_q;
+  logic        [     31:0] next_resv_q;
+  logic        [  WordW:0] wrapped;
+  logic                    changed;
+  logic        [      1:0] changed_q;
 
   assign changed = admit_i || rd_we_i || size_we_i || restart;
+  assign wrapped = subtract(sum_q[WordW-1:0], size_q[31:3]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -90,19 +109,17 @@ module csh_ring_ptr
       next_resv_q <= '0;
       changed_q   <= 2'b11;
     end else begin
-      diff_q  <= $signed({1'b0, resv_q}) - $signed({1'b0, rd_q});
-      limit_q <= $signed({2'b00, size_q}) - 34'(Reserve);
-      sum_q   <= {1'b0, resv_q} + 33'(RecBytes);
+      diff_q  <= $signed(subtract(resv_q[31:3], rd_q[31:3]));
+      limit_q <= $signed({2'b00, size_q[31:3]} - ReserveWords);
+      sum_q   <= {1'b0, resv_q[31:3]} + RecWords;
       if (diff_q < 0) begin
-        fits_q <= diff_q <= -33'(Reserve);
+        fits_q <= diff_q <= -$signed(ReserveWords[WordW:0]);
       end else begin
-        fits_q <= 34'(diff_q) <= limit_q;
+        fits_q <= (WordW + 2)'(diff_q) <= limit_q;
       end
-      if (sum_q >= {1'b0, size_q}) begin
-        next_resv_q <= 32'(sum_q - {1'b0, size_q});
-      end else begin
-        next_resv_q <= sum_q[31:0];
-      end
+      next_resv_q <= {
+        wrapped[WordW] && !sum_q[WordW] ? sum_q[WordW-1:0] : wrapped[WordW-1:0], 3'b000
+      };
       changed_q <= {changed_q[0], changed};
     end
   end
@@ -176,19 +193,30 @@ module csh_ring_ptr
   end
 
   // drop count, saturating
-  logic [32:0] drops_sum;
+  logic [ 1:0] drop_step_q;
+  logic [31:0] drops_sum;
+  logic        drops_near_full_q;
+  logic        drops_saturate;
 
   // a record in flight when its ring stops is lost too, so it counts as a drop
-  logic lost;
+  logic        lost;
 
-  assign lost      = resp_valid_i && resp_last_i && (stopped_q || resp_bad);
-  assign drops_sum = {1'b0, drops_q} + 33'(drop_i) + 33'(lost);
+  assign lost = resp_valid_i && resp_last_i && (stopped_q || resp_bad);
+
+  // the count takes its step a cycle late, so the response decode and the add are apart, and
+  // the saturation is decided from a flag of the previous cycle rather than the carry out
+  assign drops_sum = drops_q + 32'(drop_step_q);
+  assign drops_saturate = drops_near_full_q && drops_q[1:0] > ~drop_step_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      drops_q <= '0;
+      drop_step_q       <= '0;
+      drops_near_full_q <= 1'b0;
+      drops_q           <= '0;
     end else begin
-      drops_q <= drops_sum[32] ? '1 : drops_sum[31:0];
+      drop_step_q       <= drop_i + 2'(lost);
+      drops_near_full_q <= drops_saturate || &drops_sum[31:2];
+      drops_q           <= drops_saturate ? '1 : drops_sum;
     end
   end
 
@@ -227,6 +255,9 @@ module csh_ring_ptr
   `CSH_ASSERT(RetireKeepsGap, retire |-> distance(rd_q, resp_end_i, size_q
                               ) + 33'd8 <= 33'(size_q) && distance(rd_q, resp_end_i, size_q
                               ) > distance(rd_q, wr_q, size_q), clk_i, rst_ni)
+  `CSH_ASSERT(DropsNearFull, drops_near_full_q == &drops_q[31:2], clk_i, rst_ni)
+  `CSH_ASSERT(AlignedOffsets, resv_q[2:0] == '0 && rd_q[2:0] == '0 && size_q[2:0] == '0, clk_i,
+              rst_ni)
   `CSH_ASSERT(PointersInRing, size_q != '0 |-> wr_q < size_q && rd_q < size_q && resv_q < size_q,
               clk_i, rst_ni)
   `CSH_ASSERT_NEVER(InflightUnderflow,
