@@ -295,9 +295,9 @@ module csh_timebase
       irq_pps_q <= pps_fire;
       if (pps_fire) begin
         pps_q      <= 1'b1;
-        pps_hold_q <= pps_width_q == '0 ? '0 : pps_width_q - 32'd1;
+        pps_hold_q <= pps_width_q;
       end else if (pps_q) begin
-        if (pps_hold_q == '0) begin
+        if (pps_hold_q <= 32'd1) begin
           pps_q <= 1'b0;
         end else begin
           pps_hold_q <= pps_hold_q - 32'd1;
