@@ -136,12 +136,18 @@ module csh_chan_mgr
 
   logic        [            3:0][   31:0] count_q;
   logic        [            3:0][LaneW:0] event_sum;
+  logic        [            3:0][LaneW:0] event_sum_q;
   logic                                   irq_commit_error_q;
   logic                                   irq_loop_late_q;
   logic                                   irq_dump_overflow_q;
 
   // state
+  state_e                                 state_d;
   state_e                                 state_q;
+  logic                                   idle_q;
+  logic                                   fetch_q;
+  logic                                   index_q;
+  logic                                   slew_start;
   op_e                                    op_q;
   chan_t                                  chan_q;
   lane_t                                  lane_q;
@@ -326,9 +332,54 @@ module csh_chan_mgr
     endcase
   end
 
+  assign slew_start = req_new && aligned && in_chan_page && !in_shadow_page && is_write &&
+      off[11:10] == SlewPage && reg_chan_ok;
+
+  always_comb begin
+    state_d = state_q;
+    unique case (state_q)
+      StIdle: begin
+        if (ram_en) begin
+          state_d = StFetch;
+        end else if (slew_start) begin
+          state_d = StIndex;
+        end
+      end
+      StFetch: state_d = StApply;
+      StApply: state_d = op_q == OpCommit && !row_illegal ? StCommit : StIdle;
+      StCommit: begin
+        if (commit_taken) begin
+          state_d = StIdle;
+        end
+      end
+      StIndex: state_d = StSlew;
+      StSlew: begin
+        if (upd_ready_i) begin
+          state_d = StIdle;
+        end
+      end
+      default: state_d = StIdle;
+    endcase
+  end
+
+  // the decodes of the next state are registered, because each one enables a wide group of flops
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q        <= StIdle;
+      state_q <= StIdle;
+      idle_q  <= 1'b1;
+      fetch_q <= 1'b0;
+      index_q <= 1'b0;
+    end else begin
+      state_q <= state_d;
+      idle_q  <= state_d == StIdle;
+      fetch_q <= state_d == StFetch;
+      index_q <= state_d == StIndex;
+    end
+  end
+
+  // request fields are taken in every idle cycle and used only once the state moves on
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       op_q           <= OpShadowRead;
       chan_q         <= '0;
       lane_q         <= '0;
@@ -337,83 +388,71 @@ module csh_chan_mgr
       wdata_q        <= '0;
       wstrb_q        <= '0;
       cmd_q          <= CmdCommit;
-      row_q          <= '0;
-      row_written_q  <= '0;
       slew_carrier_q <= 1'b0;
       slew_gen_q     <= '0;
       index_low_q    <= '0;
       index_high_q   <= '0;
-      upd_q          <= '0;
-      upd_valid_q    <= 1'b0;
+    end else if (idle_q) begin
+      chan_q         <= in_shadow_page ? shadow_chan : in_chan_page && off[11:10] == SlewPage ?
+          reg_chan : commit_chan;
+      lane_q <= lane_of(commit_chan);
+      slot_q <= slot_of(commit_chan);
+      word_q <= shadow_word;
+      wdata_q <= reg_req_i.wdata;
+      wstrb_q <= reg_req_i.wstrb;
+      cmd_q <= commit_cmd_e'(wdata_strobed[CommitCmdBit]);
+      op_q <= in_shadow_page ? (is_write ? OpShadowWrite : OpShadowRead) : OpCommit;
+      slew_carrier_q <= off[2];
+      slew_gen_q <= status_sel.gen;
+      index_low_q <= {1'b0, round_i.index[IndexSplit-1:0]} + (IndexSplit + 1)'(2);
+      index_high_q <= round_i.index[INDEX_W-1:IndexSplit];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      row_q <= '0;
+    end else if (fetch_q) begin
+      row_q <= row_written_pad[chan_q] ? ram_rdata : '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      row_written_q <= '0;
+    end else if (state_q == StApply && op_q == OpShadowWrite) begin
+      row_written_q[ChanIdxW'(chan_q)] <= 1'b1;
+    end
+  end
+
+  // slew record
+  logic [31:0] slew_value;
+
+  assign slew_value = strobed(wdata_q, wstrb_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      upd_q       <= '0;
+      upd_valid_q <= 1'b0;
     end else begin
-      unique case (state_q)
-        StIdle: begin
-          if (ram_en) begin
-            state_q <= StFetch;
-            chan_q  <= ram_addr;
-            lane_q  <= lane_of(ram_addr);
-            slot_q  <= slot_of(ram_addr);
-            word_q  <= shadow_word;
-            wdata_q <= reg_req_i.wdata;
-            wstrb_q <= reg_req_i.wstrb;
-            cmd_q   <= commit_cmd_e'(wdata_strobed[CommitCmdBit]);
-            op_q    <= in_shadow_page ? (is_write ? OpShadowWrite : OpShadowRead) : OpCommit;
-          end else if (req_new && aligned && in_chan_page && !in_shadow_page && is_write &&
-                       off[11:10] == SlewPage && reg_chan_ok) begin
-            state_q        <= StIndex;
-            chan_q         <= reg_chan;
-            wdata_q        <= wdata_strobed;
-            slew_carrier_q <= off[2];
-            slew_gen_q     <= status_sel.gen;
-            index_low_q    <= {1'b0, round_i.index[IndexSplit-1:0]} + (IndexSplit + 1)'(2);
-            index_high_q   <= round_i.index[INDEX_W-1:IndexSplit];
-          end
-        end
-
-        StFetch: begin
-          state_q <= StApply;
-          row_q   <= row_written_pad[chan_q] ? ram_rdata : '0;
-        end
-
-        StApply: begin
-          if (op_q == OpShadowWrite) begin
-            row_written_q[ChanIdxW'(chan_q)] <= 1'b1;
-          end
-          state_q <= op_q == OpCommit && !row_illegal ? StCommit : StIdle;
-        end
-
-        StCommit: begin
-          if (commit_taken) begin
-            state_q <= StIdle;
-          end
-        end
-
-        StIndex: begin
-          state_q <= StSlew;
-          upd_valid_q <= 1'b1;
-          upd_q <= '0;
-          upd_q.chan <= chan_q;
-          upd_q.gen <= slew_gen_q;
-          upd_q.host <= 1'b1;
-          upd_q.apply_index <= {
-            index_high_q + (INDEX_W - IndexSplit)'(index_low_q[IndexSplit]),
-            index_low_q[IndexSplit-1:0]
-          };
-          upd_q.code_slew_vld <= !slew_carrier_q;
-          upd_q.code_slew <= slew_carrier_q ? '0 : wdata_q;
-          upd_q.carr_slew_vld <= slew_carrier_q;
-          upd_q.carr_slew <= slew_carrier_q ? wdata_q : '0;
-        end
-
-        StSlew: begin
-          if (upd_ready_i) begin
-            state_q     <= StIdle;
-            upd_valid_q <= 1'b0;
-          end
-        end
-
-        default: state_q <= StIdle;
-      endcase
+      if (index_q) begin
+        upd_valid_q <= 1'b1;
+        upd_q <= '0;
+        upd_q.chan <= chan_q;
+        upd_q.gen <= slew_gen_q;
+        upd_q.host <= 1'b1;
+        upd_q.apply_index <= {
+          index_high_q + (INDEX_W - IndexSplit)'(index_low_q[IndexSplit]),
+          index_low_q[IndexSplit-1:0]
+        };
+        upd_q.code_slew_vld <= !slew_carrier_q;
+        upd_q.code_slew <= slew_carrier_q ? '0 : slew_value;
+        upd_q.carr_slew_vld <= slew_carrier_q;
+        upd_q.carr_slew <= slew_carrier_q ? slew_value : '0;
+      end
+      if (state_q == StSlew && upd_ready_i) begin
+        upd_valid_q <= 1'b0;
+      end
     end
   end
 
@@ -462,15 +501,38 @@ module csh_chan_mgr
     end
   end
 
+  // the counters add the registered sums, a cycle after the events, in two halves with the
+  // upper half's increment kept ready, so that no carry runs through all 32 bits in one cycle
+  localparam int unsigned CountHalfW = 16;
+
+  logic [3:0][CountHalfW-1:0] count_high_inc_q;
+  logic [3:0][  CountHalfW:0] count_low;
+
+  for (genvar k = 0; k < 4; k++) begin : g_count
+    assign count_low[k] = {1'b0, count_q[k][CountHalfW-1:0]} + CountHalfW'(event_sum_q[k]);
+
+    `CSH_ASSERT(CountHighIncrement,
+                count_high_inc_q[k] == count_q[k][31:CountHalfW] + CountHalfW'(1), clk_i, rst_ni)
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      event_sum_q         <= '0;
       count_q             <= '0;
+      count_high_inc_q    <= '{default: CountHalfW'(1)};
       irq_commit_error_q  <= 1'b0;
       irq_loop_late_q     <= 1'b0;
       irq_dump_overflow_q <= 1'b0;
     end else begin
+      event_sum_q <= event_sum;
       for (int k = 0; k < 4; k++) begin
-        count_q[k] <= count_q[k] + 32'(event_sum[k]);
+        count_q[k] <= {
+          count_low[k][CountHalfW] ? count_high_inc_q[k] : count_q[k][31:CountHalfW],
+          count_low[k][CountHalfW-1:0]
+        };
+        if (count_low[k][CountHalfW]) begin
+          count_high_inc_q[k] <= count_high_inc_q[k] + 1'b1;
+        end
       end
       irq_commit_error_q  <= event_sum[0] != '0;
       irq_dump_overflow_q <= event_sum[1] != '0;
