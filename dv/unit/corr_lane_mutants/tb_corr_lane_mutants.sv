@@ -75,65 +75,84 @@ module tb_corr_lane_mutants;
     if (cycle > WatchdogCycles) $fatal(1, "watchdog: no progress after %0d cycles", cycle);
   end
 
-  function automatic slot_t slot_at(int unsigned slot, int unsigned distance);
-    return slot_t'((slot + distance) % SLOTS);
+  // the head slot counts through the lane as in the pass pipeline, one slot a cycle
+  always @(negedge clk) begin
+    if (rst_n) head_slot <= head_slot == slot_t'(SLOTS - 1) ? '0 : head_slot + 1'b1;
+  end
+
+  // control state of every slot as the lane chapter gives it
+  slot_ctl_t expected[SLOTS];
+
+  function automatic int unsigned distance(int unsigned slot);
+    return (int'(head_slot) + SLOTS - slot) % SLOTS;
   endfunction
 
-  // a disable-now command is taken only 12 or 13 head slots after its own slot
-  task automatic disable_now(int unsigned slot);
-    int unsigned early;
-    early = $urandom_range(LANE_WB);
+  // inputs change just after a falling edge, once the head has moved on
+  task automatic step();
     @(negedge clk);
+    #0.1;
+  endtask
+
+  task automatic head_at(int unsigned slot);
+    do step(); while (head_slot != slot_t'(slot));
+  endtask
+
+  // a disable-now command waits until the head is 12 slots past its own slot
+  task automatic disable_now(int unsigned slot);
+    head_at((slot + $urandom_range(LANE_WB)) % SLOTS);
     commit_valid = 1'b1;
     commit.slot = slot_t'(slot);
     commit.cmd = CmdDisableNow;
     commit.cfg = chan_cfg_t'({$urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(),
                               $urandom(), $urandom(), $urandom()});
-    head_slot = slot_at(slot, early);
-    #0.5;
-    check(!commit_ready, $sformatf("slot %0d: no commit with the head %0d slots on", slot, early));
-    @(negedge clk);
-    head_slot = slot_at(slot, 12 + $urandom_range(1));
-    #0.5;
-    check(commit_ready, $sformatf("slot %0d: commit taken with the head %0d slots on", slot,
-                                  (head_slot + SLOTS - slot) % SLOTS));
-    @(negedge clk);
+    #0.2;
+    while (distance(slot) <= LANE_WB) begin
+      check(!commit_ready, $sformatf("slot %0d: no commit with the head %0d slots on", slot,
+                                     distance(slot)));
+      step();
+    end
+    check(commit_ready && distance(slot) == LANE_WB + 1,
+          $sformatf("slot %0d: commit taken with the head %0d slots on", slot, distance(slot)));
+    step();
     commit_valid = 1'b0;
+    expected[slot].dnow = 1'b1;
   endtask
 
-  // the write-back reaches the head read and the status only after the clock edge
+  task automatic head_read(int unsigned slot, string what);
+    head_at(slot);
+    check(head_ctl == expected[slot], $sformatf("slot %0d %s: head read %p, expected %p", slot, what,
+                                                head_ctl, expected[slot]));
+  endtask
+
+  // a write-back in the cycle of a head read of the same slot shows only after the clock edge
   task automatic write_back(int unsigned slot, bit clear);
-    slot_ctl_t previous;
     chan_state_e state;
     gen_t gen;
     state = chan_state_e'($urandom_range(3));
     gen = gen_t'($urandom);
-    @(negedge clk);
-    head_slot = slot_t'(slot);
-    #0.5;
-    previous = head_ctl;
-    @(negedge clk);
+    head_at((slot + SLOTS - 1) % SLOTS);
+    step();
     wb_valid = 1'b1;
     wb_slot = slot_t'(slot);
     wb_state = state;
     wb_gen = gen;
     wb_dnow_clear = clear;
-    #0.5;
-    check(head_ctl == previous, $sformatf("slot %0d: head read %p during its write-back, expected %p",
-                                        slot, head_ctl, previous));
-    check(slot_status[slot].state == previous.state && slot_status[slot].gen == previous.gen,
+    #0.2;
+    check(head_slot == slot_t'(slot), "head on the written slot");
+    check(head_ctl == expected[slot], $sformatf(
+          "slot %0d: head read %p during its write-back, expected %p", slot, head_ctl, expected[slot]));
+    check(slot_status[slot].state == expected[slot].state && slot_status[slot].gen == expected[slot].gen,
           $sformatf("slot %0d: status unchanged during its write-back", slot));
-    @(negedge clk);
+    step();
     wb_valid = 1'b0;
     wb_dnow_clear = 1'b0;
-    #0.5;
-    check(head_ctl.dnow == !clear && head_ctl.state == state && head_ctl.gen == gen,
-          $sformatf("slot %0d: head read %p after the write-back of state %0d gen %0d clear %0d",
-                    slot, head_ctl, state, gen, clear));
-    check(head_ctl.arm == previous.arm && head_ctl.bank == previous.bank,
-          $sformatf("slot %0d: arm and bank kept by the write-back", slot));
+    expected[slot].state = state;
+    expected[slot].gen = gen;
+    if (clear) expected[slot].dnow = 1'b0;
+    #0.2;
     check(slot_status[slot].state == state && slot_status[slot].gen == gen,
           $sformatf("slot %0d: status after the write-back", slot));
+    head_read(slot, "after its write-back");
   endtask
 
   initial begin
@@ -142,8 +161,9 @@ module tb_corr_lane_mutants;
     repeat (4) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
-    #0.5;
+    step();
     for (int s = 0; s < SLOTS; s++) begin
+      expected[s] = '{state: ChIdle, gen: '0, arm: 1'b0, bank: 1'b0, dnow: 1'b0};
       check(slot_status[s].state == ChIdle && slot_status[s].gen == '0 && !slot_status[s].commit_pending,
             $sformatf("slot %0d idle after reset", s));
     end
@@ -153,10 +173,7 @@ module tb_corr_lane_mutants;
       order.shuffle();
       foreach (order[i]) begin
         disable_now(order[i]);
-        @(negedge clk);
-        head_slot = slot_t'(order[i]);
-        #0.5;
-        check(head_ctl.dnow, $sformatf("slot %0d: disable-now request set by its command", order[i]));
+        head_read(order[i], "after its disable-now command");
         if (r % 2 == 1) write_back(order[i], 1'b0);
         write_back(order[i], 1'b1);
       end
