@@ -6,7 +6,7 @@ wrote. The specification decides which side is fixed.
 
 | test | stimulus | expected (model) | got (block) | status |
 |---|---|---|---|---|
-| every top-level test | Core and band resets low from time 0, band resets released at core edge 40, `rst_ni` at edge 50, no sample, no access (band interface at the revision that takes pops from the tag equality and a registered lateness). The order of the two releases does not matter. | no assertion fails after reset | `ExpectAdvancesEveryRound` of both band interfaces fails once, at the edge where the synchronized core reset is released (edge 52, 90.769 ns) | open, for the band interface; records still match the model |
+| every top-level test | Core and band resets low from time 0, band resets released at core edge 40, `rst_ni` at edge 50, no sample, no access (band interface at the revision that takes pops from the tag equality and a registered lateness). The order of the two releases does not matter. | no assertion fails after reset | `ExpectAdvancesEveryRound` of both band interfaces fails once, at the edge where the synchronized core reset is released (edge 52, 90.769 ns) | fixed in the band interface; every test listed below passes again on the revision that keeps the reset-release attempt out of that assertion |
 
 Apart from the assertion above, no disagreement has been found by `model_codes`,
 `main_path`, `isolation`, `reconfig`, `commit_epoch`, `ring_errors` (seed 1) and
