@@ -33,16 +33,26 @@ module csh_cordic
     20'd131072
   };
 
-  logic signed [CORDIC_W-1:0] x_q    [CORDIC_ITERS+1];
-  logic signed [CORDIC_W-1:0] y_q    [CORDIC_ITERS+1];
-  logic        [ ANGLE_W-1:0] z_q    [CORDIC_ITERS+1];
+  logic signed [CORDIC_W-1:0] x_q         [CORDIC_ITERS+1];
+  logic signed [CORDIC_W-1:0] y_q         [CORDIC_ITERS+1];
+  logic        [ ANGLE_W-1:0] z_q         [CORDIC_ITERS+1];
+
+  // The sign of y steers all three adders of an iteration and fills the top bits of the shifted
+  // y, about 60 loads. Four copies of it split that load, and keep stops synthesis from joining
+  // them again, because the load would otherwise sit in front of every adder.
+  (* keep *)logic                       neg_x_q     [CORDIC_ITERS+1];
+  (* keep *)logic                       neg_y_q     [CORDIC_ITERS+1];
+  (* keep *)logic                       neg_z_q     [CORDIC_ITERS+1];
+  (* keep *)logic                       neg_fill_q  [CORDIC_ITERS+1];
 
   // pre-rotation into the right half-plane
   logic signed [CORDIC_W-1:0] x_wide;
   logic signed [CORDIC_W-1:0] y_wide;
+  logic                       y_neg_first;
 
-  assign x_wide = CORDIC_W'(x_i) <<< GuardBits;
-  assign y_wide = CORDIC_W'(y_i) <<< GuardBits;
+  assign x_wide      = CORDIC_W'(x_i) <<< GuardBits;
+  assign y_wide      = CORDIC_W'(y_i) <<< GuardBits;
+  assign y_neg_first = x_i < 0 ? y_i > 0 : y_i < 0;
 
   always_ff @(posedge clk_i) begin
     if (x_i < 0) begin
@@ -54,20 +64,37 @@ module csh_cordic
       y_q[0] <= y_wide;
       z_q[0] <= '0;
     end
+    neg_x_q[0]    <= y_neg_first;
+    neg_y_q[0]    <= y_neg_first;
+    neg_z_q[0]    <= y_neg_first;
+    neg_fill_q[0] <= y_neg_first;
   end
 
   // vectoring iterations
   for (genvar i = 0; i < CORDIC_ITERS; i++) begin : g_iter
-    always_ff @(posedge clk_i) begin
-      if (y_q[i] >= 0) begin
-        x_q[i+1] <= x_q[i] + (y_q[i] >>> i);
-        y_q[i+1] <= y_q[i] - (x_q[i] >>> i);
-        z_q[i+1] <= z_q[i] + AtanTable[i];
-      end else begin
-        x_q[i+1] <= x_q[i] - (y_q[i] >>> i);
-        y_q[i+1] <= y_q[i] + (x_q[i] >>> i);
-        z_q[i+1] <= z_q[i] - AtanTable[i];
+    logic signed [CORDIC_W-1:0] y_shift;
+    logic signed [CORDIC_W-1:0] x_next;
+    logic signed [CORDIC_W-1:0] y_next;
+    logic        [ ANGLE_W-1:0] z_next;
+
+    always_comb begin
+      y_shift = y_q[i] >>> i;
+      for (int b = CORDIC_W - 1 - i; b < CORDIC_W; b++) begin
+        y_shift[b] = neg_fill_q[i];
       end
+      x_next = neg_x_q[i] ? x_q[i] - y_shift : x_q[i] + y_shift;
+      y_next = neg_y_q[i] ? y_q[i] + (x_q[i] >>> i) : y_q[i] - (x_q[i] >>> i);
+      z_next = neg_z_q[i] ? z_q[i] - AtanTable[i] : z_q[i] + AtanTable[i];
+    end
+
+    always_ff @(posedge clk_i) begin
+      x_q[i+1]        <= x_next;
+      y_q[i+1]        <= y_next;
+      z_q[i+1]        <= z_next;
+      neg_x_q[i+1]    <= y_next[CORDIC_W-1];
+      neg_y_q[i+1]    <= y_next[CORDIC_W-1];
+      neg_z_q[i+1]    <= y_next[CORDIC_W-1];
+      neg_fill_q[i+1] <= y_next[CORDIC_W-1];
     end
   end
 
@@ -75,7 +102,8 @@ module csh_cordic
   assign mag_o   = MAG_W'(x_q[CORDIC_ITERS]);
 
   logic unused_y;
-  assign unused_y = ^y_q[CORDIC_ITERS];
+  assign unused_y = ^{y_q[CORDIC_ITERS], neg_x_q[CORDIC_ITERS], neg_y_q[CORDIC_ITERS],
+                      neg_z_q[CORDIC_ITERS], neg_fill_q[CORDIC_ITERS]};
 
   `CSH_ASSERT_STATIC(MagFitsWidth, MAG_W == CORDIC_W)
 
