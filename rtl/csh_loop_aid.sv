@@ -12,30 +12,65 @@ module csh_loop_aid
 
   localparam int unsigned HalfW = NCO_W / 2;
 
-  // split product, high half signed and low half unsigned
-  logic signed [31:0] high_q;
-  logic        [31:0] low_q;
+  // inputs registered, the scale once for each product and kept apart in synthesis
+  logic [NCO_W-1:0] freq_q;
+  (* keep *)logic [AID_W-1:0] scale_upper_q;
+  (* keep *)logic [AID_W-1:0] scale_lower_q;
 
   always_ff @(posedge clk_i) begin
-    high_q <= $signed(freq_i[NCO_W-1-:HalfW]) * $signed({1'b0, scale_i});
-    low_q  <= freq_i[HalfW-1:0] * scale_i;
+    freq_q        <= freq_i;
+    scale_upper_q <= scale_i;
+    scale_lower_q <= scale_i;
   end
 
-  // floor(freq * scale / 2^22)
-  logic signed [32:0] sum;
+  // freq_high * scale and freq_low * scale, each over 32 bits
+  logic [NCO_W-1:0] upper_q;
+  logic [NCO_W-1:0] lower_q;
+
+  csh_loop_mul #(
+      .AW     (HalfW),
+      .BW     (AID_W),
+      .ASigned(1'b1),
+      .BSigned(1'b0)
+  ) u_upper (
+      .clk_i (clk_i),
+      .a_i   (freq_q[NCO_W-1-:HalfW]),
+      .b_i   (scale_upper_q),
+      .prod_o(upper_q)
+  );
+
+  csh_loop_mul #(
+      .AW     (HalfW),
+      .BW     (AID_W),
+      .ASigned(1'b0),
+      .BSigned(1'b0)
+  ) u_lower (
+      .clk_i (clk_i),
+      .a_i   (freq_q[HalfW-1:0]),
+      .b_i   (scale_lower_q),
+      .prod_o(lower_q)
+  );
+
+  // bits 47 to 22 of upper * 2^16 + lower, the carry into the top half taken by selection
+  logic [HalfW:0] middle;
+  logic [HalfW-1:0] top;
+  logic [HalfW-1:0] top_carry;
   logic signed [31:0] aid_q;
 
-  assign sum = 33'(high_q) + $signed({17'd0, low_q[31:HalfW]});
+  assign middle    = {1'b0, upper_q[HalfW-1:0]} + {1'b0, lower_q[NCO_W-1-:HalfW]};
+  assign top_carry = upper_q[NCO_W-1-:HalfW] + HalfW'(1);
+  assign top       = middle[HalfW] ? top_carry : upper_q[NCO_W-1-:HalfW];
 
   always_ff @(posedge clk_i) begin
-    aid_q <= 32'(sum >>> (AID_SHIFT - HalfW));
+    aid_q <= 32'($signed({top, middle[HalfW-1:AID_SHIFT-HalfW]}));
   end
 
   assign aid_o = aid_q;
 
   logic unused_low;
-  assign unused_low = ^low_q[HalfW-1:0];
+  assign unused_low = ^{lower_q[HalfW-1:0], middle[AID_SHIFT-HalfW-1:0]};
 
-  `CSH_ASSERT_STATIC(LatencyMatches, AID_LAT == 2)
+  `CSH_ASSERT_STATIC(LatencyMatches, AID_LAT == MUL_LAT + 2)
+  `CSH_ASSERT_STATIC(ShiftInMiddle, AID_SHIFT > HalfW && AID_SHIFT < NCO_W)
 
 endmodule

@@ -10,6 +10,8 @@ module csh_loop_delay #(
 );
 
   if (Depth == 0) begin : g_wire
+    logic unused_clk;
+    assign unused_clk = clk_i;
     assign data_o = data_i;
   end else begin : g_regs
     logic [Width-1:0] stage_q[Depth];

@@ -130,6 +130,7 @@ module csh_loop_engine
   logic                      queue_push;
   logic                      issue;
   chan_t                     head_chan;
+  chan_t                     queue_chan;
   loop_job_t                 job_rdata;
 
   assign queue_push = in_valid_q[NORM_LAT-1];
@@ -177,8 +178,23 @@ module csh_loop_engine
       .waddr_i(wr_ptr_q),
       .wdata_i(in_job.chan),
       .raddr_i(rd_ptr_q),
-      .rdata_o(head_chan)
+      .rdata_o(queue_chan)
   );
+
+  // head channel, looked up in the cycle before each issue slot
+  logic [NumChannels-1:0] head_select;
+  logic [NumChannels-1:0] head_select_q;
+
+  always_comb begin
+    head_chan = count_q == '0 ? in_job.chan : queue_chan;
+    for (int c = 0; c < NumChannels; c++) begin
+      head_select[c] = head_chan == chan_t'(c);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    head_select_q <= head_select;
+  end
 
   // issue, one dump every second cycle when its channel is idle and the output has room
   logic  [NumChannels-1:0] busy_q;
@@ -188,9 +204,14 @@ module csh_loop_engine
   logic                    issue_slot;
   logic                    done_valid;
   tail_t                   tail_done;
+  chan_t                   head_chan_q;
+
+  always_ff @(posedge clk_i) begin
+    head_chan_q <= head_chan;
+  end
 
   assign issue_slot = running_q && !phase_q;
-  assign issue = issue_slot && count_q != '0 && !busy_q[ChanAddrW'(head_chan)] &&
+  assign issue = issue_slot && count_q != '0 && (busy_q & head_select_q) == '0 &&
       (32'(out_count_q) + 32'(inflight_q)) < OutDepth;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -206,7 +227,7 @@ module csh_loop_engine
       busy_q <= '0;
     end else begin
       for (int c = 0; c < NumChannels; c++) begin
-        if (issue && head_chan == chan_t'(c)) begin
+        if (issue && head_select_q[c]) begin
           busy_q[c] <= 1'b1;
         end else if (done_valid && tail_done.chan == chan_t'(c)) begin
           busy_q[c] <= 1'b0;
@@ -216,8 +237,8 @@ module csh_loop_engine
   end
 
   // pipeline valid bits, bit k is the cycle k + 1 after issue
-  logic  [PipeDepth-1:0] pipe_valid_q;
-  chan_t                 issue_chan_q;
+  logic [  PipeDepth-1:0] pipe_valid_q;
+  logic [NumChannels-1:0] issue_select_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -228,12 +249,15 @@ module csh_loop_engine
   end
 
   always_ff @(posedge clk_i) begin
-    issue_chan_q <= head_chan;
+    issue_select_q <= head_select_q;
   end
 
   assign done_valid = pipe_valid_q[PipeDepth-1];
 
   // per-channel registers and the tracking state, read at issue
+  loop_ctrl_t                  ctrl_read;
+  logic        [    AID_W-1:0] aid_read;
+  logic        [    NCO_W-1:0] nominal_read;
   loop_ctrl_t                  ctrl;
   logic        [    AID_W-1:0] aid_scale;
   logic        [    NCO_W-1:0] nominal;
@@ -258,10 +282,10 @@ module csh_loop_engine
       .reg_req_i       (reg_req_i),
       .reg_rsp_o       (reg_rsp_o),
       .host_slot_i     (issue_slot),
-      .dp_chan_i       (issue_chan_q),
-      .dp_ctrl_o       (ctrl),
-      .dp_aid_o        (aid_scale),
-      .dp_nominal_o    (nominal),
+      .dp_chan_i       (head_chan_q),
+      .dp_ctrl_o       (ctrl_read),
+      .dp_aid_o        (aid_read),
+      .dp_nominal_o    (nominal_read),
       .dp_coef_re_i    (coef_re),
       .dp_coef_addr_i  (coef_raddr),
       .dp_coef_o       (coef),
@@ -276,6 +300,12 @@ module csh_loop_engine
       .ev_slack_i      (ev_slack)
   );
 
+  always_ff @(posedge clk_i) begin
+    ctrl      <= ctrl_read;
+    aid_scale <= aid_read;
+    nominal   <= nominal_read;
+  end
+
   csh_ram_1r1w #(
       .Depth(NumChannels),
       .Width($bits(loop_track_t))
@@ -285,7 +315,7 @@ module csh_loop_engine
       .waddr_i(ChanAddrW'(tail_done.chan)),
       .wdata_i(track_wdata),
       .re_i   (issue),
-      .raddr_i(ChanAddrW'(head_chan)),
+      .raddr_i(ChanAddrW'(head_chan_q)),
       .rdata_o(track_rdata)
   );
 
@@ -299,7 +329,7 @@ module csh_loop_engine
   head_t head_e0_q;
 
   assign d0_valid = pipe_valid_q[0];
-  assign seeded   = seeded_q[ChanAddrW'(issue_chan_q)];
+  assign seeded   = (seeded_q & issue_select_q) != '0;
   assign enabled  = ctrl.enable;
   assign run      = enabled && !job_rdata.flags.truncated && !job_rdata.flags.invalid;
   assign reseed   = enabled && !job_rdata.flags.truncated && (job_rdata.flags.reseed || !seeded);
@@ -327,11 +357,13 @@ module csh_loop_engine
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       seeded_q <= '0;
-    end else if (d0_valid) begin
-      if (!enabled) begin
-        seeded_q[ChanAddrW'(issue_chan_q)] <= 1'b0;
-      end else if (reseed) begin
-        seeded_q[ChanAddrW'(issue_chan_q)] <= 1'b1;
+    end else begin
+      for (int c = 0; c < NumChannels; c++) begin
+        if (d0_valid && issue_select_q[c] && !enabled) begin
+          seeded_q[c] <= 1'b0;
+        end else if (d0_valid && issue_select_q[c] && reseed) begin
+          seeded_q[c] <= 1'b1;
+        end
       end
     end
   end
@@ -369,11 +401,14 @@ module csh_loop_engine
   );
 
   // code integrator seed, sat32(code_freq - nominal - aid(carr_freq))
-  logic signed [31:0] seed_aid;
-  logic signed [33:0] seed_diff_q[2];
-  logic signed [34:0] seed_sum_q;
-  logic signed [31:0] seed_q;
-  logic signed [31:0] code_seed;
+  localparam int unsigned SeedW = NCO_W + 3;
+  localparam int unsigned SeedLat = AID_LAT + ADD_LAT;
+
+  logic signed [     31:0] seed_aid;
+  logic        [NCO_W-1:0] seed_code_freq;
+  logic        [NCO_W-1:0] seed_nominal;
+  logic signed [SeedW-1:0] seed_sum;
+  logic signed [     31:0] code_seed;
 
   csh_loop_aid u_seed_aid (
       .clk_i  (clk_i),
@@ -382,25 +417,35 @@ module csh_loop_engine
       .aid_o  (seed_aid)
   );
 
-  always_ff @(posedge clk_i) begin
-    seed_diff_q[0] <= $signed({2'b00, code_freq_e0_q}) - $signed({2'b00, head_e0_q.nominal});
-    seed_diff_q[1] <= seed_diff_q[0];
-    seed_sum_q     <= 35'(seed_diff_q[1]) - 35'(seed_aid);
-    if (seed_sum_q > 35'sh7fff_ffff) begin
-      seed_q <= 32'sh7fff_ffff;
-    end else if (seed_sum_q < -35'sh8000_0000) begin
-      seed_q <= 32'sh8000_0000;
-    end else begin
-      seed_q <= 32'(seed_sum_q);
-    end
-  end
+  csh_loop_delay #(
+      .Width(2 * NCO_W),
+      .Depth(AID_LAT)
+  ) u_seed_wait (
+      .clk_i (clk_i),
+      .data_i({code_freq_e0_q, head_e0_q.nominal}),
+      .data_o({seed_code_freq, seed_nominal})
+  );
+
+  // both subtrahends inverted, and the two ones that complete them carried in
+  csh_loop_add48 #(
+      .Width   (SeedW),
+      .CarryIn (2),
+      .MinValue(SeedW'(32'sh8000_0000)),
+      .MaxValue(SeedW'(32'sh7fff_ffff))
+  ) u_seed_add (
+      .clk_i(clk_i),
+      .a_i  ($signed({3'b000, seed_code_freq})),
+      .b_i  (~$signed({3'b000, seed_nominal})),
+      .c_i  (~SeedW'(seed_aid)),
+      .sum_o(seed_sum)
+  );
 
   csh_loop_delay #(
       .Width(32),
-      .Depth(DISC_LAT - 4)
+      .Depth(DISC_LAT - SeedLat)
   ) u_seed_delay (
       .clk_i (clk_i),
-      .data_i(seed_q),
+      .data_i(32'(seed_sum)),
       .data_o(code_seed)
   );
 
@@ -554,6 +599,7 @@ module csh_loop_engine
       .clk_i(clk_i),
       .a_i  (head_filter_q.index),
       .b_i  (INDEX_W'(T_APPLY)),
+      .c_i  ('0),
       .sum_o(apply_index)
   );
 
@@ -564,6 +610,7 @@ module csh_loop_engine
       .clk_i(clk_i),
       .a_i  (head_filter_q.index),
       .b_i  (INDEX_W'(T_APPLY - LATE_MARGIN)),
+      .c_i  ('0),
       .sum_o(late_index)
   );
 
@@ -639,7 +686,8 @@ module csh_loop_engine
 
   logic unused_fields;
   assign unused_fields = ^{round_i.slot, round_i.start, round_i.meas_epoch, dump_i.samples,
-                           dump_i.period_count, ctrl.rsvd, head_filter_q.set, bump_next[BUMP_W]};
+                           dump_i.period_count, ctrl.rsvd, head_filter_q.set, bump_next[BUMP_W],
+                           seed_sum[SeedW-1:32]};
 
   // queues and handshakes
   `CSH_ASSERT_NEVER(QueueOverflow, queue_push && count_q == (QueuePtrW + 1)'(QueueDepth), clk_i,
@@ -652,12 +700,19 @@ module csh_loop_engine
   // a channel is never in the pipeline twice, and its write-back matches its issue
   `CSH_ASSERT(WriteBackWasBusy, done_valid |-> busy_q[ChanAddrW'(tail_done.chan)], clk_i, rst_ni)
   `CSH_ASSERT(IssueAlternates, issue |=> !issue, clk_i, rst_ni)
-  `CSH_COVER(ChannelBlocked, issue_slot && count_q != '0 && busy_q[ChanAddrW'(head_chan)], clk_i,
+  `CSH_COVER(ChannelBlocked, issue_slot && count_q != '0 && (busy_q & head_select_q) != '0, clk_i,
              rst_ni)
+
+  // the head channel looked up a cycle early is still the one at the read pointer
+  `CSH_ASSERT(HeadChannelCurrent, issue_slot && count_q != '0 |-> head_chan_q == queue_chan, clk_i,
+              rst_ni)
   `CSH_COVER(CreditBlocked,
              issue_slot && count_q != '0 && 32'(out_count_q) + 32'(inflight_q) >= OutDepth, clk_i,
              rst_ni)
 
-  `CSH_ASSERT_STATIC(LatencyFits, PipeDepth == 47)
+  `CSH_ASSERT_STATIC(LatencyFits, PipeDepth == 48)
+
+  // the integrator and coefficient reads one cycle before the filter must miss the issue slots
+  `CSH_ASSERT_STATIC(ReadsOffIssueSlot, ISSUE_TO_FILTER % 2 == 0)
 
 endmodule

@@ -30,17 +30,15 @@ module csh_loop_filter
 );
 
   localparam int unsigned FracW = INT_W - NCO_W;
-  localparam int unsigned AddsDone = 3 + 1 + 3 * ADD_LAT;
+  localparam int unsigned AddsDone = TERM_LAT + 3 * ADD_LAT;
   localparam int unsigned CodeLat = AddsDone + AID_LAT;
+  localparam int unsigned CodeW = NCO_W + 3;
 
   // term selection and integrator seeds
   logic                    run_carr;
   logic                    run_code;
   logic                    phase_on;
   logic                    freq_on;
-  logic signed [ERR_W-1:0] phase_q;
-  logic signed [ERR_W-1:0] freq_q;
-  logic signed [ERR_W-1:0] code_q;
   logic                    run_carr_q[AddsDone];
   coef_set_t               coef_q;
   logic signed [INT_W-1:0] acc_a_q;
@@ -52,10 +50,20 @@ module csh_loop_filter
   assign phase_on = carr_mode_i == CarrPll || carr_mode_i == CarrFllPll;
   assign freq_on  = (carr_mode_i == CarrFllPll || carr_mode_i == CarrFll) && prev_valid_i;
 
+  // Each product takes its own copy of its error, kept apart in synthesis, because one register
+  // for all products of an error would load each bit with some 50 gates.
+  (* keep *) logic signed [ERR_W-1:0] err_q[COEFS];
+
   always_ff @(posedge clk_i) begin
-    phase_q       <= run_carr && phase_on ? phase_err_i : '0;
-    freq_q        <= run_carr && freq_on ? freq_err_i : '0;
-    code_q        <= run_code ? code_err_i : '0;
+    for (int j = 0; j < COEFS; j++) begin
+      if (j == CoefKf1 || j == CoefKf2) begin
+        err_q[j] <= run_carr && freq_on ? freq_err_i : '0;
+      end else if (j == CoefKc1 || j == CoefKc2) begin
+        err_q[j] <= run_code ? code_err_i : '0;
+      end else begin
+        err_q[j] <= run_carr && phase_on ? phase_err_i : '0;
+      end
+    end
     run_carr_q[0] <= run_carr;
     for (int i = 1; i < AddsDone; i++) begin
       run_carr_q[i] <= run_carr_q[i-1];
@@ -66,23 +74,30 @@ module csh_loop_filter
     acc_c_q <= reseed_i ? {code_seed_i, FracW'(0)} : acc_c_i;
   end
 
-  // products, one multiplier each
-  logic signed [COEFS-1:0][      TERM_W-1:0] prod_q;
-  logic        [COEFS-1:0][COEF_SHIFT_W-1:0] shift_q;
-  logic signed [ERR_W-1:0]                   err_of  [COEFS];
+  // products, each from partial products over two cycles
+  logic [COEFS-1:0][      TERM_W-1:0] prod;
+  logic [COEFS-1:0][COEF_SHIFT_W-1:0] shift_q[MUL_LAT];
 
-  assign err_of[CoefK1]  = phase_q;
-  assign err_of[CoefK2]  = phase_q;
-  assign err_of[CoefK3]  = phase_q;
-  assign err_of[CoefKf1] = freq_q;
-  assign err_of[CoefKf2] = freq_q;
-  assign err_of[CoefKc1] = code_q;
-  assign err_of[CoefKc2] = code_q;
+  for (genvar j = 0; j < COEFS; j++) begin : g_prod
+    csh_loop_mul #(
+        .AW     (ERR_W),
+        .BW     (COEF_MANT_W),
+        .ASigned(1'b1),
+        .BSigned(1'b0)
+    ) u_mul (
+        .clk_i (clk_i),
+        .a_i   (err_q[j]),
+        .b_i   (coef_q[j].mant),
+        .prod_o(prod[j])
+    );
+  end
 
   always_ff @(posedge clk_i) begin
     for (int j = 0; j < COEFS; j++) begin
-      prod_q[j]  <= $signed({1'b0, coef_q[j].mant}) * err_of[j];
-      shift_q[j] <= coef_q[j].shift;
+      shift_q[0][j] <= coef_q[j].shift;
+    end
+    for (int i = 1; i < MUL_LAT; i++) begin
+      shift_q[i] <= shift_q[i-1];
     end
   end
 
@@ -91,76 +106,73 @@ module csh_loop_filter
 
   always_ff @(posedge clk_i) begin
     for (int j = 0; j < COEFS; j++) begin
-      term_q[j] <= $signed(prod_q[j]) >>> shift_q[j];
-    end
-  end
-
-  // sums into the integrators
-  logic signed [INT_W-1:0] into_a_q;
-  logic signed [INT_W-1:0] into_f_q;
-  logic signed [INT_W-1:0] into_c_q;
-  logic signed [TERM_W-1:0] prop_carr_q[1 + ADD_LAT * 2];
-  logic signed [TERM_W-1:0] prop_code_q[1 + ADD_LAT];
-  logic signed [INT_W-1:0] acc_a2_q;
-  logic signed [INT_W-1:0] acc_f2_q;
-  logic signed [INT_W-1:0] acc_c2_q;
-  logic signed [INT_W-1:0] acc_a3_q;
-  logic signed [INT_W-1:0] acc_f3_q;
-  logic signed [INT_W-1:0] acc_c3_q;
-  logic signed [INT_W-1:0] acc_a4_q;
-  logic signed [INT_W-1:0] acc_f4_q;
-  logic signed [INT_W-1:0] acc_c4_q;
-
-  always_ff @(posedge clk_i) begin
-    into_a_q <= INT_W'($signed(term_q[CoefK3])) + INT_W'($signed(term_q[CoefKf2]));
-    into_f_q <= INT_W'($signed(term_q[CoefK2])) + INT_W'($signed(term_q[CoefKf1]));
-    into_c_q <= INT_W'($signed(term_q[CoefKc2]));
-    prop_carr_q[0] <= $signed(term_q[CoefK1]);
-    prop_code_q[0] <= $signed(term_q[CoefKc1]);
-    for (int i = 1; i < 1 + ADD_LAT * 2; i++) begin
-      prop_carr_q[i] <= prop_carr_q[i-1];
-    end
-    for (int i = 1; i < 1 + ADD_LAT; i++) begin
-      prop_code_q[i] <= prop_code_q[i-1];
+      term_q[j] <= $signed(prod[j]) >>> shift_q[MUL_LAT-1][j];
     end
   end
 
   // integrators wait for their terms
-  always_ff @(posedge clk_i) begin
-    acc_a2_q <= acc_a_q;
-    acc_f2_q <= acc_f_q;
-    acc_c2_q <= acc_c_q;
-    acc_a3_q <= acc_a2_q;
-    acc_f3_q <= acc_f2_q;
-    acc_c3_q <= acc_c2_q;
-    acc_a4_q <= acc_a3_q;
-    acc_f4_q <= acc_f3_q;
-    acc_c4_q <= acc_c3_q;
-  end
+  logic signed [INT_W-1:0] acc_a_wait;
+  logic signed [INT_W-1:0] acc_f_wait;
+  logic signed [INT_W-1:0] acc_c_wait;
 
+  csh_loop_delay #(
+      .Width(3 * INT_W),
+      .Depth(TERM_LAT - 1)
+  ) u_acc_wait (
+      .clk_i (clk_i),
+      .data_i({acc_a_q, acc_f_q, acc_c_q}),
+      .data_o({acc_a_wait, acc_f_wait, acc_c_wait})
+  );
+
+  // both terms of an integrator go in with it, in one three-input add
   logic signed [INT_W-1:0] acc_a_new;
   logic signed [INT_W-1:0] acc_f_part;
   logic signed [INT_W-1:0] acc_c_new;
 
   csh_loop_add48 u_add_a (
       .clk_i(clk_i),
-      .a_i  (acc_a4_q),
-      .b_i  (into_a_q),
+      .a_i  (acc_a_wait),
+      .b_i  (INT_W'($signed(term_q[CoefK3]))),
+      .c_i  (INT_W'($signed(term_q[CoefKf2]))),
       .sum_o(acc_a_new)
   );
 
   csh_loop_add48 u_add_f (
       .clk_i(clk_i),
-      .a_i  (acc_f4_q),
-      .b_i  (into_f_q),
+      .a_i  (acc_f_wait),
+      .b_i  (INT_W'($signed(term_q[CoefK2]))),
+      .c_i  (INT_W'($signed(term_q[CoefKf1]))),
       .sum_o(acc_f_part)
   );
 
   csh_loop_add48 u_add_c (
       .clk_i(clk_i),
-      .a_i  (acc_c4_q),
-      .b_i  (into_c_q),
+      .a_i  (acc_c_wait),
+      .b_i  (INT_W'($signed(term_q[CoefKc2]))),
+      .c_i  ('0),
       .sum_o(acc_c_new)
+  );
+
+  // proportional terms wait for the integrators
+  logic signed [TERM_W-1:0] prop_carr;
+  logic signed [TERM_W-1:0] prop_code;
+
+  csh_loop_delay #(
+      .Width(TERM_W),
+      .Depth(2 * ADD_LAT)
+  ) u_prop_carr (
+      .clk_i (clk_i),
+      .data_i(term_q[CoefK1]),
+      .data_o(prop_carr)
+  );
+
+  csh_loop_delay #(
+      .Width(TERM_W),
+      .Depth(ADD_LAT)
+  ) u_prop_code (
+      .clk_i (clk_i),
+      .data_i(term_q[CoefKc1]),
+      .data_o(prop_code)
   );
 
   // the rate integrator feeds the frequency integrator only while the carrier loop runs
@@ -168,19 +180,21 @@ module csh_loop_filter
   logic signed [INT_W-1:0] code_sum;
   logic signed [INT_W-1:0] acc_a_gated;
 
-  assign acc_a_gated = run_carr_q[3+1+ADD_LAT-1] ? acc_a_new : '0;
+  assign acc_a_gated = run_carr_q[TERM_LAT+ADD_LAT-1] ? acc_a_new : '0;
 
   csh_loop_add48 u_add_f2 (
       .clk_i(clk_i),
       .a_i  (acc_f_part),
       .b_i  (acc_a_gated),
+      .c_i  ('0),
       .sum_o(acc_f_new)
   );
 
   csh_loop_add48 u_add_code (
       .clk_i(clk_i),
       .a_i  (acc_c_new),
-      .b_i  (INT_W'(prop_code_q[ADD_LAT])),
+      .b_i  (INT_W'(prop_code)),
+      .c_i  ('0),
       .sum_o(code_sum)
   );
 
@@ -189,7 +203,8 @@ module csh_loop_filter
   csh_loop_add48 u_add_carr (
       .clk_i(clk_i),
       .a_i  (acc_f_new),
-      .b_i  (INT_W'(prop_carr_q[ADD_LAT*2])),
+      .b_i  (INT_W'(prop_carr)),
+      .c_i  ('0),
       .sum_o(carr_sum)
   );
 
@@ -230,38 +245,37 @@ module csh_loop_filter
       .aid_o  (aid)
   );
 
-  // code word, clamped to 0 .. 2^31 - 1
-  localparam int unsigned CorrDepth = AID_LAT + 3;
-
-  logic signed [NCO_W-1:0] correction_q  [CorrDepth];
-  logic signed [     33:0] nominal_aid_q;
-  logic signed [     34:0] code_total_q;
-  logic        [NCO_W-1:0] code_freq_q;
-
-  always_ff @(posedge clk_i) begin
-    correction_q[0] <= code_sum[INT_W-1-:NCO_W];
-    for (int i = 1; i < CorrDepth; i++) begin
-      correction_q[i] <= correction_q[i-1];
-    end
-    nominal_aid_q <= $signed({2'b00, nominal_q[CodeLat-1]}) + 34'(aid);
-    code_total_q  <= 35'(nominal_aid_q) + 35'(correction_q[CorrDepth-1]);
-    if (code_total_q < 0) begin
-      code_freq_q <= '0;
-    end else if (code_total_q > 35'sh7fff_ffff) begin
-      code_freq_q <= 32'h7fff_ffff;
-    end else begin
-      code_freq_q <= NCO_W'(code_total_q);
-    end
-  end
-
-  assign code_freq_o = code_freq_q;
-
-  // integrator and carrier outputs, aligned to the code word
-  localparam int unsigned TailCarr = FILTER_LAT - AddsDone;
+  // code word, nominal + aid + correction clamped to 0 .. 2^31 - 1
+  logic signed [NCO_W-1:0] correction;
+  logic signed [CodeW-1:0] code_total;
 
   csh_loop_delay #(
       .Width(NCO_W),
-      .Depth(TailCarr)
+      .Depth(ADD_LAT + AID_LAT)
+  ) u_correction (
+      .clk_i (clk_i),
+      .data_i(code_sum[INT_W-1-:NCO_W]),
+      .data_o(correction)
+  );
+
+  csh_loop_add48 #(
+      .Width   (CodeW),
+      .MinValue(CodeW'(0)),
+      .MaxValue(CodeW'(32'h7fff_ffff))
+  ) u_add_word (
+      .clk_i(clk_i),
+      .a_i  ($signed({3'b000, nominal_q[CodeLat-1]})),
+      .b_i  (CodeW'(aid)),
+      .c_i  (CodeW'(correction)),
+      .sum_o(code_total)
+  );
+
+  assign code_freq_o = NCO_W'(code_total);
+
+  // integrator and carrier outputs, aligned to the code word
+  csh_loop_delay #(
+      .Width(NCO_W),
+      .Depth(FILTER_LAT - AddsDone)
   ) u_carr_delay (
       .clk_i (clk_i),
       .data_i(carr_word),
@@ -270,7 +284,7 @@ module csh_loop_filter
 
   csh_loop_delay #(
       .Width(INT_W),
-      .Depth(FILTER_LAT - (3 + 1 + ADD_LAT))
+      .Depth(FILTER_LAT - (TERM_LAT + ADD_LAT))
   ) u_acc_a_delay (
       .clk_i (clk_i),
       .data_i(acc_a_new),
@@ -279,7 +293,7 @@ module csh_loop_filter
 
   csh_loop_delay #(
       .Width(INT_W),
-      .Depth(FILTER_LAT - (3 + 1 + 2 * ADD_LAT))
+      .Depth(FILTER_LAT - (TERM_LAT + 2 * ADD_LAT))
   ) u_acc_f_delay (
       .clk_i (clk_i),
       .data_i(acc_f_new),
@@ -288,16 +302,16 @@ module csh_loop_filter
 
   csh_loop_delay #(
       .Width(INT_W),
-      .Depth(FILTER_LAT - (3 + 1 + ADD_LAT))
+      .Depth(FILTER_LAT - (TERM_LAT + ADD_LAT))
   ) u_acc_c_delay (
       .clk_i (clk_i),
       .data_i(acc_c_new),
       .data_o(acc_c_o)
   );
 
-  logic unused_fraction;
-  assign unused_fraction = ^{carr_sum[FracW-1:0], code_sum[FracW-1:0]};
+  logic unused_bits;
+  assign unused_bits = ^{carr_sum[FracW-1:0], code_sum[FracW-1:0], code_total[CodeW-1:NCO_W]};
 
-  `CSH_ASSERT_STATIC(LatencyMatches, CodeLat + 3 == FILTER_LAT)
+  `CSH_ASSERT_STATIC(LatencyMatches, CodeLat + ADD_LAT == FILTER_LAT)
 
 endmodule

@@ -26,12 +26,15 @@ package csh_loop_pkg;
   // pipeline latencies in cycles
   localparam int unsigned CORDIC_LAT = CORDIC_ITERS + 1;
   localparam int unsigned NORM_LAT = 2;
-  localparam int unsigned RECIP_LAT = 9;
-  localparam int unsigned FLL_PRE_LAT = 2;
-  localparam int unsigned DISC_LAT = FLL_PRE_LAT + NORM_LAT + CORDIC_LAT + RECIP_LAT;
+  localparam int unsigned MUL_LAT = 2;
   localparam int unsigned ADD_LAT = 2;
-  localparam int unsigned AID_LAT = 2;
-  localparam int unsigned FILTER_LAT = 3 + 1 + 3 * ADD_LAT + AID_LAT + 3;
+  localparam int unsigned RECIP_LAT = 4 + 3 * MUL_LAT + 2;
+  localparam int unsigned FLL_PRE_LAT = 1 + MUL_LAT + ADD_LAT;
+  // one cycle over the code path, so that the filter's RAM reads stay off the issue slots
+  localparam int unsigned DISC_LAT = CORDIC_LAT + RECIP_LAT + 1;
+  localparam int unsigned AID_LAT = MUL_LAT + 2;
+  localparam int unsigned TERM_LAT = 2 + MUL_LAT;
+  localparam int unsigned FILTER_LAT = TERM_LAT + 3 * ADD_LAT + AID_LAT + ADD_LAT;
   localparam int unsigned ISSUE_TO_DISC = 2;
   localparam int unsigned ISSUE_TO_FILTER = ISSUE_TO_DISC + DISC_LAT;
   localparam int unsigned ISSUE_TO_DONE = ISSUE_TO_FILTER + FILTER_LAT;

@@ -130,54 +130,106 @@ module csh_recip
     diff_norm_q <= (SumW + 1)'(diff2_q) <<< shift;
   end
 
-  // seed
+  // seed, each operand of the products below registered twice and kept apart in synthesis, one
+  // copy for each half of the other operand, to halve the load on every bit
+  localparam int unsigned DiffWait = 2 * MUL_LAT + 1;
+
   logic        [MantW-1:0] mant;
+  logic        [MantW-1:0] seed;
   logic signed [MantW-1:0] diff16;
-  logic        [MantW-1:0] mant_q;
-  logic        [MantW-1:0] seed_q;
-  logic signed [MantW-1:0] diff16_q[4];
+  (* keep *)logic        [MantW-1:0] mant_q       [       2];
+  (* keep *)logic        [MantW-1:0] seed_q       [       2];
+  logic        [MantW-1:0] seed_wait_q;
+  logic signed [MantW-1:0] diff16_q     [DiffWait];
+  (* keep *)logic        [MantW-1:0] diff16_last_q[       2];
 
   assign mant   = sum_norm_q[SumW-1-:MantW];
+  assign seed   = SeedTable[mant[MantW-2-:SeedBits]];
   assign diff16 = MantW'(diff_norm_q >>> (SumW + 1 - MantW));
 
   always_ff @(posedge clk_i) begin
-    mant_q      <= mant;
-    seed_q      <= SeedTable[mant[MantW-2-:SeedBits]];
+    for (int c = 0; c < 2; c++) begin
+      mant_q[c]        <= mant;
+      seed_q[c]        <= seed;
+      diff16_last_q[c] <= diff16_q[DiffWait-1];
+    end
+    seed_wait_q <= seed;
     diff16_q[0] <= diff16;
-    for (int i = 1; i < 4; i++) begin
+    for (int i = 1; i < DiffWait; i++) begin
       diff16_q[i] <= diff16_q[i-1];
     end
   end
 
   // one newton step, y1 = y0 * (2 - m * y0)
-  logic [     31:0] prod_q;
-  logic [MantW-1:0] seed2_q;
-  logic [     31:0] err;
-  logic [MantW-1:0] err16_q;
-  logic [MantW-1:0] seed3_q;
-  logic [     31:0] recip_full;
-  logic [MantW-1:0] recip_q;
+  logic [2*MantW-1:0] prod;
+  logic [  MantW-1:0] seed_wait;
+  (* keep *)logic [  MantW-1:0] err16_q    [2];
+  (* keep *)logic [  MantW-1:0] seed2_q    [2];
+  logic [2*MantW-1:0] recip_full;
+  logic [  MantW-1:0] recip;
 
-  assign err        = 32'd0 - prod_q;
-  assign recip_full = seed3_q * err16_q;
+  csh_loop_mul #(
+      .AW    (MantW),
+      .BW    (MantW),
+      .Copies(2)
+  ) u_prod (
+      .clk_i (clk_i),
+      .a_i   ({mant_q[1], mant_q[0]}),
+      .b_i   ({seed_q[1], seed_q[0]}),
+      .prod_o(prod)
+  );
 
+  csh_loop_delay #(
+      .Width(MantW),
+      .Depth(MUL_LAT)
+  ) u_seed_wait (
+      .clk_i (clk_i),
+      .data_i(seed_wait_q),
+      .data_o(seed_wait)
+  );
+
+  // top half of 2^32 - prod, which carries in from the low half only when that is zero
   always_ff @(posedge clk_i) begin
-    prod_q  <= mant_q * seed_q;
-    seed2_q <= seed_q;
-    err16_q <= err[31-:MantW];
-    seed3_q <= seed2_q;
-    recip_q <= recip_full[15+:MantW];
+    for (int c = 0; c < 2; c++) begin
+      err16_q[c] <= ~prod[2*MantW-1-:MantW] + MantW'(prod[MantW-1:0] == '0);
+      seed2_q[c] <= seed_wait;
+    end
   end
 
+  csh_loop_mul #(
+      .AW    (MantW),
+      .BW    (MantW),
+      .Copies(2)
+  ) u_recip (
+      .clk_i (clk_i),
+      .a_i   ({seed2_q[1], seed2_q[0]}),
+      .b_i   ({err16_q[1], err16_q[0]}),
+      .prod_o(recip_full)
+  );
+
+  assign recip = recip_full[15+:MantW];
+
   // quotient
-  logic signed [     31:0] quot_q;
+  logic        [     31:0] quot;
   logic signed [     31:0] quot_shift;
   logic signed [ERR_W-1:0] ratio_q;
 
-  assign quot_shift = quot_q >>> 15;
+  csh_loop_mul #(
+      .AW     (MantW),
+      .BW     (MantW),
+      .ASigned(1'b1),
+      .BSigned(1'b0),
+      .Copies (2)
+  ) u_quot (
+      .clk_i (clk_i),
+      .a_i   ({diff16_last_q[1], diff16_last_q[0]}),
+      .b_i   ({recip, recip}),
+      .prod_o(quot)
+  );
+
+  assign quot_shift = $signed(quot) >>> 15;
 
   always_ff @(posedge clk_i) begin
-    quot_q <= diff16_q[3] * $signed({1'b0, recip_q});
     if (zero_q[ZeroDepth-1]) begin
       ratio_q <= '0;
     end else if (quot_shift > 32'sd32767) begin
@@ -192,7 +244,7 @@ module csh_recip
   assign ratio_o = ratio_q;
 
   logic unused_bits;
-  assign unused_bits = ^{sum_norm_q[SumW-MantW-1:0], recip_full[31], recip_full[14:0], err[15:0]};
+  assign unused_bits = ^{sum_norm_q[SumW-MantW-1:0], recip_full[31], recip_full[14:0]};
 
   `CSH_ASSERT_STATIC(SumWidth, SumW == 20)
 

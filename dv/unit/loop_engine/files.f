@@ -7,6 +7,7 @@ rtl/prim/csh_ram_1r1w_macro.sv
 rtl/csh_loop_delay.sv
 rtl/csh_loop_add48.sv
 rtl/csh_loop_norm.sv
+rtl/csh_loop_mul.sv
 rtl/csh_cordic.sv
 rtl/csh_recip.sv
 rtl/csh_loop_aid.sv
