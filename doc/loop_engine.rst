@@ -26,8 +26,8 @@ Input queue            64 entries
 Issue                  at most one dump every 2 cycles, 16 output credits
 State and registers    read at issue, discriminators start 2 cycles later
 Discriminators         30 cycles
-Loop filters           15 cycles, integrators and coefficients read 1 cycle before
-Write-back             47 cycles after issue
+Loop filters           16 cycles, integrators and coefficients read 1 cycle before
+Write-back             48 cycles after issue
 Output queue           16 entries
 =====================  ==============================================================
 
@@ -37,17 +37,19 @@ normalization stages together hold 64 dumps, and during reset. The queue absorbs
 the burst of up to 84 dumps in one round. A dump holds one of 16 credits from
 issue until its update record leaves the output queue, so with the update port
 ready the engine drains about one dump every 3 cycles, and the burst fills at
-most about 56 entries. When the update port is held back, the queue fills and
+most about 60 entries. When the update port is held back, the queue fills and
 back-pressure reaches the dump manager.
 
 The engine issues at most one dump on every second cycle (the issue phase). In
 the other cycles the datapath reads the coefficient RAM, and host accesses to it
 take the issue phase. A dump is issued when the queue is not empty, its channel
-has no dump in the pipeline and a credit is free. Issue reads the channel's
-tracking state (previous prompt and bump-jump counter) and its control, aiding
-and nominal code registers. The integrators and the active coefficient set are
-read 31 cycles after issue, and both state rows are written back 47 cycles after
-issue. Because a channel's next dump
+has no dump in the pipeline and a credit is free. The channel at the head of the
+queue is looked up in the cycle before each issue phase, so that the issue
+decision starts from registers. Issue reads the channel's tracking state
+(previous prompt and bump-jump counter) and its control, aiding and nominal code
+registers. The integrators and the active coefficient set are read 31 cycles
+after issue, in a cycle that is not an issue phase, and both state rows are
+written back 48 cycles after issue. Because a channel's next dump
 comes at least one code period later, a channel never has two dumps in flight,
 and the issue check is a guard that is not expected to act. The initiation
 interval is therefore 2 cycles, and updates leave in the order in which their
@@ -57,6 +59,40 @@ A host write to a per-channel register takes effect for every dump that reads
 the register after the write has been answered. A dump already in the pipeline
 uses the values it has read, so a coefficient write up to 31 cycles after a
 dump's issue can still reach that dump.
+
+Pipeline
+~~~~~~~~
+
+Every stage is built for the 572.88 MHz core clock at the slow corner,
+with the carries and wide loads kept off the long paths. The arithmetic is the
+same as below, bit for bit.
+
+===================  ================================================================
+Operation            Implementation
+===================  ================================================================
+16 by 16 product     Four byte partial products in one cycle, summed in the next
+                     (2 cycles)
+Saturating add       Three inputs at most, through one carry-save step, summed in
+                     three carry-select segments and clamped in the second cycle
+                     (2 cycles)
+Aiding term          Inputs registered, two 16 by 16 products, then the carry into
+                     the top half taken by selection (4 cycles)
+CORDIC iteration     One cycle, steered by four registered copies of the sign of
+                     ``y``
+===================  ================================================================
+
+The discriminators take 30 cycles. The prompt angle and the five magnitudes
+leave the CORDICs after 17 cycles. The reciprocal of the code discriminator
+starts from the magnitudes at once and takes 12 cycles, and one more cycle keeps
+the reads of the loop filter on the cycles that are not issue phases. The FLL
+products take 5 cycles (operands registered once for each product, the
+products, the cross and dot sums) before their normalization and CORDIC. The
+loop filters take 16 cycles: 4 to the terms, 6 for the three integrator adds,
+4 for the aiding term and 2 for the code word.
+
+Registers that only split a load are copies of one value, and synthesis must
+keep them apart (``keep``), because it would otherwise join them into one
+register with the full load.
 
 Dump handling
 -------------
@@ -324,7 +360,7 @@ update is still sent. It sets ``ERROR.LATE``, increments ``LATE_COUNT``, pulses
 
 The engine meets T_apply when every channel of the large build dumps in the
 same round. The last of 84 dumps is issued about 260 cycles after the first
-arrives and leaves 47 cycles later, about 22 rounds after the dump index, against
+arrives and leaves 48 cycles later, about 22 rounds after the dump index, against
 the 240 rounds available. The measured margins are in the results table below.
 
 Ports
@@ -406,7 +442,7 @@ Target                                         Measured                         
 =============================================  ====================================  =========================
 Every update on time, 84 dumps in one round    worst margin 218 rounds over the      make test-loop_engine
                                                16-round reserve (216 with the port
-                                               ready 30%), queue peak 52 (55)
+                                               ready 30%), queue peak 52 (60)
 PLL jitter within 1 dB at 35 dB-Hz             +0.23 dB (6 runs pooled), runs        make test-loop_accuracy
                                                -0.75 to +1.36 dB
 PLL jitter within 1 dB at 45 dB-Hz             -0.72 dB pooled, runs -1.66 to +0.58  make test-loop_accuracy
@@ -424,6 +460,17 @@ scatters by about 1 dB around the formula. The test checks the figure pooled
 over six runs of 2,000 updates each, and one of six runs at 35 dB-Hz and four of
 six at 45 dB-Hz fall within 1 dB on both loops alone.
 
-Synthesis of the discriminators and of the loop filters alone, at the slow
-corner, met the 1,746 ps clock with 10 ps and 13 ps to spare by the synthesis
-estimate. The whole engine with its RAM macros has not been timed.
+The engine is synthesized and timed on its own and in the whole design by
+``make synth``, and its figures are listed with the other units in the
+synthesis chapter.
+
+Known issues
+~~~~~~~~~~~~
+
+* Between two issued dumps the pipeline carries a copy of the earlier dump,
+  because the queue and state RAMs hold their read data. A stage that reads its
+  input one cycle early or late therefore still gives the right result in
+  ``make test-loop_engine``, and such a slip is not caught by the testbench.
+  A copy of the engine that inverts its pipeline inputs in the cycles without a
+  dump did catch a deliberate one-cycle slip, but that check is not part of the
+  tests.
