@@ -143,10 +143,12 @@ of a channel moves once when its count wraps (after 49 days of 1 ms periods).
 
 The decision takes a pipeline of seven stages after the dump is taken. The
 first stage reads the configuration, looks up the weights and forms the apply
-index, the second adds the weights, the next three make one, two and two of
-the subtractions, and the last reads and writes the remembered state of the
-channel in one cycle. The remembered state and the configuration sit in flop
-register files.
+index, the second adds the weights of each half of the count in a tree of
+pairs, and the next three make one, two and two of the subtractions. The
+remembered state of the channel is read in the fifth of these stages and
+written back in the last, which decides the post. No other dump of the channel
+can write it in between, because dumps of one channel are at least six cycles
+apart. The remembered state and the configuration sit in flop register files.
 
 Update queue
 ------------

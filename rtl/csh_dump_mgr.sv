@@ -361,18 +361,27 @@ module csh_dump_mgr
   logic [PartialW-1:0] t1_low_sum;
   logic [PartialW-1:0] t1_high_sum;
 
-  always_comb begin
-    t1_low_sum  = '0;
-    t1_high_sum = '0;
-    for (int unsigned b = 0; b < PeriodCountW / 2; b++) begin
-      if (t1_period_q[b]) begin
-        t1_low_sum = t1_low_sum + PartialW'(t1_weights_q[b]);
-      end
-      if (t1_period_q[b+PeriodCountW/2]) begin
-        t1_high_sum = t1_high_sum + PartialW'(t1_weights_q[b+PeriodCountW/2]);
+  localparam int unsigned HalfBits = PeriodCountW / 2;
+
+  // sixteen weights added as a balanced tree of pairs, so no carry chain runs through them all
+  function automatic logic [PartialW-1:0] weighted_sum(logic [HalfBits-1:0] bits,
+                                                       logic [HalfBits-1:0][ResidueW-1:0] weights);
+    logic [HalfBits-1:0][PartialW-1:0] terms;
+    for (int unsigned b = 0; b < HalfBits; b++) begin
+      terms[b] = bits[b] ? PartialW'(weights[b]) : '0;
+    end
+    for (int unsigned width = HalfBits / 2; width >= 1; width = width / 2) begin
+      for (int unsigned k = 0; k < width; k++) begin
+        terms[k] = terms[2*k] + terms[2*k+1];
       end
     end
-  end
+    return terms[0];
+  endfunction
+
+  assign t1_low_sum = weighted_sum(t1_period_q[HalfBits-1:0], t1_weights_q[HalfBits-1:0]);
+  assign t1_high_sum = weighted_sum(
+      t1_period_q[PeriodCountW-1:HalfBits], t1_weights_q[PeriodCountW-1:HalfBits]
+  );
 
   logic t2_valid_q;
   chan_t t2_chan_q;
@@ -535,17 +544,27 @@ module csh_dump_mgr
       .we_i   (t5_valid_q),
       .waddr_i(ChanAddrW'(t5_chan_q)),
       .wdata_i(posted_next),
-      .raddr_i(ChanAddrW'(t5_chan_q)),
+      .raddr_i(ChanAddrW'(t4_chan_q)),
       .rdata_o(posted_rdata)
   );
 
+  // The state is read a stage early, so that the last stage starts from a register. No write
+  // can fall between the read and its use, because dumps of one channel are six cycles apart.
+  posted_t t5_posted_q;
+
+  always_ff @(posedge clk_i) begin
+    if (t4_valid_q) begin
+      t5_posted_q <= posted_rdata;
+    end
+  end
+
   always_comb begin
-    current = posted_rdata;
+    current = t5_posted_q;
     if (t5_first_q) begin
       current.known = 1'b1;
       current.periods_m1 = '0;
       current.phase = '0;
-    end else if (posted_rdata.gen != t5_gen_q) begin
+    end else if (t5_posted_q.gen != t5_gen_q) begin
       current.known = 1'b0;
     end
     current.gen = t5_gen_q;
@@ -599,7 +618,19 @@ module csh_dump_mgr
   logic upd_valid_q;
   intctl_rec_t intctl_head;
 
-  assign post_waiting = waiting_q[ChanAddrW'(t5_chan_q)];
+  // whether the channel waits is taken a stage early too, with the issue of that cycle applied
+  logic t5_waiting_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      t5_waiting_q <= 1'b0;
+    end else begin
+      t5_waiting_q <= waiting_q[ChanAddrW'(t4_chan_q)] &&
+          !(issue && order_head == ChanAddrW'(t4_chan_q));
+    end
+  end
+
+  assign post_waiting = t5_waiting_q;
   assign enqueue = post && !post_waiting;
   assign replace = post && post_waiting;
 
@@ -897,6 +928,10 @@ module csh_dump_mgr
       ChannelTwiceInFlight,
       accept && ((t0_valid_q && t0_chan_q == taken.chan) || (t1_valid_q && t1_chan_q == taken.chan) || (t2_valid_q && t2_chan_q == taken.chan) || (t3_valid_q && t3_chan_q == taken.chan) || (t4_valid_q && t4_chan_q == taken.chan)),
       clk_i, rst_ni)
+  `CSH_ASSERT(EarlyWaitingBit, t5_valid_q |-> t5_waiting_q == waiting_q[ChanAddrW'(t5_chan_q)],
+              clk_i, rst_ni)
+  `CSH_ASSERT_NEVER(EarlyReadMeetsWrite, t4_valid_q && t5_valid_q && t4_chan_q == t5_chan_q, clk_i,
+                    rst_ni)
   `CSH_COVER(AllLanesBusy, &lane_dump_valid_i, clk_i, rst_ni)
   `CSH_COVER(PromptDropped, prompt_drop, clk_i, rst_ni)
 
