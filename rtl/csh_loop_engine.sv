@@ -181,7 +181,8 @@ module csh_loop_engine
       .rdata_o(queue_chan)
   );
 
-  // head channel, looked up in the cycle before each issue slot
+  // Head channel, looked up in the cycle before each issue slot. With the queue empty, the head
+  // is the dump written in that cycle, whose entry cannot be read yet.
   logic [NumChannels-1:0] head_select;
   logic [NumChannels-1:0] head_select_q;
 
