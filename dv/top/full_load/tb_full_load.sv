@@ -1,0 +1,76 @@
+module tb_full_load;
+  import csh_pkg::*;
+  import csh_model_pkg::*;
+  import csh_tb_pkg::*;
+  import csh_tb_env_pkg::*;
+
+  localparam int Channels = 28;
+  localparam int RunMs = 5;
+
+  csh_tb_harness #(
+    .LargeBuild (1'b0)
+  ) u_harness ();
+
+  csh_env env;
+
+  initial begin
+    virtual csh_band_io band_vif[];
+    longint start_round;
+    logic [31:0] value;
+
+    #1;
+    band_vif = new[2];
+    band_vif[0] = u_harness.band_vif[0];
+    band_vif[1] = u_harness.band_vif[1];
+    env = new(u_harness.axil, u_harness.axi, band_vif, u_harness.misc, Channels);
+    env.load_case();
+    env.watchdog_limit = 64'd572_880 * (RunMs + 4);
+    u_harness.rst_n = 1'b0;
+    env.power_up();
+    u_harness.rst_n = 1'b1;
+    env.wait_cycles(8);
+    env.standard_start();
+
+    // every channel in closed loop, all started in one round on two satellites
+    // of one code length, so that every lane dumps all its slots in the same round
+    start_round = env.start_index[0] + 20000;
+    for (int c = 0; c < Channels; c++) begin
+      csh_loop_cfg loop;
+      chan_cfg_t cfg;
+      int sat;
+      sat = (c % 2 == 0) ? 0 : 4;
+      loop = new();
+      loop.aid = 5447;
+      loop.nom = 32'd214748365;
+      loop.enable = 1'b1;
+      loop.carr_mode = 1 + (c % 3);
+      loop.code_en = 1'b1;
+      loop.costas = c[0];
+      loop.set = c % 4;
+      for (int s = 0; s < 4; s++) begin
+        loop.coef_k[s] = '{2803 - 100 * s, 600, 40, 300, 20, 840, 10};
+        loop.coef_s[s] = '{0, 4, 8, 4, 8, 0, 4};
+      end
+      env.set_loop(c, loop);
+      cfg = env.sat_config(sat, start_round, '{128, 64, 0, -64, -128});
+      cfg.loop_reset = 1'b1;
+      env.commit(c, cfg);
+    end
+    env.run_rounds(longint'(RunMs) * 40920);
+    env.drain();
+
+    // no update may miss its apply index under the full load
+    env.host.read_ok(20'h2F010, value);
+    check(value == 0, $sformatf("loop engine counted %0d late updates", value));
+    env.host.read_ok(20'h2F018, value);
+    $display("loop engine: smallest slack %0d rounds", $signed(value[15:0]));
+    check($signed(value[15:0]) >= 16, "loop engine slack below the reserve of 16 rounds");
+    foreach (env.board.per_chan_prompts[c]) begin
+      check(env.board.per_chan_prompts[c] >= RunMs - 2,
+            $sformatf("channel %0d: %0d prompt records", c, env.board.per_chan_prompts[c]));
+    end
+    env.report(Channels * (RunMs - 2), Channels * 10);
+    finish_test();
+    $finish;
+  end
+endmodule
