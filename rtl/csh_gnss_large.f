@@ -29,6 +29,7 @@ rtl/csh_dump_mgr.sv
 rtl/csh_update_arb.sv
 rtl/csh_loop_pkg.sv
 rtl/csh_loop_delay.sv
+rtl/csh_loop_mul.sv
 rtl/csh_loop_add48.sv
 rtl/csh_loop_norm.sv
 rtl/csh_cordic.sv
