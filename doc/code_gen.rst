@@ -33,8 +33,8 @@ rsp_o         out    codegen_rsp_t   Slot of the request and its five taps
 
 The module has no parameters. A bank write stores the whole code part of one
 bank of one slot in one cycle. The lane must not write a bank of slot ``k`` in
-the cycle of a request of slot ``k`` or in the cycle after it, because those
-are the cycles in which the request reads the banks. The correlator lane
+the cycle of a request of slot ``k``, in which the request reads the banks, or
+in the cycle after it. The correlator lane
 takes commits 12 and 13 cycles after a slot's head read and sends the slot's
 request 6 cycles after it, so its writes never meet a request of the same
 slot.
@@ -68,36 +68,44 @@ Pipeline
 =======  ============  =========================================================================
 Stage    Cycle         Work
 =======  ============  =========================================================================
-0        ``t``         Request registered
-1        ``t + 1``     Read of the slot's window and registers, of the active bank and of the
-                       tap offsets of both banks. Index of the next chip and whether it loads
-                       ``init0`` or ``init1``. Secondary index and the two secondary bits.
+0        ``t``         Read of the slot's window and registers and of both banks of the slot,
+                       registered with the request
+1        ``t + 1``     Selection of the request's bank. Index of the next chip and whether it
+                       loads ``init0`` or ``init1``. Secondary index and the two secondary bits.
                        Tap offsets of the bank of chip ``n``, clamped.
 2        ``t + 2``     Register step or load, chip value, new window. Write-back of the slot
                        state at the end of the cycle. The five taps from the old window.
 out      ``t + 3``     ``rsp_valid_o`` and ``rsp_o`` from registers
 =======  ============  =========================================================================
 
-Stage 1 holds only the register-file reads and small compares, and stage 2
+Stage 0 holds only the register-file reads, because the request's bank is
+known late in the lane's cycle and the arrays are therefore read for both
+banks by slot alone. Stage 1 holds the bank selection and small compares. The
+secondary bit is looked up for both possible indices while the chip index
+settles. Stage 2
 holds one register step, a reload multiplexer, a 25-bit parity for the output
 and the tap adds. A seed needs two chips, chip 0 and chip 1, but only one
 step: chip 0 is the output of ``init0`` itself, and chip 1 is one step (or an
 ``init1`` load when ``seg_chip`` is 1) from ``init0``.
 
-The state of a slot is read in stage 1 and written back at the edge that ends
-stage 2, so the read-to-write depth is two cycles. The next request of the
+The state of a slot is read in stage 0 and written back at the edge that ends
+stage 2, so the read-to-write depth is three cycles. The next request of the
 slot comes at least 14 cycles after the last one and reads the written state,
 and no bypass exists. The assertions ``WriteBackOwnSlot`` and
 ``SlotTwiceInRound`` check both halves of this.
 
 Stage 2 works from copies of the bank fields it needs, taken in stage 1. A
-bank write is therefore allowed in stage 2 of a request of the same slot.
+bank write is therefore allowed in stages 1 and 2 of a request of the same
+slot, although the lane keeps to the stricter rule above.
 
 Storage
 -------
 
 All arrays are ``csh_regfile`` instances with one write port. The bank arrays
-have 28 entries, addressed by ``{slot, bank}``. The slot arrays have 14.
+have 28 entries, addressed by ``{slot, bank}``, and two read ports, one for each
+bank. The slot arrays have 14 and one read port. The read data of stage 0 is
+held in 922 flops (both banks of every bank array, the window and the
+registers).
 
 ================  =======  =====  ======  =====================================================
 Array             Entries  Bits   Total   Contents
@@ -106,7 +114,7 @@ u_cfg_lfsr_a      28       106    2,968   Register A: form, length, taps, mask, 
 u_cfg_lfsr_b      28       106    2,968   Register B, the same fields
 u_cfg_seq         28       37     1,036   len_m1, seg_en, seg_chip, sec_en, sec_len_m1
 u_cfg_sec         28       128    3,584   sec_code
-u_cfg_tap         28       51     1,428   boc and the five tap offsets, two read ports
+u_cfg_tap         28       51     1,428   boc and the five tap offsets
 u_window          14       16     224     Chips n-1, n, n+1 (known, bank, value), secondary
                                           index of the lookahead chip's period. Reset to 0.
 u_regs            14       50     700     Registers A and B of the lookahead chip

@@ -176,25 +176,24 @@ module csh_code_gen
   // configuration banks
 
   logic      [CFG_ADDR_W-1:0]                 cfg_waddr;
-  logic      [CFG_ADDR_W-1:0]                 cfg_raddr;
-  logic      [     BANKS-1:0][CFG_ADDR_W-1:0] tap_raddr;
+  logic      [     BANKS-1:0][CFG_ADDR_W-1:0] cfg_raddr;
   seq_cfg_t                                   wr_seq;
   tap_cfg_t                                   wr_tap;
   logic                                       unused_wr_src;
 
-  lfsr_cfg_t                                  cfg_a;
-  lfsr_cfg_t                                  cfg_b;
-  seq_cfg_t                                   cfg_seq;
-  logic      [     SEC_W-1:0]                 cfg_sec;
-  tap_cfg_t  [     BANKS-1:0]                 cfg_tap;
+  lfsr_cfg_t [     BANKS-1:0]                 cfg_a_rdata;
+  lfsr_cfg_t [     BANKS-1:0]                 cfg_b_rdata;
+  seq_cfg_t  [     BANKS-1:0]                 cfg_seq_rdata;
+  logic      [     BANKS-1:0][     SEC_W-1:0] cfg_sec_rdata;
+  tap_cfg_t  [     BANKS-1:0]                 cfg_tap_rdata;
 
   // memory codes are not built, so the source field is not stored
   assign unused_wr_src = wr_i.cfg.src;
 
   assign cfg_waddr = {wr_i.slot, wr_i.bank};
-  assign cfg_raddr = {s1_req_q.slot, s1_req_q.bank};
-  assign tap_raddr[0] = {s1_req_q.slot, 1'b0};
-  assign tap_raddr[1] = {s1_req_q.slot, 1'b1};
+  // both banks of the slot are read in the request cycle, because the bank is known late
+  assign cfg_raddr[0] = {req_i.slot, 1'b0};
+  assign cfg_raddr[1] = {req_i.slot, 1'b1};
 
   assign wr_seq.len_m1 = wr_i.cfg.len_m1;
   assign wr_seq.seg_en = wr_i.cfg.seg_en;
@@ -207,7 +206,7 @@ module csh_code_gen
   csh_regfile #(
       .Depth    (CFG_DEPTH),
       .Width    ($bits(lfsr_cfg_t)),
-      .ReadPorts(1)
+      .ReadPorts(BANKS)
   ) u_cfg_lfsr_a (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -215,13 +214,13 @@ module csh_code_gen
       .waddr_i(cfg_waddr),
       .wdata_i(wr_i.cfg.lfsr[0]),
       .raddr_i(cfg_raddr),
-      .rdata_o(cfg_a)
+      .rdata_o(cfg_a_rdata)
   );
 
   csh_regfile #(
       .Depth    (CFG_DEPTH),
       .Width    ($bits(lfsr_cfg_t)),
-      .ReadPorts(1)
+      .ReadPorts(BANKS)
   ) u_cfg_lfsr_b (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -229,13 +228,13 @@ module csh_code_gen
       .waddr_i(cfg_waddr),
       .wdata_i(wr_i.cfg.lfsr[1]),
       .raddr_i(cfg_raddr),
-      .rdata_o(cfg_b)
+      .rdata_o(cfg_b_rdata)
   );
 
   csh_regfile #(
       .Depth    (CFG_DEPTH),
       .Width    ($bits(seq_cfg_t)),
-      .ReadPorts(1)
+      .ReadPorts(BANKS)
   ) u_cfg_seq (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -243,13 +242,13 @@ module csh_code_gen
       .waddr_i(cfg_waddr),
       .wdata_i(wr_seq),
       .raddr_i(cfg_raddr),
-      .rdata_o(cfg_seq)
+      .rdata_o(cfg_seq_rdata)
   );
 
   csh_regfile #(
       .Depth    (CFG_DEPTH),
       .Width    (SEC_W),
-      .ReadPorts(1)
+      .ReadPorts(BANKS)
   ) u_cfg_sec (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -257,7 +256,7 @@ module csh_code_gen
       .waddr_i(cfg_waddr),
       .wdata_i(wr_i.cfg.sec_code),
       .raddr_i(cfg_raddr),
-      .rdata_o(cfg_sec)
+      .rdata_o(cfg_sec_rdata)
   );
 
   csh_regfile #(
@@ -270,8 +269,8 @@ module csh_code_gen
       .we_i   (wr_valid_i),
       .waddr_i(cfg_waddr),
       .wdata_i(wr_tap),
-      .raddr_i(tap_raddr),
-      .rdata_o(cfg_tap)
+      .raddr_i(cfg_raddr),
+      .rdata_o(cfg_tap_rdata)
   );
 
   // slot state, read in stage 1 and written back at the end of stage 2
@@ -279,9 +278,9 @@ module csh_code_gen
   logic       s2_valid_q;
   stage2_t    s2_q;
   logic       state_we;
-  window_t    window_q;
+  window_t    window_rdata;
   window_t    window_d;
-  lfsr_pair_t regs_q;
+  lfsr_pair_t regs_rdata;
   lfsr_pair_t regs_d;
 
   // the window flags are reset so that a slot never started reads as unknown chips
@@ -296,8 +295,8 @@ module csh_code_gen
       .we_i   (state_we),
       .waddr_i(s2_q.slot),
       .wdata_i(window_d),
-      .raddr_i(s1_req_q.slot),
-      .rdata_o(window_q)
+      .raddr_i(req_i.slot),
+      .rdata_o(window_rdata)
   );
 
   csh_regfile #(
@@ -310,9 +309,39 @@ module csh_code_gen
       .we_i   (state_we),
       .waddr_i(s2_q.slot),
       .wdata_i(regs_d),
-      .raddr_i(s1_req_q.slot),
-      .rdata_o(regs_q)
+      .raddr_i(req_i.slot),
+      .rdata_o(regs_rdata)
   );
+
+  // read data registered with the request, then the bank of the request picked in stage 1
+  lfsr_cfg_t  [BANKS-1:0]            s1_cfg_a_q;
+  lfsr_cfg_t  [BANKS-1:0]            s1_cfg_b_q;
+  seq_cfg_t   [BANKS-1:0]            s1_cfg_seq_q;
+  logic       [BANKS-1:0][SEC_W-1:0] s1_cfg_sec_q;
+  tap_cfg_t   [BANKS-1:0]            cfg_tap;
+  window_t                           window_q;
+  lfsr_pair_t                        regs_q;
+  lfsr_cfg_t                         cfg_a;
+  lfsr_cfg_t                         cfg_b;
+  seq_cfg_t                          cfg_seq;
+  logic       [SEC_W-1:0]            cfg_sec;
+
+  always_ff @(posedge clk_i) begin
+    if (req_valid_i) begin
+      s1_cfg_a_q   <= cfg_a_rdata;
+      s1_cfg_b_q   <= cfg_b_rdata;
+      s1_cfg_seq_q <= cfg_seq_rdata;
+      s1_cfg_sec_q <= cfg_sec_rdata;
+      cfg_tap      <= cfg_tap_rdata;
+      window_q     <= window_rdata;
+      regs_q       <= regs_rdata;
+    end
+  end
+
+  assign cfg_a   = s1_cfg_a_q[s1_req_q.bank];
+  assign cfg_b   = s1_cfg_b_q[s1_req_q.bank];
+  assign cfg_seq = s1_cfg_seq_q[s1_req_q.bank];
+  assign cfg_sec = s1_cfg_sec_q[s1_req_q.bank];
 
   // stage 1: chip index, period and tap offsets of the next chip
 
@@ -332,6 +361,11 @@ module csh_code_gen
   assign s1_ahead = (s1_prompt == cfg_seq.len_m1) ? '0 : s1_prompt + 1'b1;
   assign s1_load0 = s1_ahead == '0;
   assign s1_base_sec = s1_seed ? '0 : window_q.sec_index;
+
+  // the secondary bits of both possible indices are looked up while the chip index settles
+  logic [SEC_IDX_W-1:0] s1_next_sec;
+
+  assign s1_next_sec = sec_next_wraps(cfg_seq.sec_len_m1, s1_base_sec) ? '0 : s1_base_sec + 1'b1;
 
   // tap offsets are those of the bank of chip n
   assign s1_prompt_bank = window_q.chips[ChipPrompt].bank;
@@ -360,11 +394,8 @@ module csh_code_gen
     s2_d.lfsr[1].init1 = cfg_b.init1 & stage_mask(cfg_b.len_m1);
     s2_d.load0 = s1_load0;
     s2_d.load1 = !s1_load0 && cfg_seq.seg_en && s1_ahead == cfg_seq.seg_chip;
-    s2_d.sec_index = s1_base_sec;
-    if (s1_load0) begin
-      s2_d.sec_index = sec_next_wraps(cfg_seq.sec_len_m1, s1_base_sec) ? '0 : s1_base_sec + 1'b1;
-    end
-    s2_d.ahead_sec = cfg_seq.sec_en & cfg_sec[s2_d.sec_index];
+    s2_d.sec_index = s1_load0 ? s1_next_sec : s1_base_sec;
+    s2_d.ahead_sec = cfg_seq.sec_en & (s1_load0 ? cfg_sec[s1_next_sec] : cfg_sec[s1_base_sec]);
     s2_d.prompt_sec = cfg_seq.sec_en & cfg_sec[0];
     s2_d.boc = s1_tap.boc;
     for (int k = 0; k < TAPS; k++) begin
@@ -491,8 +522,8 @@ module csh_code_gen
   `CSH_ASSERT(WrSlotInRange, wr_valid_i |-> 32'(wr_i.slot) < SLOTS, clk_i, rst_ni)
 
 `ifdef CSH_SVA_ON
-  // the state is read in stage 1 and written back at the edge that ends stage 2, two cycles
-  // later, so the next request of the slot, a round after the last, always reads its own write
+  // the state is read in the request cycle and written back at the edge that ends stage 2, two
+  // cycles after the request, so the next request of the slot, a round later, reads its own write
   localparam int unsigned READ_TO_WRITE = 2;
 
   `CSH_ASSERT_STATIC(WriteBackInsideRound, READ_TO_WRITE < SLOTS)
