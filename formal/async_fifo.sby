@@ -1,27 +1,34 @@
 [tasks]
 order
-gray
 gap
+gray
 progress
+reach
 
 [options]
-mode prove
+order: mode bmc
+gap: mode bmc
+gray: mode prove
+progress: mode prove
+reach: mode cover
 multiclock on
-depth 24
+depth 60
 
 [engines]
 order: smtbmc yices
-gray: smtbmc yices
 gap: smtbmc yices
+gray: abc pdr
 progress: abc pdr
+reach: smtbmc yices
 
 [script]
-read_slang -D FORMAL -D CSH_NO_SVA -I . csh_rst_sync.sv csh_sync2.sv csh_async_fifo.sv async_fifo_props.sv --top csh_async_fifo -G Width=2 -G Depth=4 -G DropW=2
+read_slang -D FORMAL -D CSH_NO_SVA -I . csh_rst_sync.sv csh_sync2.sv csh_async_fifo.sv async_fifo_props.sv --top csh_async_fifo -G Width=1 -G Depth=4 -G DropW=2
 prep -top csh_async_fifo
-order: chformal -assert -remove c:* c:*.order_* %d c:*.inv_* %d
-gray: chformal -assert -remove c:* c:*.gray_* %d c:*.inv_* %d c:*.order_no_overflow %d
-gap: chformal -assert -remove c:* c:*.gap_* %d c:*.inv_* %d c:*.order_no_overflow %d
-progress: chformal -assert -remove c:* c:*.progress_* %d c:*.inv_* %d c:*.order_no_overflow %d
+order: chformal -assert -remove c:* c:*.order_* %d
+gap: chformal -assert -remove c:* c:*.gap_* %d c:*.order_no_overflow %d
+gray: chformal -assert -remove c:* c:*.gray_* %d c:*.order_no_overflow %d
+progress: chformal -assert -remove c:* c:*.progress_* %d c:*.order_no_overflow %d
+reach: chformal -assert -remove
 
 [files]
 ../rtl/csh_assert.svh

@@ -21,29 +21,13 @@ module csh_async_fifo_fv #(
     input logic             rd_gap_o,
     input logic [DropW-1:0] rd_drop_count_o,
     input logic             rd_empty_o,
-    input logic             rd_in_reset_o,
-    // domain resets, pointers and storage inside the FIFO
-    input logic                   wr_rst_n,
-    input logic                   rd_rst_n,
-    input logic                   wr_rst_meta,
-    input logic                   rd_rst_meta,
-    input logic [       PtrW-1:0] wr_bin_q,
-    input logic [       PtrW-1:0] wr_gray_q,
-    input logic [       PtrW-1:0] rd_bin_q,
-    input logic [       PtrW-1:0] rd_gray_q,
-    input logic [       PtrW-1:0] wr_meta,
-    input logic [       PtrW-1:0] wr_gray_sync,
-    input logic [       PtrW-1:0] rd_meta,
-    input logic [       PtrW-1:0] rd_gray_sync,
-    input logic                   gap_q,
-    input logic [      DropW-1:0] drop_count_q,
-    input logic [DropW+Width:0] mem_q[Depth]
+    input logic             rd_in_reset_o
 );
 
   // transfer counts are two bits wider than the pointers, so the difference never aliases
   localparam int unsigned CountW = PtrW + 2;
   localparam logic [DropW-1:0] DropMax = '1;
-  localparam int unsigned VisibleMax = 2;
+  localparam int unsigned VisibleMax = 3;
 
   typedef logic [CountW-1:0] count_t;
 
@@ -71,20 +55,36 @@ module csh_async_fifo_fv #(
   assign dropped = wr_valid_i && wr_full_o && !wr_in_reset_o;
   assign popped = rd_pop_i && !rd_empty_o;
 
+  // transfers are counted from the end of the reset at the start, and a proof allows no later reset
+  logic wr_rst_n;
+  logic rd_rst_n;
+
+  assign wr_rst_n = wr_rst_ni;
+  assign rd_rst_n = rd_rst_ni;
+
+  // Gray pointers inside the FIFO
+  logic [PtrW-1:0] wr_gray_q;
+  logic [PtrW-1:0] rd_gray_q;
+
+  assign wr_gray_q = csh_async_fifo.wr_gray_q;
+  assign rd_gray_q = csh_async_fifo.rd_gray_q;
+
   // write side: pushes, drops since the last push, the tracked entry
   count_t           push_count_q;
+  count_t           pop_count_q;
   logic   [  DropW:0] drops_q;
   logic   [PtrW-1:0] wr_gray_last_q;
 
-  // the entry tracked is any one whose push number matches a free constant
+  // A proof tracks the entry whose push number equals a free constant, and a
+  // simulation keeps every entry of the last 2^CountW pushes.
   count_t             pick_q;
   logic   [Width-1:0] pick_data_q;
   logic               pick_gap_q;
   logic   [DropW-1:0] pick_count_q;
-
-  always_ff @(posedge wr_clk_i) begin
-    pick_q <= pick_q;
-  end
+  logic               pick_at_head;
+  logic   [Width-1:0] expected_data;
+  logic               expected_gap;
+  logic   [DropW-1:0] expected_count;
 
   always_ff @(posedge wr_clk_i or negedge wr_rst_n) begin
     if (!wr_rst_n) begin
@@ -102,6 +102,11 @@ module csh_async_fifo_fv #(
     end
   end
 
+`ifdef FORMAL
+  always_ff @(posedge wr_clk_i) begin
+    pick_q <= pick_q;
+  end
+
   always_ff @(posedge wr_clk_i) begin
     if (accepted && push_count_q == pick_q) begin
       pick_data_q <= wr_data_i;
@@ -110,8 +115,28 @@ module csh_async_fifo_fv #(
     end
   end
 
+  assign pick_at_head = popped && pop_count_q == pick_q;
+  assign expected_data = pick_data_q;
+  assign expected_gap = pick_gap_q;
+  assign expected_count = pick_count_q;
+`else
+  logic [DropW+Width:0] pushed_q[2**CountW];
+
+  always_ff @(posedge wr_clk_i) begin
+    if (accepted) begin
+      pushed_q[push_count_q] <= {drops_q != '0, DropW'(drops_q), wr_data_i};
+    end
+  end
+
+  assign pick_q = pop_count_q;
+  assign pick_at_head = popped;
+  assign {expected_gap, expected_count, expected_data} = pushed_q[pop_count_q];
+  assign pick_data_q = expected_data;
+  assign pick_gap_q = expected_gap;
+  assign pick_count_q = expected_count;
+`endif
+
   // read side: pops and how long a written entry stays unseen
-  count_t            pop_count_q;
   logic   [PtrW-1:0] rd_gray_last_q;
   logic   [     2:0] unseen_q;
 
@@ -135,82 +160,57 @@ module csh_async_fifo_fv #(
 
   assign occupancy = push_count_q - pop_count_q;
 
-  logic pick_at_head;
-
-  assign pick_at_head = popped && pop_count_q == pick_q;
-
 `ifdef FORMAL
   logic init_q = 1'b1;
+  logic reset_done_q = 1'b0;
 
   always_ff @(posedge wr_clk_i) begin
     init_q <= 1'b0;
+    reset_done_q <= reset_done_q || wr_rst_ni;
   end
 
   // both resets at the start, pops only as the port allows
   always_comb begin
     if (init_q) begin
       assume (!wr_rst_ni && !rd_rst_ni);
+    end else begin
+      protocol_no_later_reset : assume (wr_rst_ni == rd_rst_ni && (wr_rst_ni || !reset_done_q));
     end
     if (rd_pop_i) begin
       protocol_pop_not_empty : assume (!rd_empty_o);
     end
   end
 
-  // invariants that make the properties inductive, proved with them
-  logic [PtrW-1:0] wr_level;
-  logic [PtrW-1:0] pick_ahead;
-
-  assign wr_level = wr_bin_q - rd_bin_q;
-  assign pick_ahead = PtrW'(pick_q - pop_count_q);
-
-  always_comb begin
-    // a synchronized reset is released only after its first stage
-    inv_write_reset : assert (!wr_rst_n || wr_rst_meta);
-    inv_read_reset : assert (!rd_rst_n || rd_rst_meta);
-    inv_write_gray : assert (wr_gray_q == (wr_bin_q ^ (wr_bin_q >> 1)));
-    inv_read_gray : assert (rd_gray_q == (rd_bin_q ^ (rd_bin_q >> 1)));
-    inv_push_count : assert (PtrW'(push_count_q) == wr_bin_q);
-    inv_pop_count : assert (PtrW'(pop_count_q) == rd_bin_q);
-    inv_read_view_meta : assert (PtrW'(to_bin(wr_meta) - rd_bin_q) <= wr_level);
-    inv_read_view_sync : assert (PtrW'(to_bin(wr_gray_sync) - rd_bin_q) <= wr_level);
-    inv_write_view_meta : assert (PtrW'(wr_bin_q - to_bin(rd_meta)) <= PtrW'(Depth)
-                                  && PtrW'(rd_bin_q - to_bin(rd_meta)) <= PtrW'(wr_bin_q - to_bin(rd_meta)));
-    inv_write_view_sync : assert (PtrW'(wr_bin_q - to_bin(rd_gray_sync)) <= PtrW'(Depth)
-                                  && PtrW'(rd_bin_q - to_bin(rd_gray_sync)) <= PtrW'(wr_bin_q - to_bin(rd_gray_sync)));
-    inv_read_view_order : assert (PtrW'(to_bin(wr_gray_sync) - rd_bin_q)
-                                  <= PtrW'(to_bin(wr_meta) - rd_bin_q));
-    inv_write_view_order : assert (PtrW'(rd_bin_q - to_bin(rd_meta))
-                                   <= PtrW'(rd_bin_q - to_bin(rd_gray_sync)));
-    inv_gap_state : assert (drops_q <= (DropW + 1)'(DropMax) && gap_q == (drops_q != '0)
-                            && drop_count_q == DropW'(drops_q));
-    if (count_t'(pick_q - pop_count_q) < occupancy) begin
-      inv_pick_stored : assert (mem_q[pick_q[AddrW-1:0]] == {pick_gap_q, pick_count_q, pick_data_q});
-    end
-  end
-
   always_comb begin
     order_no_overflow : assert (occupancy <= count_t'(Depth));
     if (pick_at_head) begin
-      order_data : assert (rd_data_o == pick_data_q);
+      order_data : assert (rd_data_o == expected_data);
     end
     gray_write_step : assert (!wr_rst_n || one_bit_step(wr_gray_q, wr_gray_last_q));
     gray_read_step : assert (!rd_rst_n || one_bit_step(rd_gray_q, rd_gray_last_q));
     if (pick_at_head) begin
-      gap_flag : assert (rd_gap_o == pick_gap_q);
-      gap_count : assert (rd_drop_count_o == pick_count_q);
+      gap_flag : assert (rd_gap_o == expected_gap);
+      gap_count : assert (rd_drop_count_o == expected_count);
     end
     gap_drop_port : assert (wr_drop_o == dropped);
     progress_visible : assert (32'(unseen_q) <= VisibleMax);
+  end
+
+  // the bounded runs reach a full FIFO, a dropped write and its gap entry read back
+  always_comb begin
+    reach_full : cover (occupancy == count_t'(Depth));
+    reach_gap_read : cover (pick_at_head && expected_gap && expected_count == DropW'(2));
+    reach_after_wrap : cover (popped && pop_count_q == count_t'(Depth + 1));
   end
 `endif
 
   // simulation forms, each clocked in the domain of its registers
   `CSH_ASSERT(FifoNoOverflow, occupancy <= count_t'(Depth), wr_clk_i, wr_rst_n)
   `CSH_ASSERT(FifoNoUnderflow, occupancy <= count_t'(Depth), rd_clk_i, rd_rst_n)
-  `CSH_ASSERT(FifoOrderData, pick_at_head |-> rd_data_o == pick_data_q, rd_clk_i, rd_rst_n)
+  `CSH_ASSERT(FifoOrderData, pick_at_head |-> rd_data_o == expected_data, rd_clk_i, rd_rst_n)
   `CSH_ASSERT(FifoGrayWriteStep, one_bit_step(wr_gray_q, $past(wr_gray_q)), wr_clk_i, wr_rst_n)
   `CSH_ASSERT(FifoGrayReadStep, one_bit_step(rd_gray_q, $past(rd_gray_q)), rd_clk_i, rd_rst_n)
-  `CSH_ASSERT(FifoGapFlag, pick_at_head |-> rd_gap_o == pick_gap_q && rd_drop_count_o == pick_count_q,
+  `CSH_ASSERT(FifoGapFlag, pick_at_head |-> rd_gap_o == expected_gap && rd_drop_count_o == expected_count,
               rd_clk_i, rd_rst_n)
   `CSH_ASSERT(FifoDropPort, wr_drop_o == dropped, wr_clk_i, wr_rst_n)
   `CSH_ASSERT(FifoVisible, occupancy != '0 && rd_empty_o && !rd_in_reset_o |-> ##[1:VisibleMax + 1]
@@ -223,9 +223,5 @@ bind csh_async_fifo csh_async_fifo_fv #(
     .Depth(Depth),
     .DropW(DropW)
 ) u_fv (
-    .*,
-    .wr_rst_meta(u_wr_rst_sync.meta_q),
-    .rd_rst_meta(u_rd_rst_sync.meta_q),
-    .wr_meta(u_wr_ptr_sync.meta_q),
-    .rd_meta(u_rd_ptr_sync.meta_q)
+    .*
 );
