@@ -27,7 +27,7 @@ SYN_UNITS := csh_corr_lane csh_code_gen csh_loop_engine csh_lock_cn0 csh_dump_mg
   csh_host_if csh_band_if csh_timebase csh_chan_mgr csh_update_arb
 SYN_TOPS := csh_gnss $(SYN_UNITS)
 
-.PHONY: all ci lint test elab synth mutants venv clean list-tests $(addprefix test-,$(TESTS))
+.PHONY: all ci lint test elab synth mutants coverage venv clean list-tests $(addprefix test-,$(TESTS))
 
 all: ci
 
@@ -64,6 +64,10 @@ list-tests:
 
 mutants:
 	@$(PYTHON) scripts/mutants.py run --table $(MUTANT_TABLE)
+
+# every test built and run under Verilator for line and branch coverage, summary in build/coverage
+coverage:
+	@$(PYTHON) scripts/coverage.py $(TEST_DIRS)
 
 # every top is built even after a failure; the summary fails on any failed run or missed clock
 synth:
