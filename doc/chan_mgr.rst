@@ -90,7 +90,8 @@ after the request and the write is answered in the cycle after the arbiter
 takes it, so the record reaches the lanes well inside the two rounds.
 
 The four counters add the events of all lanes in each cycle, so events of
-several lanes in one cycle are all counted. Each interrupt output is high in
+several lanes in one cycle are all counted. The sums are registered before
+they are added, so a counter shows an event two cycles after it. Each interrupt output is high in
 the cycle after any lane reported its event.
 
 Update arbiter

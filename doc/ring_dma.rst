@@ -121,6 +121,14 @@ Reset
 A core reset clears every register, queue and outstanding burst. Responses to
 bursts that were outstanding at the reset must not reach the block afterwards.
 
+Register access
+---------------
+
+A register request is registered before it is decoded and is answered in the
+second cycle after it is presented. A write takes effect at the clock edge
+that raises the answer. A dropped or lost record is counted in DROPS one cycle
+after the drop.
+
 .. include:: regs/ring_dma.rst
 
 Assertions
