@@ -216,9 +216,25 @@ def draw(args):
           + (f", {sum(quota.values())} short of the count" if sum(quota.values()) else ""))
 
 
+def drawn_text(row):
+    """The row's file as it stood in the commit that added the row, or None without that history."""
+    try:
+        commit = subprocess.run(["git", "log", "--reverse", "--format=%H", "-S", row["id"] + "\t", "--",
+                                 "dv/mutants.tsv"], cwd=ROOT, capture_output=True, text=True, check=True)
+        first = commit.stdout.split()
+        if not first:
+            return None
+        shown = subprocess.run(["git", "show", f"{first[0]}:{row['file']}"], cwd=ROOT, capture_output=True,
+                               text=True, check=True)
+        return shown.stdout.splitlines()
+    except (OSError, subprocess.CalledProcessError):
+        return None
+
+
 def locate(row, old):
-    """Line number of the row's old text: the drawn line, or the nearest line holding exactly that text
-    after edits above it moved it; None when the text is no longer in the file."""
+    """Line number of the row's old text: the drawn line, or, after edits above it moved it, the line
+    holding exactly that text whose neighbours best match those of the drawn line; None when the text
+    is no longer in the file."""
     source = ROOT / row["file"]
     if not source.is_file():
         return None
@@ -227,7 +243,20 @@ def locate(row, old):
     if 0 < drawn <= len(lines) and lines[drawn - 1] == old:
         return drawn
     found = [n for n, line in enumerate(lines, 1) if line == old]
-    return min(found, key=lambda n: (abs(n - drawn), n)) if found else None
+    if len(found) < 2:
+        return found[0] if found else None
+    before = drawn_text(row) or []
+
+    def context(text, number):
+        return [text[i - 1] if 0 < i <= len(text) else None for i in range(number - 6, number + 7) if i != number]
+
+    drawn_context = context(before, drawn) if drawn <= len(before) and before[drawn - 1] == old else []
+
+    def score(number):
+        here = context(lines, number)
+        return sum(a == b and a is not None for a, b in zip(here, drawn_context))
+
+    return max(found, key=lambda n: (score(n), -abs(n - drawn), -n))
 
 
 def run_test(test, rtl, out):
