@@ -195,7 +195,9 @@ An armed commit applies as follows.
   epoch. The bank becomes active from the first sample of the new code period,
   the generation increments, an open integration is closed there, and the
   frequency words are loaded only when ``load_freq`` is set. When ``disable_ch``
-  is set, the channel becomes idle at that epoch instead.
+  is set, the generation still increments and the channel becomes idle at that
+  epoch. A commit to a channel in pre-roll applies at the epoch that ends
+  pre-roll, and tracking starts there under the new bank without a dump.
 
 A second commit to a channel whose first commit has not applied replaces it.
 The first never applies and the generation increments once. The standby bank
@@ -217,6 +219,9 @@ the channel starts again. Only carrier slews jump them.
 
 Per-sample processing
 ~~~~~~~~~~~~~~~~~~~~~
+
+After a core reset every channel is idle with its generation, carrier phase,
+cycle count, code phase, period count, frequency words and slew remainder at 0.
 
 A channel in pre-roll or tracking processes one sample per round, from the band
 selected by its active bank. Its live state holds, for the current sample
@@ -304,7 +309,7 @@ Dump field       Meaning
 ===============  ===========================================================================
 chan, gen        Channel and the generation under which every sample of the dump was taken
 index            Sample index of the closing epoch
-samples          Number of samples in the dump
+samples          Number of samples in the dump, invalid and blanked ones included
 period_count     Period count of the code period starting at ``index``
 carr_freq        Carrier frequency word used for the last sample of the dump
 code_freq        Code frequency word used for the last sample of the dump
@@ -348,7 +353,10 @@ back and never advances more than one chip per round. While the remainder is
 positive, ``extra = min(remainder, 2^30)`` in units of 2^-32 chip is added to the
 advance. While it is negative, ``reduce = min(-remainder, code_freq)`` is taken
 from it, so a backward slew holds the code phase. The remainder moves toward
-zero by the same amount.
+zero by the same amount. A code slew value (units of 2^-24 chip) is multiplied
+by 256 when it is added to the remainder. The dump flag ``slew`` and the
+measurement flag ``slew_active`` count the sample of the pass where a code slew
+applies and every later sample while the remainder is not zero.
 
 Each channel has a reseed generation. An applied commit that loads the
 frequency words (``load_freq``), asks for a loop reset (``loop_reset``) or starts
@@ -357,7 +365,10 @@ channel's reseed flag. Every dump carries the flag, and it is cleared when a
 dump that is not truncated has been produced, because that is the dump from
 which the loop engine re-seeds its integrators. A record with ``host`` low whose
 generation is older than the reseed generation (8-bit modular compare) is
-discarded whole and counted. A record waiting for a channel that is idle or
+discarded whole and counted. The generation of a record is checked at its
+apply pass, and that of an integration-control record at its apply pass too,
+after which its length waits for the epoch. A record waiting for a channel that
+is idle or
 armed at one of its passes, or whose pass starts it or disables it now, is
 discarded at that pass whether or not it is due. Commits without those bits leave the loop running, and its updates are
 applied as usual.
@@ -380,7 +391,9 @@ Measurement entries
 In a measurement epoch round every channel writes its entry at its pass, unless
 the ring DMA still holds the previous epoch's entries, in which case the epoch
 is skipped for every channel. The entry shows the state at the start of the
-pass, before the updates and the advance of that pass. ``blanked`` counts the
+pass, before the updates and the advance of that pass, so a commit that applies
+at the code epoch of sample ``r + 1`` shows from the entry of pass ``r + 1`` on.
+During pre-roll the period count keeps its previous value. ``blanked`` counts the
 blanked samples taken by the channel since the last latched epoch (the epoch's
 own sample counts toward the next one), and the flags are those seen since the
 last latched epoch.
