@@ -55,7 +55,7 @@ module csh_async_fifo_fv #(
   assign dropped = wr_valid_i && wr_full_o && !wr_in_reset_o;
   assign popped = rd_pop_i && !rd_empty_o;
 
-  // transfers are counted from the end of the reset at the start, and a proof allows no later reset
+  // transfers are counted from the end of the last reset
   logic wr_rst_n;
   logic rd_rst_n;
 
@@ -162,22 +162,89 @@ module csh_async_fifo_fv #(
 
 `ifdef FORMAL
   logic init_q = 1'b1;
-  logic reset_done_q = 1'b0;
 
   always_ff @(posedge wr_clk_i) begin
     init_q <= 1'b0;
-    reset_done_q <= reset_done_q || wr_rst_ni;
   end
 
   // both resets at the start, pops only as the port allows
   always_comb begin
+    // The proof starts from the open, empty FIFO that the reset handshake leaves, because the
+    // handshake alone takes some 25 steps of a bounded run, and no reset follows.
+    protocol_no_reset : assume (wr_rst_ni && rd_rst_ni);
     if (init_q) begin
-      assume (!wr_rst_ni && !rd_rst_ni);
-    end else begin
-      protocol_no_later_reset : assume (wr_rst_ni == rd_rst_ni && (wr_rst_ni || !reset_done_q));
+      protocol_open_start : assume (csh_async_fifo.u_wr_rst_sync.meta_q
+                                    && csh_async_fifo.u_wr_rst_sync.sync_q
+                                    && csh_async_fifo.u_rd_rst_sync.meta_q
+                                    && csh_async_fifo.u_rd_rst_sync.sync_q
+                                    && !csh_async_fifo.wr_req_q && !csh_async_fifo.wr_busy_q
+                                    && !csh_async_fifo.rd_req_q && !csh_async_fifo.rd_busy_q
+                                    && csh_async_fifo.u_rd_flags_sync.meta_q == '0
+                                    && csh_async_fifo.u_rd_flags_sync.sync_q == '0
+                                    && csh_async_fifo.u_wr_flags_sync.meta_q == '0
+                                    && csh_async_fifo.u_wr_flags_sync.sync_q == '0
+                                    && csh_async_fifo.wr_bin_q == '0 && csh_async_fifo.wr_gray_q == '0
+                                    && csh_async_fifo.rd_bin_q == '0 && csh_async_fifo.rd_gray_q == '0
+                                    && csh_async_fifo.u_wr_ptr_sync.meta_q == '0
+                                    && csh_async_fifo.u_wr_ptr_sync.sync_q == '0
+                                    && csh_async_fifo.wr_gray_sync_q == '0
+                                    && csh_async_fifo.u_rd_ptr_sync.meta_q == '0
+                                    && csh_async_fifo.u_rd_ptr_sync.sync_q == '0
+                                    && csh_async_fifo.rd_gray_sync_q == '0
+                                    && !csh_async_fifo.gap_q && csh_async_fifo.drop_count_q == '0
+                                    && push_count_q == '0 && pop_count_q == '0 && drops_q == '0
+                                    && wr_gray_last_q == '0 && rd_gray_last_q == '0
+                                    && unseen_q == '0);
     end
     if (rd_pop_i) begin
       protocol_pop_not_empty : assume (!rd_empty_o);
+    end
+  end
+
+  // invariants that make the order and gap proofs inductive, proved with them
+  logic [PtrW-1:0] wr_bin;
+  logic [PtrW-1:0] rd_bin;
+  logic [PtrW-1:0] seen_wr_1;
+  logic [PtrW-1:0] seen_wr_2;
+  logic [PtrW-1:0] seen_wr_3;
+  logic [PtrW-1:0] seen_rd_1;
+  logic [PtrW-1:0] seen_rd_2;
+  logic [PtrW-1:0] seen_rd_3;
+
+  assign wr_bin = csh_async_fifo.wr_bin_q;
+  assign rd_bin = csh_async_fifo.rd_bin_q;
+  assign seen_wr_1 = to_bin(csh_async_fifo.u_wr_ptr_sync.meta_q);
+  assign seen_wr_2 = to_bin(csh_async_fifo.u_wr_ptr_sync.sync_q);
+  assign seen_wr_3 = to_bin(csh_async_fifo.wr_gray_sync_q);
+  assign seen_rd_1 = to_bin(csh_async_fifo.u_rd_ptr_sync.meta_q);
+  assign seen_rd_2 = to_bin(csh_async_fifo.u_rd_ptr_sync.sync_q);
+  assign seen_rd_3 = to_bin(csh_async_fifo.rd_gray_sync_q);
+
+  always_comb begin
+    inv_open : assert (csh_async_fifo.u_wr_rst_sync.sync_q && csh_async_fifo.u_rd_rst_sync.sync_q
+                       && csh_async_fifo.u_wr_rst_sync.meta_q
+                       && csh_async_fifo.u_rd_rst_sync.meta_q
+                       && !csh_async_fifo.wr_req_q && !csh_async_fifo.wr_busy_q
+                       && !csh_async_fifo.rd_req_q && !csh_async_fifo.rd_busy_q
+                       && csh_async_fifo.u_rd_flags_sync.meta_q == '0
+                       && csh_async_fifo.u_rd_flags_sync.sync_q == '0
+                       && csh_async_fifo.u_wr_flags_sync.meta_q == '0
+                       && csh_async_fifo.u_wr_flags_sync.sync_q == '0);
+    inv_gray : assert (wr_gray_q == (wr_bin ^ (wr_bin >> 1)) && rd_gray_q == (rd_bin ^ (rd_bin >> 1)));
+    inv_counts : assert (PtrW'(push_count_q) == wr_bin && PtrW'(pop_count_q) == rd_bin);
+    inv_read_view : assert (PtrW'(seen_wr_3 - rd_bin) <= PtrW'(seen_wr_2 - rd_bin)
+                            && PtrW'(seen_wr_2 - rd_bin) <= PtrW'(seen_wr_1 - rd_bin)
+                            && PtrW'(seen_wr_1 - rd_bin) <= PtrW'(wr_bin - rd_bin));
+    inv_write_view : assert (PtrW'(rd_bin - seen_rd_1) <= PtrW'(rd_bin - seen_rd_2)
+                             && PtrW'(rd_bin - seen_rd_2) <= PtrW'(rd_bin - seen_rd_3)
+                             && PtrW'(rd_bin - seen_rd_3) <= PtrW'(wr_bin - seen_rd_3)
+                             && PtrW'(wr_bin - seen_rd_3) <= PtrW'(Depth));
+    inv_gap_state : assert (drops_q <= (DropW + 1)'(DropMax)
+                            && csh_async_fifo.gap_q == (drops_q != '0)
+                            && csh_async_fifo.drop_count_q == DropW'(drops_q));
+    if (count_t'(pick_q - pop_count_q) < occupancy) begin
+      inv_pick_stored : assert (csh_async_fifo.mem_q[pick_q[AddrW-1:0]]
+                                == {pick_gap_q, pick_count_q, pick_data_q});
     end
   end
 

@@ -18,7 +18,7 @@ module csh_dump_mgr_fv
     input logic  [LaneW-1:0]    pointer_q
 );
 
-  // a waiting lane sees at most one dump of each other lane taken first
+  // an eligible waiting lane sees at most one dump of each other lane taken first
   localparam int unsigned PassMax = NumLanes - 1;
   localparam int unsigned PassW = 4;
 
@@ -26,8 +26,9 @@ module csh_dump_mgr_fv
     return (bits & (bits - 1'b1)) == '0;
   endfunction
 
-  logic  taken;
-  dump_t taken_dump;
+  logic                taken;
+  dump_t               taken_dump;
+  logic [NumLanes-1:0] eligible;
   logic  forwarded;
   logic  room;
 
@@ -63,7 +64,7 @@ module csh_dump_mgr_fv
       held_q <= (held_q && !forwarded) || taken;
       last_waiting_q <= lane_dump_valid_i & ~lane_dump_ready_o;
       for (int unsigned l = 0; l < NumLanes; l++) begin
-        if (!lane_dump_valid_i[l] || lane_dump_ready_o[l]) begin
+        if (!eligible[l] || lane_dump_ready_o[l]) begin
           passed_q[l] <= '0;
         end else if (taken && passed_q[l] != '1) begin
           passed_q[l] <= passed_q[l] + 1'b1;
@@ -77,6 +78,50 @@ module csh_dump_mgr_fv
       held_dump_q <= taken_dump;
     end
     last_dump_q <= lane_dump_i;
+  end
+
+  // Channels forwarded and taken in the last cycles. A lane is eligible unless its dump's
+  // channel is in the output register or was forwarded in one of the last four cycles, and
+  // two dumps of one channel are forwarded and taken at least six cycles apart.
+  localparam int unsigned Spacing = 6;
+  localparam int unsigned BlockCycles = 4;
+
+  logic  [Spacing-2:0] fwd_valid_q;
+  chan_t [Spacing-2:0] fwd_chan_q;
+  logic  [Spacing-2:0] take_valid_q;
+  chan_t [Spacing-2:0] take_chan_q;
+  logic                 forward_spaced;
+  logic                 take_spaced;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fwd_valid_q <= '0;
+      take_valid_q <= '0;
+    end else begin
+      fwd_valid_q <= {fwd_valid_q[Spacing-3:0], forwarded};
+      take_valid_q <= {take_valid_q[Spacing-3:0], taken};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    fwd_chan_q <= {fwd_chan_q[Spacing-3:0], dump_o.chan};
+    take_chan_q <= {take_chan_q[Spacing-3:0], taken_dump.chan};
+  end
+
+  always_comb begin
+    forward_spaced = 1'b1;
+    take_spaced = 1'b1;
+    for (int unsigned h = 0; h < Spacing - 1; h++) begin
+      forward_spaced &= !(forwarded && fwd_valid_q[h] && fwd_chan_q[h] == dump_o.chan);
+      take_spaced &= !(taken && take_valid_q[h] && take_chan_q[h] == taken_dump.chan);
+    end
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      eligible[l] = lane_dump_valid_i[l]
+          && !(dump_valid_o && dump_o.chan == lane_dump_i[l].chan);
+      for (int unsigned h = 0; h < BlockCycles; h++) begin
+        eligible[l] &= !(fwd_valid_q[h] && fwd_chan_q[h] == lane_dump_i[l].chan);
+      end
+    end
   end
 
   // a dump is taken into an output register that is not free
@@ -122,7 +167,8 @@ module csh_dump_mgr_fv
       end
       forward_one_taken : assert (at_most_one(lane_dump_ready_o));
       forward_taken_offered : assert ((lane_dump_ready_o & ~lane_dump_valid_i) == '0);
-      progress_work_conserving : assert (!(open_q && room && |lane_dump_valid_i) || taken);
+      progress_work_conserving : assert (!(open_q && room && |eligible) || taken);
+      forward_channel_spacing : assert (forward_spaced && take_spaced);
     end
     if (!rst_ni || !open_q) begin
       reset_nothing_taken : assert (lane_dump_ready_o == '0);
@@ -135,7 +181,8 @@ module csh_dump_mgr_fv
   `CSH_ASSERT(DumpForwardUnchanged, dump_valid_o |-> dump_o == held_dump_q, clk_i, rst_ni)
   `CSH_ASSERT(DumpOneTaken, at_most_one(lane_dump_ready_o), clk_i, rst_ni)
   `CSH_ASSERT(DumpTakenOffered, (lane_dump_ready_o & ~lane_dump_valid_i) == '0, clk_i, rst_ni)
-  `CSH_ASSERT(DumpWorkConserving, open_q && room && |lane_dump_valid_i |-> taken, clk_i, rst_ni)
+  `CSH_ASSERT(DumpWorkConserving, open_q && room && |eligible |-> taken, clk_i, rst_ni)
+  `CSH_ASSERT(DumpChannelSpacing, forward_spaced && take_spaced, clk_i, rst_ni)
   `CSH_ASSERT(DumpNothingTakenAfterReset, !open_q |-> lane_dump_ready_o == '0, clk_i, rst_ni)
   for (genvar l = 0; l < NumLanes; l++) begin : g_bound
     `CSH_ASSERT(DumpLaneBound, 32'(passed_q[l]) <= PassMax, clk_i, rst_ni)
