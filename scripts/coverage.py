@@ -3,8 +3,8 @@
 
 usage: coverage.py [--jobs N] [--goal PERCENT] [TEST_DIR ...]
 
-Every test is built with line and user coverage and run on its own seed from a
-random start state. A census build of all RTL with no stimulus adds every
+Every test is built with line and user coverage and run on its own seed, from a
+start state of zeros. A census build of all RTL with no stimulus adds every
 coverage point at a count of zero, so code that no test builds still counts.
 The passing runs are merged with verilator_coverage and summarized per file,
 per unit and over rtl/ (simulation models of the kit macros left out).
@@ -33,7 +33,6 @@ RTL = ROOT / "rtl"
 MODELS = RTL / "prim/models"
 OUT = Path(os.environ.get("COVERAGE_OUT", ROOT / "build/coverage")).resolve()
 EXCLUSIONS = ROOT / "dv/coverage_exclusions.txt"
-WRAPPER = ROOT / "dv/coverage/csh_coverage_top.sv"
 WALL_LIMIT_S = int(os.environ.get("TEST_WALL_LIMIT", "600"))
 VERILATOR = os.environ.get("VERILATOR", "verilator")
 VERILATOR_COVERAGE = os.environ.get("VERILATOR_COVERAGE", "verilator_coverage")
@@ -177,14 +176,15 @@ def run_steps(test_dir, jobs):
         if done.returncode != 0:
             return fail(f"generator {gen.name} exited {done.returncode}")
 
-    sources = verilator_args(files) + [f"-DCSH_COVERAGE_TB=tb_{name}", str(WRAPPER)]
-    binary, error = build("csh_coverage_top", sources, folder, jobs, TEST_OPT)
+    binary, error = build(f"tb_{name}", verilator_args(files), folder, jobs, TEST_OPT)
     if binary is None:
         return fail(error)
 
     dat = folder / "coverage.dat"
-    # every 4-state variable starts random, the testbench's as well as the design's
-    cmd = [str(binary), f"+verilator+seed+{seed}", "+verilator+rand+reset+2",
+    # Every variable starts at zero. Verilator can only randomize the whole model, testbench
+    # included, and a flop whose asynchronous reset is already low at time zero sees no edge
+    # there, so it keeps its random value until its first clock edge, where assertions sample it.
+    cmd = [str(binary), f"+verilator+seed+{seed}", "+verilator+rand+reset+0",
            "+verilator+error+limit+100", f"+verilator+coverage+file+{dat}"]
     (folder / "command").write_text(" ".join(cmd) + "\n")
     log = folder / "sim.log"
