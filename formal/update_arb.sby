@@ -8,6 +8,7 @@ small_reset small reset
 
 [options]
 mode prove
+depth 20
 
 [engines]
 smtbmc yices

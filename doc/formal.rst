@@ -1,0 +1,375 @@
+Formal proofs
+=============
+
+The formal proofs cover the properties that simulation misses most easily:
+commit atomicity and one pass per slot in the correlator lane, and ordering,
+nothing lost or duplicated and progress within a bound in the update arbiter,
+the sample FIFO and the dump manager. They run in SymbiYosys on Yosys, which
+reads the RTL through its SystemVerilog front end, and ``make formal`` runs
+them all.
+
+Checkers
+--------
+
+Each unit with a proof has a checker module in ``formal/``, bound onto the
+unit. The checker keeps the ghost state a property needs, such as the slots
+read in the last cycles, the last commit of a slot or the entries pushed, and
+states every property twice:
+
+* as immediate assertions, assumptions and covers under ``FORMAL``, the only
+  forms that the prover reads, and
+* as concurrent assertions with the ``CSH_ASSERT`` macros, which the proofs
+  leave out (``CSH_NO_SVA``) and simulation checks.
+
+=================  ================================  ====================================
+Checker            Bound onto                        Proof file
+=================  ================================  ====================================
+csh_corr_lane_fv   ``csh_corr_lane``                 ``formal/corr_lane.sby``
+csh_update_arb_fv  ``csh_update_arb``                ``formal/update_arb.sby``
+csh_async_fifo_fv  ``csh_async_fifo``                ``formal/async_fifo.sby``
+csh_dump_mgr_fv    ``csh_dump_mgr``                  ``formal/dump_mgr.sby``
+=================  ================================  ====================================
+
+Every property group of a unit is one task of its proof file, so a failing
+group leaves the others decided. Inputs are free, and assumptions only state
+the input protocol that the interface specification gives. A checker that
+needs one slot or one FIFO entry picks it with a free constant (a register
+that holds its unknown initial value), so a proof holds for every choice.
+Properties named ``inv_`` are invariants that make a proof inductive at a
+small depth. They are proved in every task that uses them, never assumed.
+
+A task in ``prove`` mode is a full proof. With ``smtbmc`` it is k-induction and
+passes only when both the base case and the induction step of the stated depth
+pass. With ``abc pdr`` the depth does not apply. A task in ``bmc`` mode is
+bounded and holds for the stated number of steps from its start state. A
+``cover`` task shows that the assumptions still allow the cases the proofs are
+about. Any result other than a pass, an undecided induction or a timeout
+included, fails ``make formal``.
+
+Sizes
+-----
+
+=================  ===================================================================
+Unit               Size proved
+=================  ===================================================================
+Correlator lane    One lane of 14 slots (the package fixes the slot count), two bands
+Update arbiter     6 lanes (large build) and 2 lanes (small build)
+Sample FIFO        Width 1, Depth 4, DropW 2, with two free-running clocks
+Dump manager       3 lanes
+=================  ===================================================================
+
+Correlator lane
+---------------
+
+A pass of slot ``k`` is read at the head in the cycle where ``round_i.slot``
+equals ``k`` and written back 11 cycles later (the correlator lane chapter,
+"Pass pipeline"). The checker records the slot and the arm bit seen at every
+head read and every code generator request. The tracked slot is free.
+
+The outputs of the NCO, the update unit, the correlator, the measurement
+buffer, the dump buffer and the code generator are cut, so they take any value
+in every cycle. The properties must therefore hold for every code phase, every
+epoch pattern and every update outcome, which covers the real ones. The code
+generator is checked at its ports.
+
+==============================  ============================================================
+Property                        Statement
+==============================  ============================================================
+slot_pipe_reads                 Stage ``n`` of the pass pipeline holds the slot read ``n``
+                                cycles earlier, and is valid exactly when that read was
+slot_single                     No two stages and no stage and the head hold the same slot
+slot_writeback                  The write-back slot is the slot read 11 cycles earlier
+slot_request                    The code generator request of stage 6 is the slot read 6
+                                cycles earlier
+atomic_write_lane_idle          A bank of a slot is written only while no pass of the slot
+                                is between its head read and its write-back
+atomic_write_codegen_idle       The code generator's bank of a slot is written only outside
+                                that window and outside the generator's own latency after
+                                a request of the slot
+atomic_write_codegen_copy       The code generator's bank is written in the same cycle as
+                                the lane's, for the same slot and bank, with the code part
+                                of the same commit
+atomic_flip_clean               The active bank select of the tracked slot never changes
+                                at the edge where one of its banks is written
+atomic_flip_armed               A flip happens only at the write-back of a pass of the
+                                slot whose head read saw the arm bit set
+atomic_flip_codegen_bank        The code generator request carries the bank that the pass
+                                leaves active
+atomic_bank_standby_last        While the slot is armed, its standby bank holds the last
+                                commit taken for it, field by field from the shadow row
+atomic_bank_active_last         After a flip and until the next commit, the active bank
+                                holds the last commit taken
+reset_no_commit                 No commit is taken while ``rst_ni`` is low
+==============================  ============================================================
+
+The last two bank properties together give the rule of the design review
+(row 1): after two commits to a slot before its epoch, the bank that becomes
+active holds the second, and the first never applies.
+
+Assumptions: reset in the first cycle; ``round_i.slot`` is 0 in reset and in
+the first cycle after it and then counts 0 to 13 without a stall, with
+``round_i.start`` in slot 0; a commit names a slot below 14 and holds its
+request until it is taken.
+
+Update arbiter
+--------------
+
+===========================  ===============================================================
+Property                     Statement
+===========================  ===============================================================
+delivery_once                ``lane_valid_o`` is one-hot on lane ``chan / 14`` exactly in the
+                             cycle after a record was taken, and zero otherwise
+delivery_unchanged           The delivered record equals the record taken
+delivery_one_taken           At most one source is taken in a cycle
+delivery_taken_offered       Only a source that offers a record is taken
+progress_work_conserving     A record is taken in every cycle in which one is offered
+progress_served_in_bound     A source waits at most 3 cycles
+reset_nothing_taken          No source is taken while ``rst_ni`` is low
+===========================  ===============================================================
+
+Assumptions: reset in the first cycle; a source holds its record until it is
+taken; every channel is below ``NumLanes * 14``.
+
+Sample FIFO
+-----------
+
+The checker counts pushes and pops and, for the tracked push number, keeps
+the sample and the gap flag and drop count that the write side must store with
+it. In simulation it keeps every entry of the last 32 pushes instead. Both
+clocks run free and independently (``multiclock on``), and in each step of a
+run either clock, both or neither may change.
+
+===========================  ===============================================================
+Property                     Statement
+===========================  ===============================================================
+order_no_overflow            Entries held never exceed ``Depth`` and never fall below zero
+order_data                   The entry popped as number ``n`` is the sample pushed as
+                             number ``n``
+gray_write_step              The write pointer changes by at most one Gray bit per write
+                             clock edge
+gray_read_step               The same for the read pointer and the read clock
+gap_flag, gap_count          An entry pushed after dropped writes reads back with the gap
+                             flag and the saturated count of those drops, and any other
+                             entry with neither
+gap_drop_port                ``wr_drop_o`` is high exactly for a write that is not stored
+progress_visible             A stored entry is shown to the reader within 3 read clock
+                             edges (the primitives chapter, "Asynchronous FIFO")
+===========================  ===============================================================
+
+Assumptions: both resets stay released, and a run starts from the open, empty
+FIFO that the reset handshake leaves, because the handshake alone takes some 25
+steps; a pop is asked for only while ``rd_empty_o`` is low.
+
+Dump manager
+------------
+
+===========================  ===============================================================
+Property                     Statement
+===========================  ===============================================================
+forward_once                 The output register holds a dump exactly when one was taken
+                             and not yet forwarded, and a dump is never taken into a full
+                             register
+forward_unchanged            The dump forwarded equals the dump taken from the lane
+forward_one_taken            At most one lane is taken in a cycle
+forward_taken_offered        Only a lane that offers a dump is taken
+forward_channel_spacing      Two dumps of one channel are forwarded, and taken, at least
+                             six cycles apart
+progress_work_conserving     From the second cycle after reset, a dump is taken in every
+                             cycle in which an eligible lane offers one and the output
+                             register is free
+progress_lane_bound          While an eligible lane waits, at most 2 dumps of other lanes
+                             are taken
+reset_nothing_taken          No dump is taken in reset or in the first cycle after it
+===========================  ===============================================================
+
+A lane is eligible unless the channel of its dump is in the output register
+or was forwarded in one of the last four cycles (the dump manager chapter,
+"Collection"). The checker decides eligibility from its own record of the
+channels forwarded. The register files that hold the prompt records are black
+boxes, because no property reads the prompt or integration-control paths.
+
+Assumptions: reset in the first cycle; a lane holds its dump until it is taken.
+
+Results
+-------
+
+Measured by ``make formal`` with 8 jobs on an 8-core machine shared with other
+work. The time is the wall time of each task, and the whole run took 2 minutes
+6 seconds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 14 10 12 10
+
+   * - Task
+     - Mode
+     - Depth
+     - Result
+     - Time (s)
+   * - corr_lane/slot
+     - prove
+     - 4
+     - pass
+     - 12
+   * - corr_lane/atomic_write
+     - prove
+     - 4
+     - pass
+     - 16
+   * - corr_lane/atomic_flip
+     - prove
+     - 16
+     - pass
+     - 42
+   * - corr_lane/atomic_bank
+     - prove
+     - 4
+     - pass
+     - 77
+   * - corr_lane/reset
+     - prove
+     - 4
+     - fail
+     - 9
+   * - corr_lane/reach
+     - cover
+     - 24
+     - pass
+     - 56
+   * - update_arb/large_delivery
+     - prove
+     - 20
+     - pass
+     - 58
+   * - update_arb/large_progress
+     - prove
+     - 20
+     - pass
+     - 2
+   * - update_arb/large_reset
+     - prove
+     - 20
+     - fail
+     - 1
+   * - update_arb/small_delivery
+     - prove
+     - 20
+     - pass
+     - 62
+   * - update_arb/small_progress
+     - prove
+     - 20
+     - pass
+     - 2
+   * - update_arb/small_reset
+     - prove
+     - 20
+     - fail
+     - 0
+   * - async_fifo/order
+     - prove
+     - 8
+     - pass
+     - 1
+   * - async_fifo/gap
+     - prove
+     - 8
+     - pass
+     - 1
+   * - async_fifo/gray
+     - prove (pdr)
+     - 
+     - pass
+     - 88
+   * - async_fifo/progress
+     - prove (pdr)
+     - 
+     - pass
+     - 105
+   * - async_fifo/reach
+     - cover
+     - 40
+     - pass
+     - 6
+   * - dump_mgr/forward
+     - prove
+     - 12
+     - pass
+     - 111
+   * - dump_mgr/progress
+     - prove
+     - 12
+     - pass
+     - 5
+   * - dump_mgr/reset
+     - prove
+     - 12
+     - pass
+     - 4
+
+The two failures are of the same kind. The update arbiter decodes
+``src_ready_o`` from ``src_valid_i`` while ``rst_ni`` is low, and the lane
+raises ``commit_ready_o`` in reset whenever a commit is offered for a slot the
+reset head count leaves free. A record or commit offered in reset is then taken
+and lost, against the rule that no port accepts a transfer while the logic
+behind it is in reset. Every source of these ports shares the core reset and
+offers nothing in reset, so the block as assembled does not show the fault.
+
+The cover tasks show that the assumptions leave the cases of interest
+reachable. From its start state the FIFO is full at step 7, reads back a gap
+entry with a count of 2 at step 20 and wraps its pointers at step 22
+(``async_fifo/reach``). The lane reaches a flip of the tracked slot, and a flip
+that applies a commit which replaced an armed one (``corr_lane/reach``).
+
+Faults planted in copies
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each checker was run against a copy of the RTL with one deliberate test bug.
+These faults were never in the design.
+
+==================  ================================================  ===========================  ==============================
+Unit                Deliberate test bug                               Simulation (formal_sva)      Proof
+==================  ================================================  ===========================  ==============================
+Correlator lane     Commit window opens at distance 11 instead of 12  LaneWriteIdle and four more  atomic_write undecided
+Update arbiter      Lane decode takes channel 14 into lane 0          ArbDeliveredOnce             small_delivery fails at step 2
+Dump manager        Round-robin pointer never moves                   DumpLaneBound                progress fails at step 3
+Sample FIFO         Gap flag stored as 0                              FifoGapFlag                  gap undecided
+==================  ================================================  ===========================  ==============================
+
+The lane fault first bites 11 cycles after reset, beyond the base case of
+depth 4, and the FIFO fault needs some 20 steps to read back a gap entry,
+beyond the base case of depth 8. Both inductions are therefore left undecided
+(the FIFO one on ``inv_pick_stored``), which fails ``make formal`` as a
+counterexample would. A bounded run of the task deeper than the fault gives
+its trace.
+
+Simulation
+----------
+
+The test ``formal_sva`` (``make test-formal_sva``) binds the four checkers
+onto the units and drives random legal traffic for 40,000 core cycles: four
+update sources that hold each record until it is taken, a FIFO whose read
+clock runs slower and then faster than its write clock, three lanes of dumps
+under random backpressure, and a lane with commits to random slots (some
+replacing an armed commit, some disable-now), short codes and a fast code NCO,
+random samples and host updates, and two core resets in mid-traffic. In
+simulation the lane checker tracks all 14 slots. The testbench fails unless
+each unit saw enough traffic for its checker, for example at least 50 bank
+flips and 10 replacing commits.
+
+What is left out
+----------------
+
+* The lane proofs do not cover the datapath that is cut (NCO phase and epoch
+  timing, updates, correlation, dumps and measurement entries), which the lane
+  unit test checks against its model. The code generator is proved only at
+  its ports, and its own response timing only by its assertions.
+* The FIFO proofs assume no reset after the start, so the reset handshake and
+  a reset of one side in mid-traffic are left to the FIFO unit test, and the
+  simulation test runs the FIFO without them too.
+* The update arbiter proofs assume channels in range. A record for a channel
+  of no lane is dropped without notice.
+* The dump manager proofs cover collection and forwarding only, not the
+  prompt FIFO or the integration-control posts.
+* The reset properties cannot be shown in simulation, because legal traffic
+  offers nothing in reset.

@@ -32,11 +32,11 @@ Proof `corr_lane/reset`, property `reset_no_commit` (simulation form
 
 `commit_ready_o` is `commit_valid_i` gated only by the commit window, which
 is decoded from the head slot counter, and that counter sits at its reset
-value 0 while `rst_ni` is low.
+value 0 while `rst_ni` is low, so slots 1 and 2 are open for a commit.
 
-| cycle | rst_ni | commit_valid_i | commit_i.slot | commit_ready_o |
-|-------|--------|----------------|---------------|----------------|
-| 0     | 0      | 1              | 1             | 1              |
+| cycle | rst_ni | round_i.slot | commit_valid_i | commit_i.slot | commit_i.cmd | commit_ready_o |
+|-------|--------|--------------|----------------|---------------|--------------|----------------|
+| 0     | 0      | 0            | 1              | 2             | commit       | 1              |
 
 Expected: `commit_ready_o` = 0 in cycle 0. Got: 1. The channel manager would
 answer the `COMMIT` write although the bank write and the arm bit are held in
