@@ -36,10 +36,10 @@ irq_lock_change_o      out    logic           One-cycle pulse when a channel's l
 
 ``dump_ready_o`` is tied to 1, in reset as well, and the unit never stalls.
 The loop engine, which decides the flow, takes no dump in reset. Two dumps of one
-channel must be at least six cycles apart, because the channel's window entry
-is read in the cycle of a dump and written back five cycles later. The dump
-manager forwards the dumps of one channel at least six cycles apart (see its
-chapter), and an assertion checks it here.
+channel must be at least three cycles apart, because each of the channel's two
+window words is written back two cycles after it is read (see Pipeline). The
+dump manager forwards the dumps of one channel at least six cycles apart (see
+its chapter), and an assertion checks the three cycles here.
 
 Dump classes
 ------------
@@ -241,20 +241,46 @@ as windows of one dump on codes shorter than about 24 samples.
 Pipeline
 --------
 
-A dump enters a register stage and reads its channel's RAM entry and known
-bit. The following stages scale the prompt, form the six products in two
-stages (four partial products of the second operand's nibbles, then their
-sum), form the dot and cross products, add the sums and write the entry back
-five cycles after the read. Completed windows go on
-through the leading-one detectors, the table lookups, the sum for ``D``, the
-constant multiply and the flag logic, and reach the queue thirteen cycles
-after the dump. The detector thresholds multiply the wideband power and
-``FD`` in two halves of four bits, which the next stage compares in one
-three-operand sum, and the scale by ``G`` is split into 12,288 and 42 and
-added a stage later. The counters, flags and C/N0 of every channel sit in a flop register
-file that the last stage reads and writes. A register write takes effect for
-dumps that reach the stage that uses it after the write, so a testbench that
-compares with a model changes registers only while no dump is in flight.
+The state of a channel's window is kept in two words. The control word holds
+the used dump count, the window's length and shift, and the previous prompt,
+in a flop array. The sums word holds ``SI``, ``SQ``, ``NS``, ``FC`` and ``FD``
+in a RAM. The control word is read in the cycle of the dump and written back
+two cycles later, before any product is formed. The products are formed
+outside that loop, and the sums word is read in cycle 7 and written back in
+cycle 9. The counters, flags and C/N0 of every channel sit in a flop register
+file that is read in cycle 18 and written in cycle 20.
+
+==========  ====================================================================================
+Cycle       Work
+==========  ====================================================================================
+0           Dump presented, control word and known bit read
+1           Restart and skip, prompt scaled and saturated, product operands
+2           Count and window completion, control word written back, byte partial products
+3 to 4      The six 32-bit products, each from its four byte partial products
+5 to 6      ``dot``, ``cross`` and the sign of ``dot``
+7           Sums word read
+8 to 9      The five sums in two parts, sums word written back (cleared at completion)
+10 to 11    ``SI - SQ`` and ``SI + SQ`` in two parts, zero tests
+12          Leading ones, threshold products of 4-bit by 12-bit parts
+13 to 15    Mantissa indices, table lookups and ``D``, detector margins in three 16-bit segments
+16 to 18    ``D * G + 2^19`` in three 14-bit segments
+19          Clamp, code detector, counters and flags
+20          Counters and flags written, record queued
+==========  ====================================================================================
+
+A restart or a completed window therefore reaches the queue twenty cycles
+after its dump. Every wide sum is split into parts whose carry is registered
+between stages, so that no stage holds a long carry chain.
+The detector margins ``256 * (SI - SQ) - CARR_THRESH * (SI + SQ)`` and
+``FREQ_THRESH * FD - 256 * |FC|`` are summed in 48 bits from rows of partial
+products, and a detector passes when its margin is not negative. ``D * G`` is
+summed from ``D + 2^24``, which is never negative, with the offset taken back
+in a constant row. All of these sums are exact, so the results are those of
+the formulas above.
+
+A register write takes effect for dumps that reach the stage that uses it
+after the write, so a testbench that compares with a model changes registers
+only while no dump is in flight.
 
 Accuracy
 --------
@@ -325,10 +351,5 @@ Known issues
 
 * C/N0 spread of 2.18 dB at 30 dB-Hz with 32-dump windows, over the
   testbench's limit of 1.5 dB. Longer windows reduce it.
-* The unit does not yet meet the core clock in synthesis at the slow corner.
-  Splitting the products, the threshold products and the scale by ``G`` over
-  more stages moved the failing paths between stages without removing them,
-  because synthesis relaxes every stage until its own layout estimate is just
-  met.
 * The estimate needs the carrier phase to be tracked. A channel held by its
   frequency loop alone reads a low C/N0 and loses its code lock flag.
