@@ -38,12 +38,10 @@ that holds its unknown initial value), so a proof holds for every choice.
 Properties named ``inv_`` are invariants that make a proof inductive at a
 small depth. They are proved in every task that uses them, never assumed.
 
-A task in ``prove`` mode is a full proof. With ``smtbmc`` it is k-induction and
-passes only when both the base case and the induction step of the stated depth
-pass. With ``abc pdr`` the depth does not apply. A task in ``bmc`` mode is
-bounded and holds for the stated number of steps from its start state. A
-``cover`` task shows that the assumptions still allow the cases the proofs are
-about. Any result other than a pass, an undecided induction or a timeout
+Every proof task is in ``prove`` mode and is a full proof: k-induction with
+``smtbmc``, which passes only when both the base case and the induction step of
+the stated depth pass. No property is bounded. A ``cover`` task shows that the
+assumptions still allow the cases the proofs are about, within its depth. Any result other than a pass, an undecided induction or a timeout
 included, fails ``make formal``.
 
 Sizes
@@ -277,13 +275,13 @@ work. The time is the wall time of each task, and the whole run took 2 minutes
      - pass
      - 1
    * - async_fifo/gray
-     - prove (pdr)
-     - 
+     - prove
+     - 8
      - pass
      - 88
    * - async_fifo/progress
-     - prove (pdr)
-     - 
+     - prove
+     - 8
      - pass
      - 105
    * - async_fifo/reach

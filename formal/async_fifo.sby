@@ -14,13 +14,15 @@ reach: mode cover
 multiclock on
 order: depth 8
 gap: depth 8
+gray: depth 8
+progress: depth 8
 reach: depth 40
 
 [engines]
 order: smtbmc yices
 gap: smtbmc yices
-gray: abc pdr
-progress: abc pdr
+gray: smtbmc yices
+progress: smtbmc yices
 reach: smtbmc yices
 
 [script]
@@ -28,8 +30,8 @@ read_slang -D FORMAL -D CSH_NO_SVA -I . csh_rst_sync.sv csh_sync2.sv csh_async_f
 prep -top csh_async_fifo
 order: chformal -assert -remove c:* c:*.order_* %d c:*.inv_* %d
 gap: chformal -assert -remove c:* c:*.gap_* %d c:*.order_no_overflow %d c:*.inv_* %d
-gray: chformal -assert -remove c:* c:*.gray_* %d c:*.order_no_overflow %d
-progress: chformal -assert -remove c:* c:*.progress_* %d c:*.order_no_overflow %d
+gray: chformal -assert -remove c:* c:*.gray_* %d c:*.order_no_overflow %d c:*.inv_* %d
+progress: chformal -assert -remove c:* c:*.progress_* %d c:*.order_no_overflow %d c:*.inv_* %d
 reach: chformal -assert -remove
 
 [files]

@@ -52,8 +52,8 @@ module csh_async_fifo_fv #(
   count_t occupancy;
 
   assign accepted = wr_valid_i && !wr_full_o;
-  assign dropped = wr_valid_i && wr_full_o && !wr_in_reset_o;
-  assign popped = rd_pop_i && !rd_empty_o;
+  assign dropped  = wr_valid_i && wr_full_o && !wr_in_reset_o;
+  assign popped   = rd_pop_i && !rd_empty_o;
 
   // transfers are counted from the end of the last reset
   logic wr_rst_n;
@@ -70,10 +70,10 @@ module csh_async_fifo_fv #(
   assign rd_gray_q = csh_async_fifo.rd_gray_q;
 
   // write side: pushes, drops since the last push, the tracked entry
-  count_t           push_count_q;
-  count_t           pop_count_q;
+  count_t             push_count_q;
+  count_t             pop_count_q;
   logic   [  DropW:0] drops_q;
-  logic   [PtrW-1:0] wr_gray_last_q;
+  logic   [ PtrW-1:0] wr_gray_last_q;
 
   // A proof tracks the entry whose push number equals a free constant, and a
   // simulation keeps every entry of the last 2^CountW pushes.
@@ -109,15 +109,15 @@ module csh_async_fifo_fv #(
 
   always_ff @(posedge wr_clk_i) begin
     if (accepted && push_count_q == pick_q) begin
-      pick_data_q <= wr_data_i;
-      pick_gap_q <= drops_q != '0;
+      pick_data_q  <= wr_data_i;
+      pick_gap_q   <= drops_q != '0;
       pick_count_q <= DropW'(drops_q);
     end
   end
 
-  assign pick_at_head = popped && pop_count_q == pick_q;
-  assign expected_data = pick_data_q;
-  assign expected_gap = pick_gap_q;
+  assign pick_at_head   = popped && pop_count_q == pick_q;
+  assign expected_data  = pick_data_q;
+  assign expected_gap   = pick_gap_q;
   assign expected_count = pick_count_q;
 `else
   logic [DropW+Width:0] pushed_q[2**CountW];
@@ -137,8 +137,8 @@ module csh_async_fifo_fv #(
 `endif
 
   // read side: pops and how long a written entry stays unseen
-  logic   [PtrW-1:0] rd_gray_last_q;
-  logic   [     2:0] unseen_q;
+  logic [PtrW-1:0] rd_gray_last_q;
+  logic [     2:0] unseen_q;
 
   always_ff @(posedge rd_clk_i or negedge rd_rst_n) begin
     if (!rd_rst_n) begin
@@ -173,7 +173,8 @@ module csh_async_fifo_fv #(
     // handshake alone takes some 25 steps of a bounded run, and no reset follows.
     protocol_no_reset : assume (wr_rst_ni && rd_rst_ni);
     if (init_q) begin
-      protocol_open_start : assume (csh_async_fifo.u_wr_rst_sync.meta_q
+      protocol_open_start :
+      assume (csh_async_fifo.u_wr_rst_sync.meta_q
                                     && csh_async_fifo.u_wr_rst_sync.sync_q
                                     && csh_async_fifo.u_rd_rst_sync.meta_q
                                     && csh_async_fifo.u_rd_rst_sync.sync_q
@@ -221,7 +222,8 @@ module csh_async_fifo_fv #(
   assign seen_rd_3 = to_bin(csh_async_fifo.rd_gray_sync_q);
 
   always_comb begin
-    inv_open : assert (csh_async_fifo.u_wr_rst_sync.sync_q && csh_async_fifo.u_rd_rst_sync.sync_q
+    inv_open :
+    assert (csh_async_fifo.u_wr_rst_sync.sync_q && csh_async_fifo.u_rd_rst_sync.sync_q
                        && csh_async_fifo.u_wr_rst_sync.meta_q
                        && csh_async_fifo.u_rd_rst_sync.meta_q
                        && !csh_async_fifo.wr_req_q && !csh_async_fifo.wr_busy_q
@@ -230,21 +232,32 @@ module csh_async_fifo_fv #(
                        && csh_async_fifo.u_rd_flags_sync.sync_q == '0
                        && csh_async_fifo.u_wr_flags_sync.meta_q == '0
                        && csh_async_fifo.u_wr_flags_sync.sync_q == '0);
-    inv_gray : assert (wr_gray_q == (wr_bin ^ (wr_bin >> 1)) && rd_gray_q == (rd_bin ^ (rd_bin >> 1)));
+    inv_gray :
+    assert (wr_gray_q == (wr_bin ^ (wr_bin >> 1)) && rd_gray_q == (rd_bin ^ (rd_bin >> 1)));
     inv_counts : assert (PtrW'(push_count_q) == wr_bin && PtrW'(pop_count_q) == rd_bin);
-    inv_read_view : assert (PtrW'(seen_wr_3 - rd_bin) <= PtrW'(seen_wr_2 - rd_bin)
+    inv_read_view :
+    assert (PtrW'(seen_wr_3 - rd_bin) <= PtrW'(seen_wr_2 - rd_bin)
                             && PtrW'(seen_wr_2 - rd_bin) <= PtrW'(seen_wr_1 - rd_bin)
                             && PtrW'(seen_wr_1 - rd_bin) <= PtrW'(wr_bin - rd_bin));
-    inv_write_view : assert (PtrW'(rd_bin - seen_rd_1) <= PtrW'(rd_bin - seen_rd_2)
+    inv_write_view :
+    assert (PtrW'(rd_bin - seen_rd_1) <= PtrW'(rd_bin - seen_rd_2)
                              && PtrW'(rd_bin - seen_rd_2) <= PtrW'(rd_bin - seen_rd_3)
                              && PtrW'(rd_bin - seen_rd_3) <= PtrW'(wr_bin - seen_rd_3)
                              && PtrW'(wr_bin - seen_rd_3) <= PtrW'(Depth));
-    inv_gap_state : assert (drops_q <= (DropW + 1)'(DropMax)
+    inv_gap_state :
+    assert (drops_q <= (DropW + 1)'(DropMax)
                             && csh_async_fifo.gap_q == (drops_q != '0)
                             && csh_async_fifo.drop_count_q == DropW'(drops_q));
+    inv_gray_last : assert ((wr_gray_last_q == wr_gray_q
+                             || wr_gray_last_q == ((wr_bin - 1'b1) ^ ((wr_bin - 1'b1) >> 1)))
+                            && (rd_gray_last_q == rd_gray_q
+                                || rd_gray_last_q == ((rd_bin - 1'b1) ^ ((rd_bin - 1'b1) >> 1))));
+    inv_unseen : assert ((unseen_q < 3'd1 || seen_wr_1 != rd_bin)
+                         && (unseen_q < 3'd2 || seen_wr_2 != rd_bin)
+                         && (unseen_q < 3'd3 || seen_wr_3 != rd_bin));
     if (count_t'(pick_q - pop_count_q) < occupancy) begin
-      inv_pick_stored : assert (csh_async_fifo.mem_q[pick_q[AddrW-1:0]]
-                                == {pick_gap_q, pick_count_q, pick_data_q});
+      inv_pick_stored :
+      assert (csh_async_fifo.mem_q[pick_q[AddrW-1:0]] == {pick_gap_q, pick_count_q, pick_data_q});
     end
   end
 
@@ -277,11 +290,14 @@ module csh_async_fifo_fv #(
   `CSH_ASSERT(FifoOrderData, pick_at_head |-> rd_data_o == expected_data, rd_clk_i, rd_rst_n)
   `CSH_ASSERT(FifoGrayWriteStep, one_bit_step(wr_gray_q, $past(wr_gray_q)), wr_clk_i, wr_rst_n)
   `CSH_ASSERT(FifoGrayReadStep, one_bit_step(rd_gray_q, $past(rd_gray_q)), rd_clk_i, rd_rst_n)
-  `CSH_ASSERT(FifoGapFlag, pick_at_head |-> rd_gap_o == expected_gap && rd_drop_count_o == expected_count,
+  `CSH_ASSERT(FifoGapFlag,
+              pick_at_head |-> rd_gap_o == expected_gap && rd_drop_count_o == expected_count,
               rd_clk_i, rd_rst_n)
   `CSH_ASSERT(FifoDropPort, wr_drop_o == dropped, wr_clk_i, wr_rst_n)
-  `CSH_ASSERT(FifoVisible, occupancy != '0 && rd_empty_o && !rd_in_reset_o |-> ##[1:VisibleMax + 1]
-              !rd_empty_o || occupancy == '0, rd_clk_i, rd_rst_n)
+  `CSH_ASSERT(
+      FifoVisible,
+      occupancy != '0 && rd_empty_o && !rd_in_reset_o |-> ##[1:VisibleMax+1] !rd_empty_o || occupancy == '0,
+      rd_clk_i, rd_rst_n)
 
 endmodule
 
@@ -289,6 +305,4 @@ bind csh_async_fifo csh_async_fifo_fv #(
     .Width(Width),
     .Depth(Depth),
     .DropW(DropW)
-) u_fv (
-    .*
-);
+) u_fv (.*);

@@ -54,18 +54,18 @@ module csh_corr_lane_fv
   endfunction
 
   // design signals
-  logic        [     LANE_WB:1] pipe_valid;
-  slot_t       [     LANE_WB:1] pipe_slot;
-  logic        [           1:0] bank_we;
-  slot_t       [           1:0] bank_waddr;
-  logic                         gen_wr_valid;
-  codegen_wr_t                  gen_wr;
-  logic                         gen_req_valid;
-  slot_t                        gen_req_slot;
-  logic                         gen_req_bank;
-  logic                         wb_valid;
-  slot_t                        wb_slot;
-  logic        [     SLOTS-1:0] bank_sel;
+  logic        [LANE_WB:1] pipe_valid;
+  slot_t       [LANE_WB:1] pipe_slot;
+  logic        [      1:0] bank_we;
+  slot_t       [      1:0] bank_waddr;
+  logic                    gen_wr_valid;
+  codegen_wr_t             gen_wr;
+  logic                    gen_req_valid;
+  slot_t                   gen_req_slot;
+  logic                    gen_req_bank;
+  logic                    wb_valid;
+  slot_t                   wb_slot;
+  logic        [SLOTS-1:0] bank_sel;
 
   for (genvar k = 1; k <= LANE_WB; k++) begin : g_pipe
     assign pipe_valid[k] = csh_corr_lane.pipe_q[k].valid;
@@ -90,13 +90,13 @@ module csh_corr_lane_fv
   assign wb_slot = csh_corr_lane.u_ctrl.wb_slot_i;
 
   // head reads of the last HistDepth cycles, and code generator requests
-  logic  [  HistDepth:1] read_valid_q;
-  slot_t [  HistDepth:1] read_slot_q;
-  logic  [  HistDepth:1] read_arm_q;
-  logic  [CODEGEN_LAT:1] req_valid_q;
-  slot_t [CODEGEN_LAT:1] req_slot_q;
+  logic  [          HistDepth:1] read_valid_q;
+  slot_t [          HistDepth:1] read_slot_q;
+  logic  [          HistDepth:1] read_arm_q;
+  logic  [        CODEGEN_LAT:1] req_valid_q;
+  slot_t [        CODEGEN_LAT:1] req_slot_q;
   logic  [HistDepth-REQ_STAGE:1] req_bank_q;
-  logic                  head_arm;
+  logic                          head_arm;
 
   assign head_arm = slot_status_o[round_i.slot].commit_pending;
 
@@ -173,14 +173,16 @@ module csh_corr_lane_fv
   always_comb begin
     lane_write_idle = 1'b1;
     for (int b = 0; b < 2; b++) begin
-      lane_write_idle &= !(bank_we[b]
-                           && in_lane(bank_waddr[b], round_i.slot, read_valid_q, read_slot_q));
+      lane_write_idle &=
+          !(bank_we[b] && in_lane(bank_waddr[b], round_i.slot, read_valid_q, read_slot_q));
     end
   end
 
-  assign codegen_write_idle = !(gen_wr_valid
-      && (in_lane(gen_wr.slot, round_i.slot, read_valid_q, read_slot_q)
-          || in_codegen(gen_wr.slot, gen_req_valid, gen_req_slot, req_valid_q, req_slot_q)));
+  assign codegen_write_idle = !(gen_wr_valid && (in_lane(
+      gen_wr.slot, round_i.slot, read_valid_q, read_slot_q
+  ) || in_codegen(
+      gen_wr.slot, gen_req_valid, gen_req_slot, req_valid_q, req_slot_q
+  )));
 
   assign codegen_copy = gen_wr_valid == (|bank_we) && (bank_we & (bank_we >> 1)) == '0
       && (!gen_wr_valid || (gen_wr.slot == commit_i.slot && commit_write
@@ -210,8 +212,8 @@ module csh_corr_lane_fv
   // the code generator is asked for the bank that the pass leaves active
   assign request_bank = !read_valid_q[HistDepth]
       || bank_sel[read_slot_q[HistDepth]] == req_bank_q[HistDepth-REQ_STAGE];
-  logic       [Tracked-1:0] standby_holds_last;
-  logic       [Tracked-1:0] active_holds_last;
+  logic [Tracked-1:0] standby_holds_last;
+  logic [Tracked-1:0] active_holds_last;
 
   for (genvar g = 0; g < Tracked; g++) begin : g_track
 `ifdef FORMAL
@@ -244,7 +246,7 @@ module csh_corr_lane_fv
         sel_q[g] <= 1'b0;
         wrote_q[g] <= 1'b0;
       end else begin
-        sel_q[g] <= sel;
+        sel_q[g]   <= sel;
         wrote_q[g] <= written;
         if (committed) begin
           last_valid_q[g] <= 1'b1;
@@ -404,7 +406,8 @@ module csh_corr_lane_fv
   // simulation forms
   `CSH_ASSERT(LanePipeReads, pipe_matches_reads, clk_i, rst_ni)
   `CSH_ASSERT(LaneSlotSingle, pipe_single, clk_i, rst_ni)
-  `CSH_ASSERT(LaneWriteBackSlot, wb_valid |-> wb_slot == $past(round_i.slot, LANE_WB), clk_i, rst_ni)
+  `CSH_ASSERT(LaneWriteBackSlot, wb_valid |-> wb_slot == $past(round_i.slot, LANE_WB), clk_i,
+              rst_ni)
   `CSH_ASSERT(LaneWriteBackRead, writeback_matches_read, clk_i, rst_ni)
   `CSH_ASSERT(LaneRequestRead, request_matches_read, clk_i, rst_ni)
   `CSH_ASSERT(LaneWriteIdle, lane_write_idle, clk_i, rst_ni)

@@ -15,7 +15,7 @@ module csh_dump_mgr_fv
     input dump_t                dump_o,
     input logic                 dump_ready_i,
     // round-robin pointer inside the manager
-    input logic  [LaneW-1:0]    pointer_q
+    input logic  [   LaneW-1:0] pointer_q
 );
 
   // an eligible waiting lane sees at most one dump of each other lane taken first
@@ -26,11 +26,11 @@ module csh_dump_mgr_fv
     return (bits & (bits - 1'b1)) == '0;
   endfunction
 
-  logic                taken;
-  dump_t               taken_dump;
-  logic [NumLanes-1:0] eligible;
-  logic  forwarded;
-  logic  room;
+  logic                 taken;
+  dump_t                taken_dump;
+  logic  [NumLanes-1:0] eligible;
+  logic                 forwarded;
+  logic                 room;
 
   assign taken = |(lane_dump_valid_i & lane_dump_ready_o);
   assign forwarded = dump_valid_o && dump_ready_i;
@@ -90,21 +90,21 @@ module csh_dump_mgr_fv
   chan_t [Spacing-2:0] fwd_chan_q;
   logic  [Spacing-2:0] take_valid_q;
   chan_t [Spacing-2:0] take_chan_q;
-  logic                 forward_spaced;
-  logic                 take_spaced;
+  logic                forward_spaced;
+  logic                take_spaced;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fwd_valid_q <= '0;
+      fwd_valid_q  <= '0;
       take_valid_q <= '0;
     end else begin
-      fwd_valid_q <= {fwd_valid_q[Spacing-3:0], forwarded};
+      fwd_valid_q  <= {fwd_valid_q[Spacing-3:0], forwarded};
       take_valid_q <= {take_valid_q[Spacing-3:0], taken};
     end
   end
 
   always_ff @(posedge clk_i) begin
-    fwd_chan_q <= {fwd_chan_q[Spacing-3:0], dump_o.chan};
+    fwd_chan_q  <= {fwd_chan_q[Spacing-3:0], dump_o.chan};
     take_chan_q <= {take_chan_q[Spacing-3:0], taken_dump.chan};
   end
 
@@ -116,8 +116,7 @@ module csh_dump_mgr_fv
       take_spaced &= !(taken && take_valid_q[h] && take_chan_q[h] == taken_dump.chan);
     end
     for (int unsigned l = 0; l < NumLanes; l++) begin
-      eligible[l] = lane_dump_valid_i[l]
-          && !(dump_valid_o && dump_o.chan == lane_dump_i[l].chan);
+      eligible[l] = lane_dump_valid_i[l] && !(dump_valid_o && dump_o.chan == lane_dump_i[l].chan);
       for (int unsigned h = 0; h < BlockCycles; h++) begin
         eligible[l] &= !(fwd_valid_q[h] && fwd_chan_q[h] == lane_dump_i[l].chan);
       end
@@ -153,8 +152,8 @@ module csh_dump_mgr_fv
       end
       // lanes between the pointer and a waiting lane are the only ones still ahead of it
       if (rst_ni && passed_q[l] != '0) begin
-        inv_lane_ahead : assert (32'(passed_q[l]) + ((l + NumLanes - 32'(pointer_q)) % NumLanes)
-                                 <= PassMax);
+        inv_lane_ahead :
+        assert (32'(passed_q[l]) + ((l + NumLanes - 32'(pointer_q)) % NumLanes) <= PassMax);
       end
     end
   end

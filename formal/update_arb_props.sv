@@ -36,9 +36,9 @@ module csh_update_arb_fv
     return (bits & (bits - 1'b1)) == '0;
   endfunction
 
-  logic [NumSources-1:0] taken;
-  logic                  taken_any;
-  update_t               taken_rec;
+  logic    [NumSources-1:0] taken;
+  logic                     taken_any;
+  update_t                  taken_rec;
 
   assign taken = src_valid_i & src_ready_o;
   assign taken_any = |taken;
@@ -53,11 +53,11 @@ module csh_update_arb_fv
   end
 
   // the record taken in the last cycle, and each source's wait
-  logic                                 last_taken_q;
-  update_t                              last_rec_q;
-  logic       [NumSources-1:0]          last_waiting_q;
-  update_t    [NumSources-1:0]          last_src_q;
-  logic       [NumSources-1:0][WaitW-1:0] wait_q;
+  logic                                last_taken_q;
+  update_t                             last_rec_q;
+  logic    [NumSources-1:0]            last_waiting_q;
+  update_t [NumSources-1:0]            last_src_q;
+  logic    [NumSources-1:0][WaitW-1:0] wait_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -65,7 +65,7 @@ module csh_update_arb_fv
       last_waiting_q <= '0;
       wait_q <= '0;
     end else begin
-      last_taken_q <= taken_any;
+      last_taken_q   <= taken_any;
       last_waiting_q <= src_valid_i & ~src_ready_o;
       for (int unsigned s = 0; s < NumSources; s++) begin
         if (src_valid_i[s] && !src_ready_o[s]) begin
@@ -141,10 +141,11 @@ module csh_update_arb_fv
   `CSH_ASSERT(ArbTakenOffered, (src_ready_o & ~src_valid_i) == '0, clk_i, rst_ni)
   `CSH_ASSERT(ArbWorkConserving, |src_valid_i |-> |src_ready_o, clk_i, rst_ni)
   for (genvar s = 0; s < NumSources; s++) begin : g_bound
-    `CSH_ASSERT(ArbServedInBound, src_valid_i[s] && !src_ready_o[s] |-> ##[1:WaitMax] src_ready_o[s],
-                clk_i, rst_ni)
-    `CSH_ASSERT(ArbSourceHeld, src_valid_i[s] && !src_ready_o[s] |=> src_valid_i[s] && $stable(
-                src_i[s]), clk_i, rst_ni)
+    `CSH_ASSERT(ArbServedInBound,
+                src_valid_i[s] && !src_ready_o[s] |-> ##[1:WaitMax] src_ready_o[s], clk_i, rst_ni)
+    `CSH_ASSERT(ArbSourceHeld,
+                src_valid_i[s] && !src_ready_o[s] |=> src_valid_i[s] && $stable(src_i[s]), clk_i,
+                rst_ni)
   end
 `ifdef CSH_SVA_ON
   ArbNothingTakenInReset :

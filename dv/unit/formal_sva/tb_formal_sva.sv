@@ -54,12 +54,12 @@ module tb_formal_sva;
   end
 
   // update arbiter: four sources that hold a record until it is taken
-  logic    [          3:0] arb_valid;
-  update_t [          3:0] arb_src;
-  logic    [          3:0] arb_ready;
-  logic    [ArbLanes-1:0] arb_lane_valid;
-  update_t                 arb_lane_upd;
-  int unsigned             arb_delivered = 0;
+  logic        [         3:0] arb_valid;
+  update_t     [         3:0] arb_src;
+  logic        [         3:0] arb_ready;
+  logic        [ArbLanes-1:0] arb_lane_valid;
+  update_t                    arb_lane_upd;
+  int unsigned                arb_delivered = 0;
 
   csh_update_arb #(
       .NumLanes(ArbLanes)
@@ -89,7 +89,7 @@ module tb_formal_sva;
       for (int s = 0; s < 4; s++) begin
         if ((!arb_valid[s] || arb_ready[s]) && $urandom_range(99) < 45) begin
           arb_valid[s] <= 1'b1;
-          arb_src[s] <= random_update(ArbLanes * SLOTS);
+          arb_src[s]   <= random_update(ArbLanes * SLOTS);
         end else if (arb_ready[s]) begin
           arb_valid[s] <= 1'b0;
         end
@@ -102,26 +102,26 @@ module tb_formal_sva;
 
   // async FIFO: the read clock runs slower than the write clock, then faster; resets in
   // mid-traffic are left to the FIFO's own test, because the checker counts from the first reset
-  logic                 fifo_wr_clk = 1'b0;
-  logic                 fifo_rd_clk = 1'b0;
-  logic                 fifo_wr_rst_n = 1'b0;
-  logic                 fifo_rd_rst_n = 1'b0;
-  logic                 fifo_wr_valid;
-  logic [FifoWidth-1:0] fifo_wr_data;
-  logic                 fifo_wr_full;
-  logic                 fifo_wr_drop;
-  logic                 fifo_wr_in_reset;
-  logic                 fifo_rd_pop;
-  logic [FifoWidth-1:0] fifo_rd_data;
-  logic                 fifo_rd_gap;
-  logic [FifoDropW-1:0] fifo_rd_drop_count;
-  logic                 fifo_rd_empty;
-  logic [          3:0] fifo_rd_level;
-  logic                 fifo_rd_in_reset;
-  realtime              fifo_rd_half = 5.3ns;
-  int unsigned          fifo_pops = 0;
-  int unsigned          fifo_drops = 0;
-  int unsigned          fifo_gaps = 0;
+  logic                        fifo_wr_clk = 1'b0;
+  logic                        fifo_rd_clk = 1'b0;
+  logic                        fifo_wr_rst_n = 1'b0;
+  logic                        fifo_rd_rst_n = 1'b0;
+  logic                        fifo_wr_valid;
+  logic        [FifoWidth-1:0] fifo_wr_data;
+  logic                        fifo_wr_full;
+  logic                        fifo_wr_drop;
+  logic                        fifo_wr_in_reset;
+  logic                        fifo_rd_pop;
+  logic        [FifoWidth-1:0] fifo_rd_data;
+  logic                        fifo_rd_gap;
+  logic        [FifoDropW-1:0] fifo_rd_drop_count;
+  logic                        fifo_rd_empty;
+  logic        [          3:0] fifo_rd_level;
+  logic                        fifo_rd_in_reset;
+  realtime                     fifo_rd_half = 5.3ns;
+  int unsigned                 fifo_pops = 0;
+  int unsigned                 fifo_drops = 0;
+  int unsigned                 fifo_gaps = 0;
 
   always #1.7ns fifo_wr_clk = ~fifo_wr_clk;
   always #(fifo_rd_half) fifo_rd_clk = ~fifo_rd_clk;
@@ -180,20 +180,20 @@ module tb_formal_sva;
   end
 
   // dump manager: each lane offers its channels' dumps in turn and holds each until taken
-  logic     [DumpLanes-1:0] dump_lane_valid;
-  dump_t    [DumpLanes-1:0] dump_lane;
-  logic     [DumpLanes-1:0] dump_lane_ready;
-  logic                     dump_out_valid;
-  dump_t                    dump_out;
-  logic                     dump_out_ready;
-  logic                     dump_prompt_valid;
-  prompt_rec_t              dump_prompt;
-  logic                     dump_upd_valid;
-  update_t                  dump_upd;
-  reg_rsp_t                 dump_reg_rsp;
-  logic                     dump_irq;
-  slot_t    [DumpLanes-1:0] dump_next_slot;
-  int unsigned              dump_forwarded = 0;
+  logic        [DumpLanes-1:0] dump_lane_valid;
+  dump_t       [DumpLanes-1:0] dump_lane;
+  logic        [DumpLanes-1:0] dump_lane_ready;
+  logic                        dump_out_valid;
+  dump_t                       dump_out;
+  logic                        dump_out_ready;
+  logic                        dump_prompt_valid;
+  prompt_rec_t                 dump_prompt;
+  logic                        dump_upd_valid;
+  update_t                     dump_upd;
+  reg_rsp_t                    dump_reg_rsp;
+  logic                        dump_irq;
+  slot_t       [DumpLanes-1:0] dump_next_slot;
+  int unsigned                 dump_forwarded = 0;
 
   csh_dump_mgr #(
       .NumLanes(DumpLanes)
@@ -231,8 +231,8 @@ module tb_formal_sva;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dump_lane_valid <= '0;
-      dump_next_slot <= '0;
-      dump_out_ready <= 1'b0;
+      dump_next_slot  <= '0;
+      dump_out_ready  <= 1'b0;
     end else begin
       dump_out_ready <= $urandom_range(99) < 60;
       for (int l = 0; l < DumpLanes; l++) begin
@@ -253,25 +253,25 @@ module tb_formal_sva;
 
   // correlator lane: rounds of 14 slots, random commits held until taken, some of them
   // replacing an armed commit, and random samples, updates and dump backpressure
-  slot_t                          round_slot;
-  index_t                         round_index;
-  round_t                         lane_round;
-  sample3_t     [  LaneBands-1:0] lane_samples;
-  logic                           lane_commit_valid;
-  commit_req_t                    lane_commit;
-  logic                           lane_commit_ready;
-  slot_status_t [      SLOTS-1:0] lane_status;
-  lane_event_t                    lane_event;
-  logic                           lane_upd_valid;
-  update_t                        lane_upd;
-  logic                           lane_dump_valid;
-  dump_t                          lane_dump;
-  logic                           lane_dump_ready;
-  meas_entry_t                    lane_meas;
-  int unsigned                    lane_commits = 0;
-  int unsigned                    lane_replaced = 0;
-  int unsigned                    lane_flips = 0;
-  int unsigned                    lane_dumps = 0;
+  slot_t                        round_slot;
+  index_t                       round_index;
+  round_t                       lane_round;
+  sample3_t     [LaneBands-1:0] lane_samples;
+  logic                         lane_commit_valid;
+  commit_req_t                  lane_commit;
+  logic                         lane_commit_ready;
+  slot_status_t [    SLOTS-1:0] lane_status;
+  lane_event_t                  lane_event;
+  logic                         lane_upd_valid;
+  update_t                      lane_upd;
+  logic                         lane_dump_valid;
+  dump_t                        lane_dump;
+  logic                         lane_dump_ready;
+  meas_entry_t                  lane_meas;
+  int unsigned                  lane_commits = 0;
+  int unsigned                  lane_replaced = 0;
+  int unsigned                  lane_flips = 0;
+  int unsigned                  lane_dumps = 0;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -344,9 +344,9 @@ module tb_formal_sva;
       lane_commit_valid <= 1'b1;
     end else if ($urandom_range(99) < 8) begin
       lane_commit_valid <= 1'b1;
-      lane_commit.slot <= slot_t'($urandom_range(SLOTS - 1));
-      lane_commit.cmd <= $urandom_range(99) < 8 ? CmdDisableNow : CmdCommit;
-      lane_commit.cfg <= random_cfg(round_index);
+      lane_commit.slot  <= slot_t'($urandom_range(SLOTS - 1));
+      lane_commit.cmd   <= $urandom_range(99) < 8 ? CmdDisableNow : CmdCommit;
+      lane_commit.cfg   <= random_cfg(round_index);
     end else begin
       lane_commit_valid <= 1'b0;
     end
@@ -354,7 +354,7 @@ module tb_formal_sva;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lane_upd_valid <= 1'b0;
+      lane_upd_valid  <= 1'b0;
       lane_dump_ready <= 1'b0;
     end else begin
       lane_dump_ready <= $urandom_range(99) < 80;
