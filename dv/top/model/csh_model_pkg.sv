@@ -1215,7 +1215,6 @@ package csh_model_pkg;
 
     // code epoch at the start of the pass in round r
     function void code_epoch(csh_chan_model m, longint r, bit apply_commit);
-      bit disable_now;
       bit intctl;
       if (m.state == ChPreroll) begin
         m.state = ChTracking;
@@ -1227,12 +1226,13 @@ package csh_model_pkg;
         m.periods_in_int = 0;
         m.clear_acc();
         m.dump_first = 1'b1;
+        // a commit taken during pre-roll applies here, and tracking starts under it
+        if (apply_commit) commit_at_epoch(m);
         return;
       end
       m.period_count = m.period_count + 32'd1;
       m.sec_period = m.sec_period + 1;
       m.periods_in_int++;
-      disable_now = apply_commit && m.commit_cfg.disable_ch;
       // an integration-control record due at this epoch is checked here, one due
       // earlier was checked at its own pass and waits in pending_int
       intctl_due(m, r);
@@ -1242,28 +1242,31 @@ package csh_model_pkg;
         close_dump(m, r, m.periods_in_int < m.int_periods);
       end
       if (intctl) m.int_periods = m.pending_int_periods;
-      if (apply_commit) begin
-        m.gen = m.gen + 8'd1;
-        if (8'(m.gen - m.reseed_gen) > 8'd64) m.reseed_gen = m.reseed_gen + 8'd1;
-        m.commit_valid = 1'b0;
-        if (disable_now) begin
-          m.state = ChIdle;
-          m.integrating = 1'b0;
-          m.clear_acc();
-          return;
-        end
-          m.active = m.commit_cfg;
-        m.seq = new(m.active.code);
-        m.sec_period = 0;
-        m.first_chip_period = m.period_count;
-        if (m.active.load_freq) begin
-          m.carr_freq = m.active.carr_freq;
-          m.code_freq = m.active.code_freq;
-        end
-        if (m.active.load_freq || m.active.loop_reset) begin
-          m.reseed_gen = m.gen;
-          m.reseed_flag = 1'b1;
-        end
+      if (apply_commit) commit_at_epoch(m);
+    endfunction
+
+    // armed commit of a running channel, at its code epoch
+    function void commit_at_epoch(csh_chan_model m);
+      m.gen = m.gen + 8'd1;
+      if (8'(m.gen - m.reseed_gen) > 8'd64) m.reseed_gen = m.reseed_gen + 8'd1;
+      m.commit_valid = 1'b0;
+      if (m.commit_cfg.disable_ch) begin
+        m.state = ChIdle;
+        m.integrating = 1'b0;
+        m.clear_acc();
+        return;
+      end
+      m.active = m.commit_cfg;
+      m.seq = new(m.active.code);
+      m.sec_period = 0;
+      m.first_chip_period = m.period_count;
+      if (m.active.load_freq) begin
+        m.carr_freq = m.active.carr_freq;
+        m.code_freq = m.active.code_freq;
+      end
+      if (m.active.load_freq || m.active.loop_reset) begin
+        m.reseed_gen = m.gen;
+        m.reseed_flag = 1'b1;
       end
     endfunction
 
@@ -1385,7 +1388,7 @@ package csh_model_pkg;
       epoch = m.epoch_next;
       m.epoch_next = 1'b0;
       if (epoch) begin
-        code_epoch(m, r, m.commit_valid && taken(m, r) == 1 && m.state == ChTracking);
+        code_epoch(m, r, m.commit_valid && taken(m, r) == 1);
         if (m.state == ChIdle) begin
           apply_updates(m, r);
           out.push_back(m);
@@ -1465,8 +1468,7 @@ package csh_model_pkg;
         csh_chan_model sink[$];
         probe = m.clone("");
         probe.epoch_next = 1'b0;
-        code_epoch(probe, r, probe.commit_valid && taken(probe, r) == 1
-                             && probe.state == ChTracking);
+        code_epoch(probe, r, probe.commit_valid && taken(probe, r) == 1);
         x.alt = probe.entry_now(r);
         x.has_alt = 1'b1;
       end
