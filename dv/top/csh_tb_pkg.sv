@@ -627,12 +627,17 @@ package csh_tb_pkg;
     longint        last_written_epoch;
     longint        epoch_first;
     longint        epoch_period;
+    // off where the ring drops measurement records, which the skipped count does not cover
+    bit            check_skipped;
+    int            skipped_seen;
+    int            band_fault_headers;
 
     function new(csh_model m);
       model = m;
       per_chan_prompts = new[m.num_chan];
       compare_cn0 = 1'b1;
       compare_freq = 1'b1;
+      check_skipped = 1'b1;
       last_written_epoch = -1;
     endfunction
 
@@ -718,6 +723,55 @@ package csh_tb_pkg;
       per_chan_prompts[c]++;
     endfunction
 
+    // skipped counts the epochs between two written records, and band_fault covers
+    // the intervals of this epoch and of the skipped ones before it
+    function void compare_header(meas_header_t h, longint k);
+      longint index;
+      longint expected_skipped;
+      longint oldest;
+      logic [7:0] prior;
+      logic [7:0] through;
+      logic [7:0] unknown;
+      int covered;
+      index = longint'(h.index);
+      expected_skipped = k - last_written_epoch - 1;
+      if (check_skipped) begin
+        checks++;
+        if (longint'(h.skipped) != expected_skipped) begin
+          fail($sformatf("measurement header at %0d: skipped %0d, expected %0d", index, h.skipped,
+                         expected_skipped));
+        end
+      end
+      last_written_epoch = k;
+      skipped_seen += int'(h.skipped);
+      oldest = index - longint'(h.skipped) * model.epoch_period;
+      while (model.fault_q.size() > 0 && model.fault_q[0].index < oldest) begin
+        void'(model.fault_q.pop_front());
+      end
+      prior = '0;
+      through = '0;
+      unknown = '0;
+      covered = 0;
+      while (model.fault_q.size() > 0 && model.fault_q[0].index <= index) begin
+        band_fault_expect_t x;
+        x = model.fault_q.pop_front();
+        prior |= x.prior;
+        through |= x.through;
+        unknown |= x.unknown;
+        covered++;
+      end
+      checks++;
+      if (covered != int'(h.skipped) + 1) begin
+        fail($sformatf("measurement header at %0d: model has %0d epochs for skipped %0d", index,
+                       covered, h.skipped));
+      end else if (((h.band_fault ^ prior) & ~unknown) != 0 &&
+                   ((h.band_fault ^ through) & ~unknown) != 0) begin
+        fail($sformatf("measurement header at %0d: band_fault %b, expected %b (or %b)", index,
+                       h.band_fault, prior, through));
+      end
+      if (h.band_fault != 0) band_fault_headers++;
+    endfunction
+
     function bit entry_equal(meas_entry_t a, meas_entry_t b);
       if (!compare_cn0) begin
         a.cn0 = '0;
@@ -742,6 +796,7 @@ package csh_tb_pkg;
       if (int'(h.channels) != model.num_chan) begin
         fail($sformatf("measurement channels %0d, expected %0d", h.channels, model.num_chan));
       end
+      compare_header(h, k);
       header_compared++;
       foreach (e[c]) begin
         bit matched;
@@ -751,11 +806,26 @@ package csh_tb_pkg;
         detail = "";
         for (int hyp = 0; hyp < model.cand[c].size(); hyp++) begin
           csh_chan_model m = model.cand[c][hyp];
-          while (m.meas_q.size() > 0 && m.meas_q[0].index < index) void'(m.meas_q.pop_front());
+          meas_flags_t carry_flags;
+          longint carry_blanked;
+          // a skipped epoch latches nothing, so its flags and blanked count go to this entry
+          carry_flags = '0;
+          carry_blanked = 0;
+          while (m.meas_q.size() > 0 && m.meas_q[0].index < index) begin
+            if (m.meas_q[0].index >= index - longint'(h.skipped) * model.epoch_period) begin
+              carry_flags |= m.meas_q[0].entry.flags;
+              carry_blanked += longint'(m.meas_q[0].entry.blanked);
+            end
+            void'(m.meas_q.pop_front());
+          end
           if (m.meas_q.size() == 0 || m.meas_q[0].index != index) begin
             detail = {detail, $sformatf("\n  [%s] no entry for epoch %0d", m.tag, index)};
             continue;
           end
+          m.meas_q[0].entry.flags |= carry_flags;
+          m.meas_q[0].entry.blanked += 32'(carry_blanked);
+          m.meas_q[0].alt.flags |= carry_flags;
+          m.meas_q[0].alt.blanked += 32'(carry_blanked);
           if (entry_equal(m.meas_q[0].entry, e[c]) ||
               (m.meas_q[0].has_alt && entry_equal(m.meas_q[0].alt, e[c]))) begin
             keep.push_back(m);

@@ -301,6 +301,15 @@ package csh_model_pkg;
     update_t upd;
   } pending_update_t;
 
+  // band bits of one epoch's interval, with the epoch's own sample counted
+  // toward the next interval (prior) or toward this one (through)
+  typedef struct {
+    longint     index;
+    logic [7:0] prior;
+    logic [7:0] through;
+    logic [7:0] unknown;
+  } band_fault_expect_t;
+
   typedef struct {
     longint      index;
     meas_entry_t entry;
@@ -628,6 +637,10 @@ package csh_model_pkg;
     longint          meas_epochs[$];
     bit              loop_engine_on;
     bit              verbose;
+    band_fault_expect_t fault_q[$];
+    logic [7:0]      fault_prior;
+    logic [7:0]      fault_through;
+    logic [7:0]      fault_unknown;
 
     function new(int channels, int band_count);
       real angle;
@@ -657,6 +670,9 @@ package csh_model_pkg;
         sin_table[p] = round_away(15.0 * $sin(angle));
       end
       next_round = 0;
+      fault_prior = '0;
+      fault_through = '0;
+      fault_unknown = '0;
       epochs_on = 1'b0;
       loop_engine_on = 1'b0;
     endfunction
@@ -756,12 +772,36 @@ package csh_model_pkg;
       round_sample_t samples[MAX_BANDS];
       while (next_round <= last && band_known(next_round)) begin
         for (int b = 0; b < num_bands; b++) sample_of(b, next_round, samples[b]);
+        band_faults(next_round, samples);
         for (int c = 0; c < num_chan; c++) begin
           csh_chan_model next_set[$];
           for (int h = 0; h < cand[c].size(); h++) pass(cand[c][h], next_round, samples, next_set);
           cand[c] = next_set;
         end
         next_round++;
+      end
+    endfunction
+
+    // invalid samples per band between measurement epochs, for the header's band_fault
+    function void band_faults(longint r, round_sample_t samples[MAX_BANDS]);
+      for (int b = 0; b < num_bands; b++) begin
+        if (!samples[b].valid) fault_through[b] = 1'b1;
+        if (!samples[b].known) fault_unknown[b] = 1'b1;
+      end
+      if (is_meas_epoch(r)) begin
+        band_fault_expect_t x;
+        x.index = r;
+        x.prior = fault_prior;
+        x.through = fault_through;
+        x.unknown = fault_unknown;
+        fault_q.push_back(x);
+        fault_prior = '0;
+        fault_through = '0;
+        fault_unknown = '0;
+      end
+      for (int b = 0; b < num_bands; b++) begin
+        if (!samples[b].valid) fault_prior[b] = 1'b1;
+        if (!samples[b].known) fault_unknown[b] = 1'b1;
       end
     endfunction
 

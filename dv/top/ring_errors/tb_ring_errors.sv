@@ -80,6 +80,8 @@ module tb_ring_errors;
     env.meas_ring = new("measurement", 40'h10_0000_0A00, 8 * 1200,
                         8 * (2 + MEAS_ENTRY_WORDS * Channels));
     env.load_case();
+    // measurement records lost to error responses are neither written nor skipped
+    env.board.check_skipped = 1'b0;
     env.watchdog_limit = 64'd572_880 * 14;
     u_harness.rst_n = 1'b0;
     env.power_up();

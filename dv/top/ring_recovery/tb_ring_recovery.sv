@@ -131,6 +131,8 @@ module tb_ring_recovery;
     env = new(u_harness.axil, u_harness.axi, band_vif, u_harness.misc, Channels);
     env.prompt_ring = new("prompt", 40'h20_0000_0000, PromptRingBytes, 32);
     env.load_case();
+    // measurement records lost to error responses are neither written nor skipped
+    env.board.check_skipped = 1'b0;
     env.watchdog_limit = 64'd572_880 * 5;
     env.memory.aw_delay = new(8, 50);
     env.memory.w_delay = new(6, 40);
