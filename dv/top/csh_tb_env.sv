@@ -467,6 +467,19 @@ package csh_tb_env_pkg;
       board.final_check(model.next_round);
     endtask
 
+    // the model applies every record at its apply pass, so a closed-loop run
+    // must show no late record in either counter
+    task automatic check_no_late();
+      logic [31:0] late_count;
+      logic [31:0] late_update;
+      host.read_ok(csh_regs::loop_late_count(), late_count);
+      host.read_ok(csh_regs::late_update(), late_update);
+      $display("late updates: loop engine LATE_COUNT %0d, channel manager LATE_UPDATE %0d",
+               late_count, late_update);
+      check(late_count == 0, $sformatf("loop engine counted %0d late updates", late_count));
+      check(late_update == 0, $sformatf("lanes counted %0d late updates", late_update));
+    endtask
+
     function void summary();
       int lines;
       foreach (board.per_chan_prompts[c]) begin

@@ -75,6 +75,9 @@ package csh_tb_pkg;
     static function logic [19:0] loop_updates();
       return 20'h2F008;
     endfunction
+    static function logic [19:0] loop_late_count();
+      return 20'h2F010;
+    endfunction
 
     // global registers and interrupts
     static function logic [19:0] id();

@@ -60,8 +60,7 @@ module tb_full_load;
     env.drain();
 
     // no update may miss its apply index under the full load
-    env.host.read_ok(20'h2F010, value);
-    check(value == 0, $sformatf("loop engine counted %0d late updates", value));
+    env.check_no_late();
     env.host.read_ok(20'h2F018, value);
     $display("loop engine: smallest slack %0d rounds", $signed(value[15:0]));
     check($signed(value[15:0]) >= 16, "loop engine slack below the reserve of 16 rounds");

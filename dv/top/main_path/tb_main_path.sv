@@ -102,6 +102,7 @@ module tb_main_path;
     env.poll_rings = 1'b1;
     env.run_rounds(longint'(6) * 40920);
     env.drain();
+    env.check_no_late();
     env.summary();
     env.report(env.plan.size() * 3, Channels * (RunMs - 1) * 4);
     finish_test();

@@ -236,6 +236,7 @@ module tb_random_mix;
       env.run_rounds(env.start_index[0] + longint'(RunMs) * 40920 - round_now());
     end
     env.drain();
+    env.check_no_late();
     env.summary();
     env.report(chans.size() * 3, Channels * 20);
     finish_test();
