@@ -78,6 +78,9 @@ package csh_tb_pkg;
     static function logic [19:0] loop_late_count();
       return 20'h2F010;
     endfunction
+    static function logic [19:0] loop_jumps();
+      return 20'h2F014;
+    endfunction
 
     // global registers and interrupts
     static function logic [19:0] id();
@@ -327,6 +330,8 @@ package csh_tb_pkg;
     csh_rand_delay        aw_delay;
     csh_rand_delay        w_delay;
     csh_rand_delay        b_delay;
+    // holds AWREADY and WREADY low while set
+    bit                   stall;
     err_range_t           err_ranges[$];
     aw_beat_t             aw_q[$];
     w_beat_t              w_q[$];
@@ -409,7 +414,7 @@ package csh_tb_pkg;
           aw_q.push_back(a);
         end
         wait_cycles = aw_delay.pick();
-        vif.awready <= (wait_cycles == 0);
+        vif.awready <= (wait_cycles == 0) && !stall;
       end
     endtask
 
@@ -428,7 +433,7 @@ package csh_tb_pkg;
           check(w.strb == 8'hFF, "axi: wstrb is not all ones");
           w_q.push_back(w);
         end
-        vif.wready <= (w_delay.pick() == 0);
+        vif.wready <= (w_delay.pick() == 0) && !stall;
       end
     endtask
 
@@ -627,6 +632,8 @@ package csh_tb_pkg;
     bit            compare_freq;
     prompt_rec_t   seen_prompts[$];
     meas_entry_t   seen_entries[$];
+    longint        seen_entry_index[$];
+    meas_header_t  seen_headers[$];
     longint        last_written_epoch;
     longint        epoch_first;
     longint        epoch_period;
@@ -652,7 +659,11 @@ package csh_tb_pkg;
     function void add_meas(meas_header_t h, meas_entry_t e[]);
       header_pending.push_back(h);
       meas_pending.push_back(e);
-      foreach (e[c]) seen_entries.push_back(e[c]);
+      seen_headers.push_back(h);
+      foreach (e[c]) begin
+        seen_entries.push_back(e[c]);
+        seen_entry_index.push_back(longint'(h.index));
+      end
     endfunction
 
     // compares what the model has reached

@@ -165,7 +165,7 @@ def build_code(spec):
     elif family == "e6":
         length = 10230
         seg_en = 1
-        seg_chip = 8190
+        seg_chip = length - 1 if spec.get("seg_last", 0) else 8190
         regs = [Register(E6_POLYS[0], "fib", spec.get("offset_a", 0)),
                 Register(E6_POLYS[1], "fib", spec["offset_b"])]
         second = [spec.get("offset_a1", 100), spec.get("offset_b1", 200)]
@@ -209,7 +209,7 @@ def q32(value):
 def satellite_signal(sat, code, count, rng):
     """Complex baseband of one satellite, before noise."""
     chip_rate = sat["chip_rate"] * (1.0 + sat.get("code_doppler_ppm", 0.0) * 1e-6)
-    code_word = q32(chip_rate / SAMPLE_RATE)
+    code_word = sat.get("code_word", q32(chip_rate / SAMPLE_RATE))
     carr_word = q32(sat["doppler_hz"] / SAMPLE_RATE)
     if carr_word < 0:
         carr_word += 2**32
