@@ -11,6 +11,17 @@ Secondary-code and bit synchronization are not built. The unit never sets
 ``sec_vld`` in an update, and a channel's integration length and phase come
 only from its ``INTCFG`` register.
 
+The unit is built from these modules.
+
+=================  ====================================================================
+Module             Contents
+=================  ====================================================================
+csh_dump_mgr       Lane collection, output register, registers, ``INTCFG`` file, counters
+csh_dump_prompt    Prompt records, the prompt FIFO and the drop interrupt
+csh_dump_intctl    Integration-control pipeline, remembered channel state, update queue
+csh_dump_mgr_pkg   ``INTCFG`` type and the longest integration
+=================  ====================================================================
+
 Ports
 -----
 

@@ -25,6 +25,9 @@ rtl/csh_lane_dump_fifo.sv
 rtl/csh_corr_lane.sv
 rtl/csh_lock_log2_rom.sv
 rtl/csh_rec_fifo.sv
+rtl/csh_dump_mgr_pkg.sv
+rtl/csh_dump_prompt.sv
+rtl/csh_dump_intctl.sv
 rtl/csh_dump_mgr.sv
 rtl/csh_update_arb.sv
 rtl/csh_loop_pkg.sv

@@ -3,5 +3,8 @@ rtl/prim/csh_regfile.sv
 rtl/prim/csh_ram_1r1w_macro.sv
 rtl/prim/csh_ram_1r1w.sv
 rtl/csh_rec_fifo.sv
+rtl/csh_dump_mgr_pkg.sv
+rtl/csh_dump_prompt.sv
+rtl/csh_dump_intctl.sv
 rtl/csh_dump_mgr.sv
 dv/unit/dump_mgr/tb_dump_mgr.sv

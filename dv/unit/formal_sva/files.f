@@ -9,6 +9,9 @@ rtl/prim/csh_ram_1r1w_macro.sv
 rtl/prim/csh_ram_1r1w.sv
 rtl/csh_rec_fifo.sv
 rtl/csh_update_arb.sv
+rtl/csh_dump_mgr_pkg.sv
+rtl/csh_dump_prompt.sv
+rtl/csh_dump_intctl.sv
 rtl/csh_dump_mgr.sv
 rtl/csh_lane_carrier_table.sv
 rtl/csh_lane_ctrl.sv
