@@ -32,17 +32,19 @@ csh_dump_mgr_fv    ``csh_dump_mgr``                  ``formal/dump_mgr.sby``
 
 Every property group of a unit is one task of its proof file, so a failing
 group leaves the others decided. Inputs are free, and assumptions only state
-the input protocol that the interface specification gives. A checker that
-needs one slot or one FIFO entry picks it with a free constant (a register
-that holds its unknown initial value), so a proof holds for every choice.
+the input protocol that the specification gives and, for the FIFO, its start
+state. A checker that needs one slot or one FIFO entry picks it with a free
+constant (a register that holds its unknown initial value), so a proof holds
+for every choice.
 Properties named ``inv_`` are invariants that make a proof inductive at a
 small depth. They are proved in every task that uses them, never assumed.
 
 Every proof task is in ``prove`` mode and is a full proof: k-induction with
 ``smtbmc``, which passes only when both the base case and the induction step of
 the stated depth pass. No property is bounded. A ``cover`` task shows that the
-assumptions still allow the cases the proofs are about, within its depth. Any result other than a pass, an undecided induction or a timeout
-included, fails ``make formal``.
+assumptions still allow the cases the proofs are about, within its depth. Any
+result other than a pass, an undecided induction or a timeout included, fails
+``make formal``.
 
 Sizes
 -----
@@ -192,8 +194,8 @@ Results
 -------
 
 Measured by ``make formal`` with 8 jobs on an 8-core machine shared with other
-work. The time is the wall time of each task, and the whole run took 2 minutes
-6 seconds.
+work (load average about 25). The time is the wall time of each task, and the
+whole run took 1 minute 51 seconds.
 
 .. list-table::
    :header-rows: 1
@@ -208,52 +210,52 @@ work. The time is the wall time of each task, and the whole run took 2 minutes
      - prove
      - 4
      - pass
-     - 12
+     - 50
    * - corr_lane/atomic_write
      - prove
      - 4
      - pass
-     - 16
+     - 58
    * - corr_lane/atomic_flip
      - prove
      - 16
      - pass
-     - 42
+     - 104
    * - corr_lane/atomic_bank
      - prove
      - 4
      - pass
-     - 77
+     - 103
    * - corr_lane/reset
      - prove
      - 4
      - fail
-     - 9
+     - 39
    * - corr_lane/reach
      - cover
-     - 24
+     - 18
      - pass
-     - 56
+     - 95
    * - update_arb/large_delivery
      - prove
-     - 20
+     - 3
      - pass
-     - 58
+     - 5
    * - update_arb/large_progress
      - prove
      - 20
      - pass
-     - 2
+     - 4
    * - update_arb/large_reset
      - prove
-     - 20
+     - 3
      - fail
      - 1
    * - update_arb/small_delivery
      - prove
-     - 20
+     - 3
      - pass
-     - 62
+     - 4
    * - update_arb/small_progress
      - prove
      - 20
@@ -261,49 +263,49 @@ work. The time is the wall time of each task, and the whole run took 2 minutes
      - 2
    * - update_arb/small_reset
      - prove
-     - 20
+     - 3
      - fail
-     - 0
+     - 1
    * - async_fifo/order
      - prove
      - 8
      - pass
-     - 1
+     - 4
    * - async_fifo/gap
      - prove
      - 8
      - pass
-     - 1
+     - 4
    * - async_fifo/gray
      - prove
      - 8
      - pass
-     - 88
+     - 3
    * - async_fifo/progress
      - prove
      - 8
      - pass
-     - 105
+     - 3
    * - async_fifo/reach
      - cover
      - 40
      - pass
-     - 6
+     - 14
    * - dump_mgr/forward
      - prove
-     - 12
+     - 7
      - pass
-     - 111
+     - 72
    * - dump_mgr/progress
      - prove
-     - 12
+     - 7
      - pass
-     - 5
+     - 9
    * - dump_mgr/reset
      - prove
-     - 12
+     - 7
      - pass
-     - 4
+     - 8
 
 The two failures are of the same kind. The update arbiter decodes
 ``src_ready_o`` from ``src_valid_i`` while ``rst_ni`` is low, and the lane

@@ -14,13 +14,13 @@ atomic_write: depth 4
 atomic_flip: depth 16
 atomic_bank: depth 4
 reset: depth 4
-reach: depth 24
+reach: depth 18
 
 [engines]
 smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL -D CSH_NO_SVA -I . csh_pkg.sv csh_corr_lane_pkg.sv csh_regfile.sv csh_lane_carrier_table.sv csh_lane_ctrl.sv csh_lane_update.sv csh_lane_nco.sv csh_lane_corr.sv csh_lane_meas.sv csh_lane_dump_fifo.sv csh_code_gen.sv csh_corr_lane.sv corr_lane_props.sv --top csh_corr_lane -G NumBands=2
+read_slang -D FORMAL -D CSH_NO_SVA -I . csh_pkg.sv csh_corr_lane_pkg.sv csh_regfile.sv csh_lane_carrier_table.sv csh_lane_ctrl.sv csh_lane_update.sv csh_lane_nco.sv csh_lane_corr.sv csh_lane_meas.sv csh_lane_dump_fifo.sv csh_code_gen.sv csh_lane_decide.sv csh_corr_lane.sv corr_lane_props.sv --top csh_corr_lane -G NumBands=2
 prep -top csh_corr_lane
 cutpoint w:u_nco.*_o w:u_update.*_o w:u_corr.*_o w:u_meas.*_o w:u_dump_fifo.*_o w:u_code_gen.*_o
 delete -port csh_corr_lane/o:*
@@ -45,5 +45,6 @@ reach: chformal -assert -remove
 ../rtl/csh_lane_meas.sv
 ../rtl/csh_lane_dump_fifo.sv
 ../rtl/csh_code_gen.sv
+../rtl/csh_lane_decide.sv
 ../rtl/csh_corr_lane.sv
 corr_lane_props.sv

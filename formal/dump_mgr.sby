@@ -5,7 +5,7 @@ reset
 
 [options]
 mode prove
-depth 12
+depth 7
 
 [engines]
 smtbmc yices

@@ -8,7 +8,9 @@ small_reset small reset
 
 [options]
 mode prove
-depth 20
+delivery: depth 3
+reset: depth 3
+progress: depth 20
 
 [engines]
 smtbmc yices

@@ -21,6 +21,7 @@ rtl/csh_lane_corr.sv
 rtl/csh_lane_meas.sv
 rtl/csh_lane_dump_fifo.sv
 rtl/csh_code_gen.sv
+rtl/csh_lane_decide.sv
 rtl/csh_corr_lane.sv
 formal/update_arb_props.sv
 formal/async_fifo_props.sv
