@@ -42,56 +42,6 @@ module csh_corr_lane
   localparam int unsigned IncStage = 9;
   localparam int unsigned DecideStage = 10;
 
-  // everything a pass carries from its head to its write-back
-  typedef struct packed {
-    logic                  valid;
-    slot_t                 slot;
-    index_t                index;
-    logic                  meas;
-    slot_ctl_t             ctl;
-    logic [BAND_W-1:0]     active_band;
-    logic [CHIP_W-1:0]     active_len_m1;
-    lane_bank_t            standby;
-    carr_state_t           carr;
-    code_state_t           code;
-    misc_state_t           misc;
-    logic                  start_reached;
-    logic                  start_passed;
-    logic [INDEX_HALF_W:0] next_index_lo;
-    index_t                next_index;
-    logic                  start;
-    logic                  start_run;
-    logic                  late_start;
-    logic                  running;
-    logic                  tracking;
-    logic                  sample_valid;
-    logic                  sample_blanked;
-    logic [NCO_W-1:0]      carr_freq;
-    logic [NCO_W-1:0]      code_freq;
-    upd_outcome_t          upd;
-    nco_out_t              nco;
-    logic [31:0]           period_count_inc;
-    logic [DUMP_LEN_W-1:0] samples_inc;
-    logic [PERIODS_W-1:0]  periods_inc;
-    logic [31:0]           blanked_inc;
-    logic [SLEW_CNT_W-1:0] slew_count_inc;
-    gen_t                  gen_inc;
-    gen_t                  reseed_gen_inc;
-    logic                  reseed_lag_full;
-    // write-back
-    chan_state_e           wb_state;
-    gen_t                  wb_gen;
-    logic                  wb_flip;
-    logic                  wb_arm_clear;
-    logic                  wb_dnow_clear;
-    carr_state_t           wb_carr;
-    code_state_t           wb_code;
-    misc_state_t           wb_misc;
-    logic                  acc_keep;
-    logic                  dump;
-    dump_head_t            dump_head;
-    meas_events_t          events;
-  } pass_t;
 
   pass_t       [   LANE_WB-1:0] pipe_d;
   pass_t       [     LANE_WB:1] pipe_q;
@@ -463,178 +413,15 @@ module csh_corr_lane
   end
 
   // stage 10: epochs, dumps, commits and the write-back values
-  pass_t        dec;
-  logic         dec_ran;
-  logic         dec_preroll;
-  logic         dec_commit;
-  logic         dec_int_close;
-  logic         dec_natural;
-  logic         dec_epoch_dump;
-  logic         dec_now_dump;
-  logic         dec_truncated;
-  logic         dec_blank;
-  meas_events_t dec_events;
-
-  assign dec = pipe_q[DecideStage];
-  assign dec_ran = dec.running || dec.start_run;
-  assign dec_preroll = dec.start_run || (dec.ctl.state == ChPreroll && !dec.ctl.dnow);
-  assign dec_commit = dec.ctl.arm && dec.running && dec.nco.wrap;
-  assign intctl_take = dec.upd.intctl_ready && dec.nco.wrap;
-  assign dec_int_close = intctl_take && dec.upd.intctl.int_vld && dec.tracking;
-  assign dec_natural = dec.periods_inc >= dec.misc.int_periods;
-  assign dec_epoch_dump = dec.tracking && dec.nco.wrap && (dec_natural || dec_commit || dec_int_close);
-  assign dec_now_dump = dec.ctl.state == ChTracking && dec.ctl.dnow;
-  assign dec_truncated = dec_now_dump || !dec_natural;
-  assign dec_blank = dec_ran && dec.sample_valid && dec.sample_blanked;
-
-  assign dec_events = '{
-          late_start: dec.late_start,
-          slew_active: dec_ran && dec.nco.slew_busy,
-          band_fault: dec_ran && !dec.sample_valid,
-          late_update: dec.upd.late,
-          discarded: dec.upd.discarded
-      };
-
-  always_comb begin
-    pipe_d[DecideStage] = dec;
-
-    // control
-    pipe_d[DecideStage].wb_state = dec.ctl.state;
-    pipe_d[DecideStage].wb_gen = dec.ctl.gen;
-    pipe_d[DecideStage].wb_flip = 1'b0;
-    pipe_d[DecideStage].wb_arm_clear = 1'b0;
-    pipe_d[DecideStage].wb_dnow_clear = 1'b0;
-    if (dec.ctl.dnow) begin
-      pipe_d[DecideStage].wb_state = ChIdle;
-      pipe_d[DecideStage].wb_arm_clear = 1'b1;
-      pipe_d[DecideStage].wb_dnow_clear = 1'b1;
-    end else if (dec.start) begin
-      pipe_d[DecideStage].wb_flip = 1'b1;
-      pipe_d[DecideStage].wb_arm_clear = 1'b1;
-      pipe_d[DecideStage].wb_gen = dec.gen_inc;
-      if (!dec.start_run) begin
-        pipe_d[DecideStage].wb_state = ChIdle;
-      end else if (dec.nco.wrap) begin
-        pipe_d[DecideStage].wb_state = ChTracking;
-      end else begin
-        pipe_d[DecideStage].wb_state = ChPreroll;
-      end
-    end else if (dec.running && dec.nco.wrap) begin
-      if (dec_preroll) begin
-        pipe_d[DecideStage].wb_state = ChTracking;
-      end
-      if (dec_commit) begin
-        pipe_d[DecideStage].wb_flip = 1'b1;
-        pipe_d[DecideStage].wb_arm_clear = 1'b1;
-        pipe_d[DecideStage].wb_gen = dec.gen_inc;
-        if (dec.standby.disable_ch) begin
-          pipe_d[DecideStage].wb_state = ChIdle;
-        end
-      end
-    end
-
-    // NCO state
-    pipe_d[DecideStage].wb_carr = '{
-        carr_cycles: dec.nco.carr_cycles,
-        carr_frac: dec.nco.carr_frac,
-        carr_freq: dec.carr_freq,
-        code_freq: dec.code_freq
-    };
-    if (dec_commit && dec.standby.load_freq) begin
-      pipe_d[DecideStage].wb_carr.carr_freq = dec.standby.carr_freq;
-      pipe_d[DecideStage].wb_carr.code_freq = dec.standby.code_freq;
-    end
-
-    pipe_d[DecideStage].wb_code.chip = dec.nco.chip;
-    pipe_d[DecideStage].wb_code.code_frac = dec.nco.code_frac;
-    pipe_d[DecideStage].wb_code.slew_rem = dec.nco.slew_rem;
-
-    // dump
-    pipe_d[DecideStage].dump = dec_epoch_dump || dec_now_dump;
-    pipe_d[DecideStage].acc_keep = dec.tracking && !pipe_d[DecideStage].dump;
-    pipe_d[DecideStage].dump_head = '{
-        chan: LaneBase + chan_t'(dec.slot),
-        gen: dec.ctl.gen,
-        index: dec_now_dump ? dec.index : dec.next_index,
-        samples: dec.tracking ? dec.samples_inc : dec.misc.samples,
-        flags: '{
-            reseed: dec.misc.reseed,
-            slew: dec.misc.slew || (dec.tracking && dec.nco.slew_busy),
-            first: dec.misc.first,
-            invalid: dec.misc.invalid || (dec.tracking && !dec.sample_valid),
-            truncated: dec_truncated
-        },
-        period_count: dec_now_dump ? dec.misc.period_count : dec.period_count_inc,
-        carr_freq: dec.carr_freq,
-        code_freq: dec.code_freq
-    };
-
-    // integration, loop and measurement state
-    pipe_d[DecideStage].wb_misc = dec.misc;
-    // reseed generation at most 64 behind
-    if ((dec.start || dec_commit) && dec.reseed_lag_full) begin
-      pipe_d[DecideStage].wb_misc.reseed_gen = dec.reseed_gen_inc;
-    end
-    if (dec.tracking) begin
-      pipe_d[DecideStage].wb_misc.samples = dec.samples_inc;
-      pipe_d[DecideStage].wb_misc.invalid = dec.misc.invalid || !dec.sample_valid;
-      pipe_d[DecideStage].wb_misc.slew = dec.misc.slew || dec.nco.slew_busy;
-      if (dec.nco.wrap) begin
-        pipe_d[DecideStage].wb_misc.period_count = dec.period_count_inc;
-        pipe_d[DecideStage].wb_misc.periods = dec.periods_inc;
-      end
-    end
-    if (dec.start_run) begin
-      pipe_d[DecideStage].wb_misc.int_periods = PERIODS_W'(1);
-      pipe_d[DecideStage].wb_misc.reseed_gen = dec.gen_inc;
-      pipe_d[DecideStage].wb_misc.reseed = 1'b1;
-    end
-    if (dec_preroll && dec.nco.wrap) begin
-      pipe_d[DecideStage].wb_misc.period_count = '0;
-      pipe_d[DecideStage].wb_misc.periods = '0;
-      pipe_d[DecideStage].wb_misc.samples = '0;
-      pipe_d[DecideStage].wb_misc.invalid = 1'b0;
-      pipe_d[DecideStage].wb_misc.slew = 1'b0;
-      pipe_d[DecideStage].wb_misc.first = 1'b1;
-    end
-    if (pipe_d[DecideStage].dump) begin
-      pipe_d[DecideStage].wb_misc.periods = '0;
-      pipe_d[DecideStage].wb_misc.samples = '0;
-      pipe_d[DecideStage].wb_misc.invalid = 1'b0;
-      pipe_d[DecideStage].wb_misc.slew = 1'b0;
-      pipe_d[DecideStage].wb_misc.first = 1'b0;
-      if (!dec_truncated) begin
-        pipe_d[DecideStage].wb_misc.reseed = 1'b0;
-      end
-    end
-    if (dec_commit && (dec.standby.load_freq || dec.standby.loop_reset)) begin
-      pipe_d[DecideStage].wb_misc.reseed_gen = dec.gen_inc;
-      pipe_d[DecideStage].wb_misc.reseed = 1'b1;
-    end
-    if (intctl_take && dec.upd.intctl.int_vld) begin
-      pipe_d[DecideStage].wb_misc.int_periods = dec.upd.intctl.int_periods;
-    end
-    if (intctl_take && dec.upd.intctl.sec_vld) begin
-      pipe_d[DecideStage].wb_misc.sec_index = dec.upd.intctl.sec_index;
-    end
-    if (dec.upd.status_apply && dec.upd.status.cn0_vld) begin
-      pipe_d[DecideStage].wb_misc.cn0 = dec.upd.status.cn0;
-    end
-    if (dec.upd.status_apply && dec.upd.status.lock_vld) begin
-      pipe_d[DecideStage].wb_misc.lock = dec.upd.status.lock;
-    end
-    pipe_d[DecideStage].wb_misc.slew_count = dec.slew_count_inc;
-
-    // measurement counters restart at a latched epoch, with this pass's sample
-    pipe_d[DecideStage].events = dec_events;
-    if (dec.meas) begin
-      pipe_d[DecideStage].wb_misc.blanked = 32'(dec_blank);
-      pipe_d[DecideStage].wb_misc.events  = dec_events;
-    end else begin
-      pipe_d[DecideStage].wb_misc.blanked = dec_blank ? dec.blanked_inc : dec.misc.blanked;
-      pipe_d[DecideStage].wb_misc.events  = dec.misc.events | dec_events;
-    end
-  end
+  csh_lane_decide #(
+      .LaneIndex(LaneIndex)
+  ) u_decide (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .pass_i       (pipe_q[DecideStage]),
+      .pass_o       (pipe_d[DecideStage]),
+      .intctl_take_o(intctl_take)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -758,19 +545,9 @@ module csh_corr_lane
       pipe_q[LANE_WB].valid && pipe_q[LANE_WB].wb_flip && codegen_wr_valid && codegen_wr.slot == pipe_q[LANE_WB].slot,
       clk_i, rst_ni)
 
-  // records of the current generation are never taken for old ones
-  `CSH_ASSERT(
-      ReseedLagBounded,
-      pipe_q[LANE_WB].valid |-> 32'(GEN_W'(pipe_q[LANE_WB].wb_gen - pipe_q[LANE_WB].wb_misc.reseed_gen)) <= RESEED_LAG_MAX,
-      clk_i, rst_ni)
-
   // outputs
   `CSH_ASSERT_KNOWN(DumpValidKnown, dump_valid_o, clk_i, rst_ni)
   `CSH_ASSERT_KNOWN(EventKnown, event_o, clk_i, rst_ni)
   `CSH_ASSERT_KNOWN(CommitReadyKnown, commit_ready_o, clk_i, rst_ni)
-  `CSH_ASSERT(
-      DumpOnlyTracking,
-      pipe_q[LANE_WB].valid && pipe_q[LANE_WB].dump |-> pipe_q[LANE_WB].ctl.state == ChTracking,
-      clk_i, rst_ni)
 
 endmodule

@@ -214,4 +214,55 @@ package csh_corr_lane_pkg;
     logic [NCO_W-1:0]      code_freq;
   } dump_head_t;
 
+  // everything a pass carries from its head to its write-back
+  typedef struct packed {
+    logic                  valid;
+    slot_t                 slot;
+    index_t                index;
+    logic                  meas;
+    slot_ctl_t             ctl;
+    logic [BAND_W-1:0]     active_band;
+    logic [CHIP_W-1:0]     active_len_m1;
+    lane_bank_t            standby;
+    carr_state_t           carr;
+    code_state_t           code;
+    misc_state_t           misc;
+    logic                  start_reached;
+    logic                  start_passed;
+    logic [INDEX_HALF_W:0] next_index_lo;
+    index_t                next_index;
+    logic                  start;
+    logic                  start_run;
+    logic                  late_start;
+    logic                  running;
+    logic                  tracking;
+    logic                  sample_valid;
+    logic                  sample_blanked;
+    logic [NCO_W-1:0]      carr_freq;
+    logic [NCO_W-1:0]      code_freq;
+    upd_outcome_t          upd;
+    nco_out_t              nco;
+    logic [31:0]           period_count_inc;
+    logic [DUMP_LEN_W-1:0] samples_inc;
+    logic [PERIODS_W-1:0]  periods_inc;
+    logic [31:0]           blanked_inc;
+    logic [SLEW_CNT_W-1:0] slew_count_inc;
+    gen_t                  gen_inc;
+    gen_t                  reseed_gen_inc;
+    logic                  reseed_lag_full;
+    // write-back
+    chan_state_e           wb_state;
+    gen_t                  wb_gen;
+    logic                  wb_flip;
+    logic                  wb_arm_clear;
+    logic                  wb_dnow_clear;
+    carr_state_t           wb_carr;
+    code_state_t           wb_code;
+    misc_state_t           wb_misc;
+    logic                  acc_keep;
+    logic                  dump;
+    dump_head_t            dump_head;
+    meas_events_t          events;
+  } pass_t;
+
 endpackage

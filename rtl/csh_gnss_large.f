@@ -22,6 +22,7 @@ rtl/csh_lane_nco.sv
 rtl/csh_lane_corr.sv
 rtl/csh_lane_meas.sv
 rtl/csh_lane_dump_fifo.sv
+rtl/csh_lane_decide.sv
 rtl/csh_corr_lane.sv
 rtl/csh_lock_log2_rom.sv
 rtl/csh_rec_fifo.sv

@@ -11,6 +11,7 @@ rtl/csh_lane_corr.sv
 rtl/csh_lane_meas.sv
 rtl/csh_lane_dump_fifo.sv
 rtl/csh_code_gen.sv
+rtl/csh_lane_decide.sv
 rtl/csh_corr_lane.sv
 dv/unit/corr_lane/corr_lane_code_pkg.sv
 dv/unit/corr_lane/corr_lane_model_pkg.sv
