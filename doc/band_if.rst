@@ -7,6 +7,17 @@ serves each band. The band domain holds only the FIFO write side, a sequence
 counter and the AGC output register, and everything else runs on the core
 clock.
 
+The unit is built from these modules.
+
+===============  ======================================================================
+Module           Contents
+===============  ======================================================================
+csh_band_if      Write side, read side, START_INDEX, requantization, fault counters
+csh_band_stats   Power statistics over a window of valid samples
+csh_band_regs    Register decode, host registers, read data and the AGC crossing
+csh_band_if_pkg  Register widths, the sample pair type and the magnitude function
+===============  ======================================================================
+
 Ports
 -----
 

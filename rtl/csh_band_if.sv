@@ -2,6 +2,7 @@
 
 module csh_band_if
   import csh_pkg::*;
+  import csh_band_if_pkg::*;
 #(
     parameter int unsigned BandIndex = 0
 ) (
@@ -24,41 +25,12 @@ module csh_band_if
   localparam int unsigned PtrW = $clog2(Depth) + 1;
   localparam int unsigned TagW = 16;
   localparam int unsigned DropW = 4;
-  localparam int unsigned AgcW = 6;
   localparam int unsigned EntryW = TagW + 16;
   localparam logic [PtrW-1:0] HalfLevel = PtrW'(Depth / 2);
   // the write side sees pops a few band clocks late and drops from about 14 entries on
   localparam logic [PtrW-1:0] TopLevel = PtrW'(Depth - 4);
-  localparam int unsigned LimitW = 8;
-  localparam logic [LimitW-1:0] LimitReset = 8'd63;
-  localparam int unsigned SlipW = 16;
   localparam int unsigned HalfIndexW = INDEX_W / 2;
-  localparam logic [AgcW-1:0] AgcReset = 6'h20;
   localparam slot_t LastSlot = slot_t'(SLOTS - 1);
-  localparam int unsigned MagSumW = 25;
-  localparam int unsigned PowSumW = 32;
-  localparam int unsigned FullSumW = 17;
-  localparam int unsigned WindowW = 16;
-
-  // register offsets
-  localparam logic [7:0] OffStatus = 8'h00;
-  localparam logic [7:0] OffFaultCount = 8'h04;
-  localparam logic [7:0] OffFaultCause = 8'h08;
-  localparam logic [7:0] OffDropCount = 8'h0C;
-  localparam logic [7:0] OffAgc = 8'h10;
-  localparam logic [7:0] OffRequant = 8'h14;
-  localparam logic [7:0] OffStatWindow = 8'h18;
-  localparam logic [7:0] OffStatSeq = 8'h1C;
-  localparam logic [7:0] OffStatMag = 8'h20;
-  localparam logic [7:0] OffStatPow = 8'h24;
-  localparam logic [7:0] OffStatFull = 8'h28;
-  localparam logic [7:0] OffStartLo = 8'h2C;
-  localparam logic [7:0] OffStartHi = 8'h30;
-  localparam logic [7:0] OffSlip = 8'h34;
-  localparam logic [7:0] OffRecentre = 8'h38;
-
-  localparam logic [23:0] RequantReset = 24'h30_20_10;
-  localparam logic [WindowW-1:0] WindowReset = WindowW'(4092 - 1);
 
   typedef enum logic {
     StWait = 1'b0,
@@ -79,19 +51,6 @@ module csh_band_if
     logic [7:0]      q;
   } entry_t;
 
-  function automatic logic [31:0] merge_bytes(logic [31:0] old, logic [31:0] data,
-                                              logic [3:0] strobe);
-    logic [31:0] merged;
-    for (int i = 0; i < 4; i++) begin
-      merged[8*i+:8] = strobe[i] ? data[8*i+:8] : old[8*i+:8];
-    end
-    return merged;
-  endfunction
-
-  function automatic logic [7:0] magnitude(logic [7:0] x);
-    return x[7] ? 8'(-x) : x;
-  endfunction
-
   // {sign, count of thresholds at or below |x|}
   function automatic logic [2:0] requantize(logic [7:0] x, logic [23:0] thresholds);
     logic [7:0] mag;
@@ -101,23 +60,19 @@ module csh_band_if
     return {x[7], level};
   endfunction
 
-  function automatic logic full_scale(logic [7:0] x);
-    return x == 8'h80 || x == 8'h7F;
-  endfunction
-
-  function automatic logic [SlipW-1:0] add_saturated(logic [SlipW-1:0] sum, logic [SlipW-1:0] step);
-    logic [SlipW:0] wide;
-    wide = {sum[SlipW-1], sum} + {step[SlipW-1], step};
-    if (wide[SlipW] != wide[SlipW-1]) begin
-      return wide[SlipW] ? {1'b1, {(SlipW - 1) {1'b0}}} : {1'b0, {(SlipW - 1) {1'b1}}};
+  function automatic logic [SLIP_W-1:0] add_saturated(logic [SLIP_W-1:0] sum,
+                                                      logic [SLIP_W-1:0] step);
+    logic [SLIP_W:0] wide;
+    wide = {sum[SLIP_W-1], sum} + {step[SLIP_W-1], step};
+    if (wide[SLIP_W] != wide[SLIP_W-1]) begin
+      return wide[SLIP_W] ? {1'b1, {(SLIP_W - 1) {1'b0}}} : {1'b0, {(SLIP_W - 1) {1'b1}}};
     end
-    return wide[SlipW-1:0];
+    return wide[SLIP_W-1:0];
   endfunction
 
   // band domain: tag counts every band clock edge
   logic            band_rst_n;
   logic [TagW-1:0] tag_q;
-  logic            agc_dst_valid;
 
   csh_rst_sync u_band_rst_sync (
       .clk_i (band_clk_i),
@@ -175,69 +130,43 @@ module csh_band_if
   logic unused_wr_flags;
   assign unused_wr_flags = wr_full ^ wr_drop ^ wr_in_reset;
 
-  // register access
-  logic        req_new;
-  logic        req_write;
-  logic        req_read;
-  logic [ 7:0] req_off;
-  logic [31:0] wdata;
-  logic [ 3:0] wstrb;
-
-  assign req_new   = reg_req_i.valid & ~reg_rsp_o.ready;
-  assign req_write = req_new & reg_req_i.write;
-  assign req_read  = req_new & ~reg_req_i.write;
-  assign req_off   = reg_req_i.addr[7:0];
-  assign wdata     = reg_req_i.wdata;
-  assign wstrb     = reg_req_i.wstrb;
-
-  logic               wr_agc;
-  logic               wr_requant;
-  logic               wr_window;
-  logic               wr_limit;
-  logic               rd_stat_seq;
-  logic [   AgcW-1:0] agc_q;
-  logic               agc_pending_q;
-  logic               agc_src_ready;
-  logic [       23:0] requant_q;
-  logic [WindowW-1:0] window_m1_q;
-  logic [ LimitW-1:0] limit_q;
-
-  assign wr_agc      = req_write && req_off == OffAgc;
-  assign wr_requant  = req_write && req_off == OffRequant;
-  assign wr_window   = req_write && req_off == OffStatWindow;
-  assign wr_limit    = req_write && req_off == OffRecentre;
-  assign rd_stat_seq = req_read && req_off == OffStatSeq;
+  // host registers
+  logic         [        23:0] requant;
+  logic         [WINDOW_W-1:0] window_m1;
+  logic         [ LIMIT_W-1:0] limit;
+  logic                        window_write;
+  logic                        stat_read;
 
   // read side: each round takes the entry whose tag it expects
-  read_state_e               state_q;
-  logic                      recentre_q;
-  logic                      flush_q;
-  logic                      in_fault_q;
-  logic                      round_start;
-  logic                      last_slot;
-  logic                      live_q;
-  logic                      in_reset_q;
-  logic                      reset_event;
-  logic                      reset_pending_q;
-  logic         [  TagW-1:0] expect_tag_q;
-  logic         [  TagW-1:0] tag_diff;
-  logic                      head_late;
-  logic                      head_match;
-  logic                      at_top;
-  logic                      at_bottom;
-  logic         [LimitW-1:0] top_count_q;
-  logic         [LimitW-1:0] bottom_count_q;
-  logic                      top_due;
-  logic                      bottom_due;
-  logic                      late_seen_q;
-  logic                      head_known_q;
-  logic                      discard;
-  logic                      take;
-  fault_cause_t              cause;
-  logic                      deliver;
+  read_state_e                 state_q;
+  logic                        recentre_q;
+  logic                        flush_q;
+  logic                        in_fault_q;
+  logic                        round_start;
+  logic                        last_slot;
+  logic                        live_q;
+  logic                        in_reset_q;
+  logic                        reset_event;
+  logic                        reset_pending_q;
+  logic         [    TagW-1:0] expect_tag_q;
+  logic         [    TagW-1:0] tag_diff;
+  logic                        head_late;
+  logic                        head_match;
+  logic                        at_top;
+  logic                        at_bottom;
+  logic         [ LIMIT_W-1:0] top_count_q;
+  logic         [ LIMIT_W-1:0] bottom_count_q;
+  logic                        top_due;
+  logic                        bottom_due;
+  logic                        late_seen_q;
+  logic                        head_known_q;
+  logic                        discard;
+  logic                        take;
+  fault_cause_t                cause;
+  logic                        deliver;
 
   // the index and epoch flag are not needed here
-  logic                      unused_round;
+  logic                        unused_round;
   assign unused_round = ^{round_i.index, round_i.meas_epoch};
 
   assign round_start = round_i.start;
@@ -253,8 +182,8 @@ module csh_band_if
   assign head_match = !rd_empty && rd_entry.tag == expect_tag_q;
   assign at_top = rd_level >= TopLevel;
   assign at_bottom = rd_empty || (!head_match && (late_seen_q || !head_known_q));
-  assign top_due = at_top && top_count_q >= limit_q;
-  assign bottom_due = at_bottom && bottom_count_q >= limit_q;
+  assign top_due = at_top && top_count_q >= limit;
+  assign bottom_due = at_bottom && bottom_count_q >= limit;
 
   always_comb begin
     cause   = '0;
@@ -347,45 +276,42 @@ module csh_band_if
           top_count_q    <= '0;
           bottom_count_q <= '0;
         end else begin
-          top_count_q    <= at_top ? top_count_q + LimitW'(1) : '0;
-          bottom_count_q <= at_bottom ? bottom_count_q + LimitW'(1) : '0;
+          top_count_q    <= at_top ? top_count_q + LIMIT_W'(1) : '0;
+          bottom_count_q <= at_bottom ? bottom_count_q + LIMIT_W'(1) : '0;
         end
       end
     end
   end
-
   // START_INDEX: set by the first sample after a start, moved by every recentring
   logic                    seed_q;
   logic                    count_q;
   logic                    shift_valid_q;
-  logic   [     SlipW-1:0] shift_q;
+  logic   [    SLIP_W-1:0] shift_q;
   logic                    move_valid_q;
   index_t                  move_q;
   logic                    sum_valid_q;
   logic   [  HalfIndexW:0] sum_low_q;
   logic   [HalfIndexW-1:0] sum_high_q;
   index_t                  start_index_q;
-  logic   [          15:0] start_hi_latch_q;
-  logic   [     SlipW-1:0] slip_q;
+  logic   [    SLIP_W-1:0] slip_q;
 
   // the shift is registered, negated and added in two halves before it is applied, to keep the
   // tag compare and a 48-bit carry out of one cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      seed_q           <= 1'b0;
-      shift_valid_q    <= 1'b0;
-      shift_q          <= '0;
-      move_valid_q     <= 1'b0;
-      move_q           <= '0;
-      sum_valid_q      <= 1'b0;
-      sum_low_q        <= '0;
-      sum_high_q       <= '0;
-      start_index_q    <= '0;
-      start_hi_latch_q <= '0;
-      slip_q           <= '0;
+      seed_q        <= 1'b0;
+      shift_valid_q <= 1'b0;
+      shift_q       <= '0;
+      move_valid_q  <= 1'b0;
+      move_q        <= '0;
+      sum_valid_q   <= 1'b0;
+      sum_low_q     <= '0;
+      sum_high_q    <= '0;
+      start_index_q <= '0;
+      slip_q        <= '0;
     end else begin
       shift_valid_q <= round_start && take && state_q == StWait && recentre_q;
-      shift_q       <= SlipW'(tag_diff);
+      shift_q       <= SLIP_W'(tag_diff);
       if (round_start) begin
         seed_q <= take && state_q == StWait && !recentre_q;
         if (seed_q) begin
@@ -405,17 +331,9 @@ module csh_band_if
           sum_high_q + HalfIndexW'(sum_low_q[HalfIndexW]), sum_low_q[HalfIndexW-1:0]
         };
       end
-      if (req_read && req_off == OffStartLo) begin
-        start_hi_latch_q <= start_index_q[47:32];
-      end
     end
   end
-
   // stage a, captured at the round start
-  typedef struct packed {
-    logic [7:0] i;
-    logic [7:0] q;
-  } iq_t;
 
   iq_t                      ent_q;
   logic                     ent_valid_q;
@@ -443,42 +361,18 @@ module csh_band_if
     end
   end
 
-  // stage b: requantize, magnitudes, squares
-  logic [ 2:0] code_i_q;
-  logic [ 2:0] code_q_q;
-  logic [ 8:0] mag_q;
-  logic [15:0] square_i_q;
-  logic [15:0] square_q_q;
-  logic        full_q;
-  logic        stat_valid_b_q;
-  logic [16:0] power_q;
-  logic        stat_valid_c_q;
+  // stage b: requantize
+  logic [2:0] code_i_q;
+  logic [2:0] code_q_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      code_i_q       <= '0;
-      code_q_q       <= '0;
-      mag_q          <= '0;
-      square_i_q     <= '0;
-      square_q_q     <= '0;
-      full_q         <= 1'b0;
-      stat_valid_b_q <= 1'b0;
-      power_q        <= '0;
-      stat_valid_c_q <= 1'b0;
+      code_i_q <= '0;
+      code_q_q <= '0;
     end else begin
-      stat_valid_b_q <= 1'b0;
-      stat_valid_c_q <= stat_valid_b_q;
       if (round_i.slot == slot_t'(1)) begin
-        code_i_q       <= requantize(ent_q.i, requant_q);
-        code_q_q       <= requantize(ent_q.q, requant_q);
-        mag_q          <= 9'(magnitude(ent_q.i)) + 9'(magnitude(ent_q.q));
-        square_i_q     <= 16'($signed(ent_q.i) * $signed(ent_q.i));
-        square_q_q     <= 16'($signed(ent_q.q) * $signed(ent_q.q));
-        full_q         <= full_scale(ent_q.i) | full_scale(ent_q.q);
-        stat_valid_b_q <= ent_valid_q;
-      end
-      if (stat_valid_b_q) begin
-        power_q <= 17'(square_i_q) + 17'(square_q_q);
+        code_i_q <= requantize(ent_q.i, requant);
+        code_q_q <= requantize(ent_q.q, requant);
       end
     end
   end
@@ -540,207 +434,60 @@ module csh_band_if
   end
 
   // power statistics over a window of valid samples
-  logic [ MagSumW-1:0] mag_acc_q;
-  logic [ PowSumW-1:0] pow_acc_q;
-  logic [FullSumW-1:0] full_acc_q;
-  logic [ WindowW-1:0] window_pos_q;
-  logic [ MagSumW-1:0] mag_done_q;
-  logic [ PowSumW-1:0] pow_done_q;
-  logic [FullSumW-1:0] full_done_q;
-  logic [        31:0] stat_seq_q;
-  logic [ MagSumW-1:0] mag_read_q;
-  logic [ PowSumW-1:0] pow_read_q;
-  logic [FullSumW-1:0] full_read_q;
-  logic [ MagSumW-1:0] mag_next;
-  logic [ PowSumW-1:0] pow_next;
-  logic [FullSumW-1:0] full_next;
-  logic                window_end;
+  logic [          31:0] stat_seq;
+  logic [ MAG_SUM_W-1:0] stat_mag;
+  logic [ POW_SUM_W-1:0] stat_pow;
+  logic [FULL_SUM_W-1:0] stat_full;
 
-  // the magnitude is one cycle ahead of the power, so hold it for the add
-  logic [         8:0] mag_c_q;
-  logic                full_c_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      mag_c_q  <= '0;
-      full_c_q <= 1'b0;
-    end else if (stat_valid_b_q) begin
-      mag_c_q  <= mag_q;
-      full_c_q <= full_q;
-    end
-  end
-
-  assign mag_next   = mag_acc_q + MagSumW'(mag_c_q);
-  assign pow_next   = pow_acc_q + PowSumW'(power_q);
-  assign full_next  = full_acc_q + FullSumW'(full_c_q);
-  assign window_end = stat_valid_c_q && window_pos_q == window_m1_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      mag_acc_q    <= '0;
-      pow_acc_q    <= '0;
-      full_acc_q   <= '0;
-      window_pos_q <= '0;
-      mag_done_q   <= '0;
-      pow_done_q   <= '0;
-      full_done_q  <= '0;
-      stat_seq_q   <= '0;
-      mag_read_q   <= '0;
-      pow_read_q   <= '0;
-      full_read_q  <= '0;
-    end else begin
-      if (wr_window) begin
-        mag_acc_q    <= '0;
-        pow_acc_q    <= '0;
-        full_acc_q   <= '0;
-        window_pos_q <= '0;
-      end else if (window_end) begin
-        mag_done_q   <= mag_next;
-        pow_done_q   <= pow_next;
-        full_done_q  <= full_next;
-        stat_seq_q   <= stat_seq_q + 32'd1;
-        mag_acc_q    <= '0;
-        pow_acc_q    <= '0;
-        full_acc_q   <= '0;
-        window_pos_q <= '0;
-      end else if (stat_valid_c_q) begin
-        mag_acc_q    <= mag_next;
-        pow_acc_q    <= pow_next;
-        full_acc_q   <= full_next;
-        window_pos_q <= window_pos_q + WindowW'(1);
-      end
-
-      if (rd_stat_seq) begin
-        mag_read_q  <= mag_done_q;
-        pow_read_q  <= pow_done_q;
-        full_read_q <= full_done_q;
-      end
-    end
-  end
-
-  // host registers
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      agc_q       <= AgcReset;
-      requant_q   <= RequantReset;
-      window_m1_q <= WindowReset;
-      limit_q     <= LimitReset;
-    end else begin
-      if (wr_agc && wstrb[0]) begin
-        agc_q <= wdata[AgcW-1:0];
-      end
-      if (wr_requant) begin
-        requant_q <= 24'(merge_bytes({8'h0, requant_q}, wdata, wstrb));
-      end
-      if (wr_window) begin
-        window_m1_q <= WindowW'(merge_bytes({16'h0, window_m1_q}, wdata, wstrb));
-      end
-      if (wr_limit && wstrb[0]) begin
-        limit_q <= wdata[LimitW-1:0];
-      end
-    end
-  end
-
-  // agc word into the band domain, sent again after either reset
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      agc_pending_q <= 1'b1;
-    end else if ((wr_agc && wstrb[0]) || rd_in_reset) begin
-      agc_pending_q <= 1'b1;
-    end else if (agc_src_ready) begin
-      agc_pending_q <= 1'b0;
-    end
-  end
-
-  // the output word keeps its value through a core reset
-  csh_handshake_sync #(
-      .Width     (AgcW),
-      .ResetValue(AgcReset)
-  ) u_agc_sync (
-      .src_clk_i  (clk_i),
-      .src_rst_ni (rst_ni),
-      .src_valid_i(agc_pending_q),
-      .src_data_i (agc_q),
-      .src_ready_o(agc_src_ready),
-      .dst_clk_i  (band_clk_i),
-      .dst_rst_ni (band_rst_ni),
-      .dst_valid_o(agc_dst_valid),
-      .dst_data_o (band_agc_o)
+  csh_band_stats u_stats (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .load_i        (round_i.slot == slot_t'(1)),
+      .sample_i      (ent_q),
+      .sample_valid_i(ent_valid_q),
+      .window_m1_i   (window_m1),
+      .restart_i     (window_write),
+      .snapshot_i    (stat_read),
+      .seq_o         (stat_seq),
+      .mag_o         (stat_mag),
+      .pow_o         (stat_pow),
+      .full_o        (stat_full)
   );
 
-  logic unused_agc_valid;
-  assign unused_agc_valid = agc_dst_valid;
-
-  // register reads
-  logic        rsp_ready_q;
-  logic        rsp_err_q;
-  logic [31:0] rsp_rdata_q;
-  logic        rsp_err_d;
-  logic [31:0] rsp_rdata_d;
-  logic        read_only;
-
-  always_comb begin
-    rsp_rdata_d = '0;
-    read_only   = 1'b1;
-    rsp_err_d   = 1'b0;
-    unique case (req_off)
-      OffStatus:
-      rsp_rdata_d = {2'(BandIndex), 17'h0, rd_level, 6'h0, rd_in_reset, state_q == StRun};
-      OffFaultCount: rsp_rdata_d = fault_count_q;
-      OffFaultCause:
-      rsp_rdata_d = {reset_count_q, missing_count_q, overflow_count_q, underflow_count_q};
-      OffDropCount: rsp_rdata_d = drop_count_q;
-      OffAgc: begin
-        rsp_rdata_d = {26'h0, agc_q};
-        read_only   = 1'b0;
-      end
-      OffRequant: begin
-        rsp_rdata_d = {8'h0, requant_q};
-        read_only   = 1'b0;
-      end
-      OffStatWindow: begin
-        rsp_rdata_d = {16'h0, window_m1_q};
-        read_only   = 1'b0;
-      end
-      OffStatSeq: rsp_rdata_d = stat_seq_q;
-      OffStatMag: rsp_rdata_d = 32'(mag_read_q);
-      OffStatPow: rsp_rdata_d = pow_read_q;
-      OffStatFull: rsp_rdata_d = 32'(full_read_q);
-      OffStartLo: rsp_rdata_d = start_index_q[31:0];
-      OffStartHi: rsp_rdata_d = {16'h0, start_hi_latch_q};
-      OffSlip: rsp_rdata_d = {recentre_count_q, 8'h0, slip_q};
-      OffRecentre: begin
-        rsp_rdata_d = {24'h0, limit_q};
-        read_only   = 1'b0;
-      end
-      default: rsp_err_d = 1'b1;
-    endcase
-    if (reg_req_i.write && read_only) begin
-      rsp_err_d = 1'b1;
-    end
-    if (reg_req_i.addr[1:0] != 2'b00) begin
-      rsp_err_d = 1'b1;
-    end
-    if (rsp_err_d || reg_req_i.write) begin
-      rsp_rdata_d = '0;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rsp_ready_q <= 1'b0;
-      rsp_err_q   <= 1'b0;
-      rsp_rdata_q <= '0;
-    end else begin
-      rsp_ready_q <= req_new;
-      rsp_err_q   <= req_new & rsp_err_d;
-      rsp_rdata_q <= req_new ? rsp_rdata_d : '0;
-    end
-  end
-
-  assign reg_rsp_o.ready = rsp_ready_q;
-  assign reg_rsp_o.err   = rsp_err_q;
-  assign reg_rsp_o.rdata = rsp_rdata_q;
+  // register block and the agc crossing
+  csh_band_regs #(
+      .BandIndex(BandIndex),
+      .LevelW   (PtrW)
+  ) u_regs (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .band_clk_i       (band_clk_i),
+      .band_rst_ni      (band_rst_ni),
+      .band_agc_o       (band_agc_o),
+      .reg_req_i        (reg_req_i),
+      .reg_rsp_o        (reg_rsp_o),
+      .requant_o        (requant),
+      .window_m1_o      (window_m1),
+      .limit_o          (limit),
+      .window_write_o   (window_write),
+      .stat_read_o      (stat_read),
+      .running_i        (state_q == StRun),
+      .in_reset_i       (rd_in_reset),
+      .level_i          (rd_level),
+      .fault_count_i    (fault_count_q),
+      .underflow_count_i(underflow_count_q),
+      .overflow_count_i (overflow_count_q),
+      .missing_count_i  (missing_count_q),
+      .reset_count_i    (reset_count_q),
+      .recentre_count_i (recentre_count_q),
+      .drop_count_i     (drop_count_q),
+      .stat_seq_i       (stat_seq),
+      .stat_mag_i       (stat_mag),
+      .stat_pow_i       (stat_pow),
+      .stat_full_i      (stat_full),
+      .start_index_i    (start_index_q),
+      .slip_i           (slip_q)
+  );
 
   `CSH_ASSERT_STATIC(BandInRange, BandIndex < MAX_BANDS)
   `CSH_ASSERT_STATIC(TagOutlastsFifo, (1 << TagW) >= 2 * Depth)
@@ -760,8 +507,6 @@ module csh_band_if
   `CSH_ASSERT(CauseOnlyAtStart, cause != '0 |-> round_start, clk_i, rst_ni)
   `CSH_ASSERT(WaitDiscardsAboveHalf,
               state_q == StWait && discard |-> flush_q || rd_level > HalfLevel, clk_i, rst_ni)
-  `CSH_ASSERT(RspOnlyOnRequest, reg_rsp_o.ready |-> reg_req_i.valid, clk_i, rst_ni)
-  `CSH_ASSERT(RspPulse, reg_rsp_o.ready |=> !reg_rsp_o.ready, clk_i, rst_ni)
   `CSH_ASSERT_KNOWN(SampleKnown, sample_o, clk_i, rst_ni)
   `CSH_ASSERT_KNOWN(FaultKnown, fault_o, clk_i, rst_ni)
   `CSH_ASSERT_KNOWN(AgcKnown, band_agc_o, band_clk_i, band_rst_n)

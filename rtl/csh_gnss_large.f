@@ -11,6 +11,9 @@ rtl/prim/csh_ram_1r1w.sv
 rtl/prim/csh_clock_gate.sv
 rtl/csh_host_if.sv
 rtl/csh_timebase.sv
+rtl/csh_band_if_pkg.sv
+rtl/csh_band_stats.sv
+rtl/csh_band_regs.sv
 rtl/csh_band_if.sv
 rtl/csh_chan_mgr.sv
 rtl/csh_code_gen.sv
