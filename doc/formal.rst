@@ -332,7 +332,8 @@ Unit                Deliberate test bug                               Simulation
 ==================  ================================================  ===========================  ==============================
 Correlator lane     Commit window opens at distance 11 instead of 12  LaneWriteIdle and four more  atomic_write undecided
 Update arbiter      Lane decode takes channel 14 into lane 0          ArbDeliveredOnce             small_delivery fails at step 2
-Dump manager        Round-robin pointer never moves                   DumpLaneBound                progress fails at step 3
+Dump manager        Round-robin pointer never moves                   DumpLaneBound                progress fails at step 3 on
+                                                                                                     ``inv_lane_ahead``
 Sample FIFO         Gap flag stored as 0                              FifoGapFlag                  gap undecided
 ==================  ================================================  ===========================  ==============================
 
@@ -340,8 +341,8 @@ The lane fault first bites 11 cycles after reset, beyond the base case of
 depth 4, and the FIFO fault needs some 20 steps to read back a gap entry,
 beyond the base case of depth 8. Both inductions are therefore left undecided
 (the FIFO one on ``inv_pick_stored``), which fails ``make formal`` as a
-counterexample would. A bounded run of the task deeper than the fault gives
-its trace.
+counterexample would. The same lane task run as a bounded check of 14 cycles
+gives the trace, failing in cycle 12.
 
 Simulation
 ----------
