@@ -131,6 +131,34 @@ module tb_irq_and_regs;
     env.read_value(csh_regs::scratch(), 32'h5EED_F00D, '1, "SCRATCH at the end");
   endtask
 
+  // rows that the channel manager refuses send nothing, so the channel stays idle
+  task automatic refused_commits();
+    chan_cfg_t row;
+    row = '0;
+    row.code.len_m1 = 14'd1022;
+    row.code_freq = 32'h7FFF_FFFF;
+    row.start_index = 48'h4000_0000_0000;
+    row.start_chip = 14'd1023;
+    env.write_shadow(5, row);
+    env.expect_write(csh_regs::commit(), 32'd5, RESP_SLVERR, 4'hF, "COMMIT with start_chip past len_m1");
+    env.read_value(csh_regs::chan_status(5), 32'h0, 32'h0001_FF03, "CHAN_STATUS after a refused commit");
+    row.start_chip = 14'd1022;
+    row.code_freq = 32'h8000_0000;
+    env.write_shadow(5, row);
+    env.expect_write(csh_regs::commit(), 32'd5, RESP_SLVERR, 4'hF, "COMMIT with code_freq of 2^31");
+    env.read_value(csh_regs::chan_status(5), 32'h0, 32'h0001_FF03, "CHAN_STATUS after a refused commit");
+
+    // the largest legal values arm the channel, and disable now returns it to idle
+    row.code_freq = 32'h7FFF_FFFF;
+    env.write_shadow(5, row);
+    env.expect_write(csh_regs::commit(), 32'd5, RESP_OKAY, 4'hF, "COMMIT at the limits");
+    env.wait_cycles(SLOTS * 3);
+    env.read_value(csh_regs::chan_status(5), 32'h1, 32'h0000_FF03, "CHAN_STATUS after a legal commit");
+    env.expect_write(csh_regs::commit(), 32'h105, RESP_OKAY, 4'hF, "disable now");
+    env.wait_cycles(SLOTS * 3);
+    env.read_value(csh_regs::chan_status(5), 32'h0, 32'h0001_FF03, "CHAN_STATUS after disable now");
+  endtask
+
   task automatic reset_values();
     reg_value_t values[$];
     values = '{'{20'h00000, 32'h4353_4847}, '{20'h00004, 32'h0001_0000},
@@ -267,6 +295,7 @@ module tb_irq_and_regs;
     reset_values();
     decode_errors();
     illegal_accesses();
+    refused_commits();
     interrupts();
     check(env.irq_rises[4] >= 2, $sformatf("irq_o[4] rose %0d times", env.irq_rises[4]));
     finish();

@@ -11,26 +11,24 @@ leaves open.
 
 ## Failing cases
 
-| Test | Stimulus | Expected | Got |
-| --- | --- | --- | --- |
-| `disable_cases` | Channel 16 tracks a 1,023-chip code at 0.25 chip per sample on band B. A commit with `load_freq` and `code_freq` 0 applies at its next epoch, then `disable now` closes a truncated dump with index 35526. The lock unit and the dump manager send their update records for that dump with apply index 35782. Measurement epochs fall in rounds 35751 and 39843. | The reference model discards each record at the pass of its apply index (round 35782), so the `discarded` flag (entry bit 43) appears in the entry of epoch 39843 and not in that of epoch 35751. | The block flags `discarded` in the entry of epoch 35751 and not in that of epoch 39843, so the record was discarded before its apply index, on its arrival at the lane. |
+No case fails at present. The case below failed until the interface
+specification settled it, and is kept for its record.
 
-The specification does not say when a record for an idle or armed channel is
-discarded (Interface specification, section Updates: "and so is every record
-for an idle or armed channel"). The model and the block differ only in the
-epoch that shows the flag and in the moment DISCARDED counts. The section
-should state the moment, and then either the model or the lane is changed.
-The test stays as it is until then.
+| Test | Stimulus | Expected then | Got | Resolution |
+| --- | --- | --- | --- | --- |
+| `disable_cases` | Channel 16 tracks a 1,023-chip code at 0.25 chip per sample on band B. A commit with `load_freq` and `code_freq` 0 applies at its next epoch, then `disable now` closes a truncated dump with index 35526. The lock unit and the dump manager send their update records for that dump with apply index 35782. Measurement epochs fall in rounds 35751 and 39843. | The model discarded each record at the pass of its apply index (round 35782), so the `discarded` flag (entry bit 43) appeared in the entry of epoch 39843. | The block flags `discarded` in the entry of epoch 35751, so the record was discarded at the first pass of the idle channel. | The specification (Channels, Updates) now discards a record waiting for an idle or armed channel at that pass whether or not it is due, the model does so, and the test passes. |
 
 ## Weaknesses found
 
-- A commit whose `start_chip` is above `code.len_m1` makes an assertion of the
-  code generator (`AheadChipInCode`) fire, which stops a simulation on a value
-  that software controls. It was found when a start index before the band's
-  first sample gave a negative phase in the testbench. The specification says
-  only that the chip runs from 0 to `len_m1`. It should say that such a commit
-  is illegal and what the channel does, or the hardware should clamp the value.
-  No test keeps this case.
+- A commit whose `start_chip` is above `code.len_m1` made an assertion of the
+  code generator (`AheadChipInCode`) fire, which stopped a simulation on a
+  value that software controls. It was found when a start index before the
+  band's first sample gave a negative phase in the testbench. The
+  specification now refuses such a commit, and one with a `code_freq` of 2^31
+  or more, with SLVERR. `irq_and_regs` sends both and checks the SLVERR and
+  that the channel stays idle at generation 0 with no commit pending, then
+  commits the largest legal values (`start_chip` equal to `len_m1`, `code_freq`
+  2^31 - 1), which arm the channel.
 - The reference model forks an undecided commit into two neighbouring passes,
   but its own window for the take (handshake minus 32 cycles to answer plus 32
   cycles) spans five or six passes. For `disable now` and for a start index in
