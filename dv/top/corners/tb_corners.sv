@@ -17,6 +17,7 @@ module tb_corners;
   localparam int ChControl = 2;
   localparam int ChBehind = 4;
   localparam int ChSeg = 6;
+  localparam int ChEdge = 8;
   localparam int ChDisable = 15;
   localparam int ChFreq = 16;
   localparam int ChAhead = 18;
@@ -190,6 +191,7 @@ module tb_corners;
     virtual csh_band_io band_vif[];
     chan_cfg_t cfg;
     longint stall_epoch;
+    longint edge_epoch;
     longint period;
     longint noise_power;
     logic [31:0] value;
@@ -225,6 +227,7 @@ module tb_corners;
     started[ChControl] = env.recode(cfg, 1);
     started[ChControl].load_freq = 1'b1;
     started[ChRecode] = started[ChControl];
+    started[ChEdge] = started[ChControl];
     started[ChDisable] = cfg;
     started[ChFreq] = cfg;
     started[ChFreq].carr_freq = cfg.carr_freq + 32'd314_911;
@@ -250,6 +253,13 @@ module tb_corners;
     commit_in_preroll(ChDisable, cfg);
     cfg = env.sat_config(SatPre, start_round, '{96, 48, 0, -48, -96});
     commit_in_preroll(ChFreq, cfg);
+
+    // a commit whose write lands four cycles before the pass that ends pre-roll,
+    // which the lane may take before or after that pass
+    cfg = env.sat_config(SatPre, start_round, '{128, 64, 0, -64, -128});
+    cfg.load_freq = 1'b0;
+    edge_epoch = env.next_epoch(ChEdge);
+    env.commit_at(ChEdge, cfg, edge_epoch, -4);
 
     // a stalled ring master holds one epoch's entries over the next two epochs
     env.run_rounds(longint'(2) * 40920);
@@ -281,6 +291,13 @@ module tb_corners;
     check(state == int'(ChIdle) && gen == 2,
           $sformatf("channel %0d: state %0d generation %0d after its disable in pre-roll", ChDisable,
                     state, gen));
+
+    prompts_of(ChEdge, list);
+    check(list.size() >= 3, $sformatf("channel %0d: %0d prompt records", ChEdge, list.size()));
+    if (list.size() > 0) begin
+      $display("channel %0d: commit at the pre-roll epoch %0d applied %s, first prompt %s", ChEdge,
+               edge_epoch, (list[0].gen == 8'd2) ? "there" : "at the next epoch", prompt_str(list[0]));
+    end
 
     // bump-jump off the side peaks
     check_jump(ChBehind, 1);
