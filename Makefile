@@ -1,6 +1,7 @@
 ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 
 include $(ROOT)/tools/tools.mk
+include $(ROOT)/formal/formal.mk
 
 PYTHON ?= $(if $(wildcard $(ROOT)/build/venv/bin/python),$(ROOT)/build/venv/bin/python,python3)
 export PYTHON

@@ -52,8 +52,19 @@ module csh_lane_ctrl
     end
   end
 
+  // nothing is taken while the core is in reset
+  logic open_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q <= 1'b0;
+    end else begin
+      open_q <= 1'b1;
+    end
+  end
+
   assign commit_slot_free = commit_distance > (SLOT_W + 1)'(LANE_WB);
-  assign commit_take = commit_valid_i && commit_slot_free;
+  assign commit_take = open_q && commit_valid_i && commit_slot_free;
   assign commit_ready_o = commit_take;
   assign commit_bank = ~ctl_q[commit_i.slot].bank;
 

@@ -40,6 +40,17 @@ module csh_update_arb
   logic    [  NumLanes-1:0] lane_valid_q;
   update_t                  upd_q;
 
+  // nothing is taken while the core is in reset
+  logic open_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q <= 1'b0;
+    end else begin
+      open_q <= 1'b1;
+    end
+  end
+
   // round-robin pick, starting after the last grant
   always_comb begin
     any_valid = 1'b0;
@@ -47,7 +58,7 @@ module csh_update_arb
     for (int unsigned k = 1; k <= NumSources; k++) begin
       source_t candidate;
       candidate = source_t'(last_q + source_t'(k));
-      if (!any_valid && src_valid_i[candidate]) begin
+      if (open_q && !any_valid && src_valid_i[candidate]) begin
         any_valid = 1'b1;
         grant     = candidate;
       end
@@ -90,7 +101,7 @@ module csh_update_arb
   `CSH_ASSERT(LaneOneHot, $onehot0(lane_valid_o), clk_i, rst_ni)
   `CSH_ASSERT(ReadyOneHot, $onehot0(src_ready_o), clk_i, rst_ni)
   `CSH_ASSERT(ReadyOnlyWhenValid, (src_ready_o & ~src_valid_i) == '0, clk_i, rst_ni)
-  `CSH_ASSERT(NoValidLeftWaiting, |src_valid_i |-> |src_ready_o, clk_i, rst_ni)
+  `CSH_ASSERT(NoValidLeftWaiting, open_q && |src_valid_i |-> |src_ready_o, clk_i, rst_ni)
   `CSH_ASSERT(ChannelInRange,
               |(src_valid_i & src_ready_o) |-> 32'(src_i[grant].chan) < NumChannels, clk_i, rst_ni)
   `CSH_ASSERT(AcceptedIsDelivered, |(src_valid_i & src_ready_o) |=> |lane_valid_o, clk_i, rst_ni)

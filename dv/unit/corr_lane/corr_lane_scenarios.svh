@@ -409,11 +409,16 @@ task automatic scenario_reset();
   u.cn0_vld = 1'b1;
   upd_valid = 1'b1;
   upd = u;
+  // the lane opens its commit port on the first edge after the release, so the commit offered
+  // in the first cycle is taken in the second
   @(posedge clk);
-  check(commit_ready, "reset: commit taken in the first cycle after the reset");
+  check(!commit_ready, "reset: commit port closed in the first cycle after the reset");
+  @(negedge clk);
+  upd_valid = 1'b0;
+  @(posedge clk);
+  check(commit_ready, "reset: commit taken in the second cycle after the reset");
   @(negedge clk);
   commit_valid = 1'b0;
-  upd_valid = 1'b0;
   check(model.count_discarded == 0, "reset: idle record waits for its pass");
   wait_rounds(2);
   check(model.count_discarded == 1, "reset: record for an idle channel discarded");
