@@ -59,6 +59,17 @@ module csh_update_arb_fv
   update_t [NumSources-1:0]            last_src_q;
   logic    [NumSources-1:0][WaitW-1:0] wait_q;
 
+  // the arbiter opens on the first edge after reset
+  logic open_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q <= 1'b0;
+    end else begin
+      open_q <= 1'b1;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       last_taken_q <= 1'b0;
@@ -68,7 +79,7 @@ module csh_update_arb_fv
       last_taken_q   <= taken_any;
       last_waiting_q <= src_valid_i & ~src_ready_o;
       for (int unsigned s = 0; s < NumSources; s++) begin
-        if (src_valid_i[s] && !src_ready_o[s]) begin
+        if (open_q && src_valid_i[s] && !src_ready_o[s]) begin
           wait_q[s] <= wait_q[s] + 1'b1;
         end else begin
           wait_q[s] <= '0;
@@ -119,7 +130,7 @@ module csh_update_arb_fv
       end
       delivery_one_taken : assert (at_most_one(src_ready_o));
       delivery_taken_offered : assert ((src_ready_o & ~src_valid_i) == '0);
-      progress_work_conserving : assert (!(|src_valid_i) || (|src_ready_o));
+      progress_work_conserving : assert (!open_q || !(|src_valid_i) || (|src_ready_o));
     end else begin
       reset_nothing_taken : assert (src_ready_o == '0);
     end
@@ -139,10 +150,11 @@ module csh_update_arb_fv
   `CSH_ASSERT(ArbDeliveredUnchanged, last_taken_q |-> lane_upd_o == last_rec_q, clk_i, rst_ni)
   `CSH_ASSERT(ArbOneTaken, at_most_one(src_ready_o), clk_i, rst_ni)
   `CSH_ASSERT(ArbTakenOffered, (src_ready_o & ~src_valid_i) == '0, clk_i, rst_ni)
-  `CSH_ASSERT(ArbWorkConserving, |src_valid_i |-> |src_ready_o, clk_i, rst_ni)
+  `CSH_ASSERT(ArbWorkConserving, open_q && |src_valid_i |-> |src_ready_o, clk_i, rst_ni)
   for (genvar s = 0; s < NumSources; s++) begin : g_bound
     `CSH_ASSERT(ArbServedInBound,
-                src_valid_i[s] && !src_ready_o[s] |-> ##[1:WaitMax] src_ready_o[s], clk_i, rst_ni)
+                open_q && src_valid_i[s] && !src_ready_o[s] |-> ##[1:WaitMax] src_ready_o[s], clk_i,
+                rst_ni)
     `CSH_ASSERT(ArbSourceHeld,
                 src_valid_i[s] && !src_ready_o[s] |=> src_valid_i[s] && $stable(src_i[s]), clk_i,
                 rst_ni)
