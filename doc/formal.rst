@@ -229,7 +229,7 @@ whole run took 1 minute 51 seconds.
    * - corr_lane/reset
      - prove
      - 4
-     - fail
+     - pass
      - 39
    * - corr_lane/reach
      - cover
@@ -249,7 +249,7 @@ whole run took 1 minute 51 seconds.
    * - update_arb/large_reset
      - prove
      - 3
-     - fail
+     - pass
      - 1
    * - update_arb/small_delivery
      - prove
@@ -264,7 +264,7 @@ whole run took 1 minute 51 seconds.
    * - update_arb/small_reset
      - prove
      - 3
-     - fail
+     - pass
      - 1
    * - async_fifo/order
      - prove
@@ -307,13 +307,13 @@ whole run took 1 minute 51 seconds.
      - pass
      - 8
 
-The two failures are of the same kind. The update arbiter decodes
-``src_ready_o`` from ``src_valid_i`` while ``rst_ni`` is low, and the lane
-raises ``commit_ready_o`` in reset whenever a commit is offered for a slot the
-reset head count leaves free. A record or commit offered in reset is then taken
-and lost, against the rule that no port accepts a transfer while the logic
-behind it is in reset. Every source of these ports shares the core reset and
-offers nothing in reset, so the block as assembled does not show the fault.
+The three reset tasks failed on the first run. The update arbiter decoded
+``src_ready_o`` from ``src_valid_i`` while ``rst_ni`` was low, and the lane
+raised ``commit_ready_o`` in reset whenever a commit was offered for a slot the
+reset head count left free, so a record or commit offered in reset was taken
+and lost. Both ports now stay closed until the first clock edge after the
+reset, and the three tasks pass. The progress tasks of the arbiter count their
+bound from that edge. The run times above are from the first run.
 
 The cover tasks show that the assumptions leave the cases of interest
 reachable. From its start state the FIFO is full at step 7, reads back a gap
