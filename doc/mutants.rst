@@ -1,0 +1,328 @@
+Mutants
+=======
+
+The mutants are deliberate test bugs. Each one changes a single line of the
+RTL, and it is applied only to a copy of ``rtl/`` under
+``build/mutants/<id>/``, never to the design itself. A mutant is run against
+the unit test named for it, and that test must fail. The mutants are listed in
+``dv/mutants.tsv``, one row each, with the file, the line, the old and the new
+text, the operator, the unit, the test, the kind and a waiver column.
+
+Drawing
+-------
+
+``scripts/mutants.py draw --seed 20261220`` drew the table once. Candidate
+lines come from every ``rtl/csh_*.sv`` file except ``csh_pkg.sv`` and
+``csh_gnss.sv``. Comments, declarations, ports, parameters, assertions and
+lines that no operator can change are skipped. The candidates are shuffled by
+``shuf`` with a random source made from the seed alone (a chain of SHA-256
+digests), and the first 15 control lines and the first 15 data lines in that
+order are kept. A line counts as control when it holds a condition, a
+handshake, a state, a pointer or a counter. The fault of each line is one of
+the operators below that changes it, picked by a hash of the file name and
+line number.
+
+=====================  ===============================================================
+Operator               Change
+=====================  ===============================================================
+eq-ne                  ``==`` and ``!=`` swapped
+and-or                 ``&&`` and ``||`` swapped
+bit-and-or             ``&`` and ``|`` swapped
+plus-minus             ``+`` and ``-`` swapped
+invert-condition       the condition of an ``if`` negated
+off-by-one             the first integer literal plus one
+compare-bound          ``<`` and ``<=``, or ``>`` and ``>=``, swapped
+drop-term              the first ``&&`` or ``||`` term removed
+force-reset-value      a reset or clear value of all zeros or ones inverted
+swap-d-q               a ``_d`` name read as ``_q`` or the other way round
+=====================  ===============================================================
+
+A second draw with the same seed into a scratch table, on the design as it
+stood when the table was drawn, gave the same lines and faults. Rows are never redrawn. A row leaves the table only when its mutant
+does not build or its line is no longer in the file it names, and a later draw
+only adds rows.
+
+Running
+-------
+
+``make mutants`` runs ``scripts/mutants.py run``. Every test named in the
+table first runs on the unchanged design, and a row whose test fails there is
+not run and counts as failed. The rows then run as many at a time as the
+machine has cores, each in its own folder. A row is judged as follows.
+
+==================  ========================================================================
+Outcome             Meaning
+==================  ========================================================================
+killed              A check of the testbench, an assertion or the testbench watchdog failed
+proved equivalent   The test passed and ``formal/mutants/<id>.eqy`` proved the mutant equal
+                    to the design
+waived              The test passed and the row has a written waiver
+survived            The test passed with neither proof nor waiver
+does not build      The copy did not compile, which is no kill
+line gone           The old text is no longer in the file
+not run             No test is named, the test fails on the design, or the run timed out
+==================  ========================================================================
+
+Killed, proved and waived rows pass, and every other outcome fails the target.
+The output gives one line per row and closes with ``N passed, M failed``. When
+edits above a line have moved it, the line is found by its text, and among
+several lines of the same text the one whose neighbours best match those of
+the drawn line in the commit that added the row is taken. The output then
+names the new line number.
+
+An equivalence proof is run only for a row whose test passed. It reads the
+module from ``rtl/`` and from the changed copy, with the RTL files of the
+test's own file list, and proves them equal with eqy. Arrays are mapped to
+registers and registers without reset start at zero on both sides, because
+eqy's SAT strategy takes an undefined value on the design side as a match and
+would otherwise pass faults in such registers. An undecided or failed proof
+leaves the row survived.
+
+Results
+-------
+
+The table below is the outcome of ``make mutants`` on a clean clone of commit
+0469a80, which took 113 s of wall time on 8 cores while other work shared the
+machine. It gave 15 killed, 3 proved equivalent and 2 waived, so 20 passed and
+0 failed. Line numbers are those of the draw.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 14 18 26 26 7 14 19
+
+   * - Id
+     - Unit
+     - File and line
+     - Old text
+     - New text
+     - Kind
+     - Test
+     - Outcome
+   * - M002
+     - csh_loop_filter
+     - csh_loop_filter.sv:83
+     - ``for (int j = 0; j < COEFS; j++) begin``
+     - ``for (int j = 0; j <= COEFS; j++) begin``
+     - data
+     - loop_engine
+     - proved equivalent
+   * - M004
+     - csh_loop_regs
+     - csh_loop_regs.sv:121
+     - ``assign accept = reg_req_i.valid && !rsp_ready_q && ...``
+     - ``assign accept = reg_req_i.valid || !rsp_ready_q && ...``
+     - control
+     - loop_engine
+     - killed (assertion OnePulse)
+   * - M005
+     - csh_chan_mgr
+     - csh_chan_mgr.sv:326
+     - ``slot_q <= '0;``
+     - ``slot_q <= '1;``
+     - data
+     - chan_mgr
+     - waived
+   * - M006
+     - csh_lane_corr
+     - csh_lane_corr.sv:156
+     - ``if (!use_q[WipeStages] || !taps_i[k].on) begin``
+     - ``if (!use_q[WipeStages] && !taps_i[k].on) begin``
+     - control
+     - corr_lane
+     - killed (dump check)
+   * - M007
+     - csh_ring_burst
+     - csh_ring_burst.sv:140
+     - ``assign busy_o = state_q != BurstIdle;``
+     - ``assign busy_o = state_q == BurstIdle;``
+     - control
+     - ring_dma
+     - killed (records on every ring)
+   * - M009
+     - csh_ring_burst
+     - csh_ring_burst.sv:69
+     - ``if (ring_left_q < 29'(beats)) begin``
+     - ``if (!(ring_left_q < 29'(beats))) begin``
+     - control
+     - ring_dma
+     - killed (burst length check)
+   * - M010
+     - csh_lock_cn0
+     - csh_lock_cn0.sv:91
+     - ``for (int b = 0; b < SquareW; b++) begin``
+     - ``for (int b = 1; b < SquareW; b++) begin``
+     - data
+     - lock_cn0
+     - proved equivalent
+   * - M012
+     - csh_loop_out
+     - csh_loop_out.sv:93
+     - ``... = round_index_i[HalfW-1:0] > head.late_index[HalfW-1:0];``
+     - ``... = round_index_i[HalfW+1:0] > head.late_index[HalfW-1:0];``
+     - data
+     - loop_engine_mutants
+     - killed (assertion UpdateLate and late check)
+   * - M013
+     - csh_timebase
+     - csh_timebase.sv:221
+     - ``SchedFirst: epoch_hit_q <= (...) == epoch_first_q;``
+     - ``SchedFirst: epoch_hit_q <= (...) != epoch_first_q;``
+     - control
+     - timebase
+     - killed (epoch flag check)
+   * - M014
+     - csh_timebase
+     - csh_timebase.sv:382
+     - ``assign wr_preset_lo = req_write && req_off == OffPresetLo;``
+     - ``assign wr_preset_lo = req_write || req_off == OffPresetLo;``
+     - control
+     - timebase
+     - killed (round check)
+   * - M015
+     - csh_host_if
+     - csh_host_if.sv:431
+     - ``if (launch) begin``
+     - ``if (!(launch)) begin``
+     - control
+     - host_if
+     - killed (read response check)
+   * - M016
+     - csh_lane_nco
+     - csh_lane_nco.sv:181
+     - ``code_frac_o <= s5_code_sum[NCO_W-1:0];``
+     - ``code_frac_o <= s5_code_sum[NCO_W+1:0];``
+     - data
+     - corr_lane
+     - proved equivalent
+   * - M017
+     - csh_lock_log2_rom
+     - csh_lock_log2_rom.sv:29
+     - ``8'd19: value_o = 16'd6941;``
+     - ``8'd20: value_o = 16'd6941;``
+     - data
+     - lock_cn0
+     - killed (C/N0 against the model)
+   * - M018
+     - csh_lane_ctrl
+     - csh_lane_ctrl.sv:117
+     - ``ctl_d[wb_slot_i].dnow = 1'b0;``
+     - ``ctl_q[wb_slot_i].dnow = 1'b0;``
+     - data
+     - corr_lane_mutants
+     - killed (slot status and head read checks)
+   * - M020
+     - csh_loop_disc
+     - csh_loop_disc.sv:27
+     - ``for (genvar k = 0; k < TAPS; k++) begin : g_tap``
+     - ``for (genvar k = 1; k < TAPS; k++) begin : g_tap``
+     - data
+     - loop_engine
+     - killed (update against the model)
+   * - M022
+     - csh_corr_lane
+     - csh_corr_lane.sv:441
+     - ``... = pipe_q[IncStage].misc.samples + DUMP_LEN_W'(1);``
+     - ``... = pipe_q[IncStage].misc.samples + DUMP_LEN_W'(2);``
+     - data
+     - corr_lane
+     - killed (dump check)
+   * - M023
+     - csh_lane_update
+     - csh_lane_update.sv:329
+     - ``take_tag_q <= '0;``
+     - ``take_tag_q <= '1;``
+     - data
+     - corr_lane
+     - waived
+   * - M024
+     - csh_lane_carrier_table
+     - csh_lane_carrier_table.sv:181
+     - ``cos_o = -5'sd8;``
+     - ``cos_o = +5'sd8;``
+     - data
+     - corr_lane
+     - killed (dump check)
+   * - M028
+     - csh_timebase
+     - csh_timebase.sv:265
+     - ``irq_pps_q <= 1'b0;``
+     - ``irq_pps_q <= 1'b1;``
+     - data
+     - timebase
+     - killed (1PPS interrupt check)
+   * - M030
+     - csh_host_if
+     - csh_host_if.sv:523
+     - ``state_q <= state_d;``
+     - ``state_q <= state_q;``
+     - control
+     - host_if
+     - killed (watchdog)
+
+Ten of the thirty rows drawn have left the table. Seven were control lines,
+so 8 of the 20 rows now in it are control lines.
+
+======  ===================  ===============================================================
+Id      Kind                 Reason
+======  ===================  ===============================================================
+M001    control              Line gone, the lane NCO's slew step was rewritten
+M003    data                 Line gone, the dump manager's period weights became a tree
+M008    data                 Line gone, the window statistics moved to csh_band_stats.sv
+M011    control              Does not build, the fault leaves an expression as a statement
+M019    control              Line gone, the decision stage moved to csh_lane_decide.sv
+M021    data                 Does not build, StCommit takes the value of StIndex
+M025    control              Does not build, aw_valid_q gets a second writer
+M026    control              Line gone, the integration-control pipeline moved to
+                             csh_dump_intctl.sv
+M027    control              Line gone after the dump manager's register decode was retimed
+M029    control              Does not build, the fault leaves an expression as a statement
+======  ===================  ===============================================================
+
+Equivalent mutants
+------------------
+
+M002 lets the loop run one index past the coefficient array. The extra
+iteration writes outside the array, which changes nothing. M010 starts the
+search for the leading one at bit 1, which gives the same position, because a
+value whose only set bit is bit 0 gives position 0 either way. M016 selects two
+bits past the top of the sum, which the assignment to ``code_frac_o`` cuts off
+again. Each proof was also run by hand on a copy with a real fault on the same
+or the next line (a start at bit 2 for M010, one bit fewer for M016 and an
+inverted shift bit for M002) at commit 0469a80, and each of those proofs
+failed.
+
+Waivers
+-------
+
+Both waivers change only the reset value of a register that is loaded before
+it is ever used. In M005 the commit slot register of the channel manager is
+loaded on every access that leads to a commit, before ``commit_valid_o``
+rises, so the fault shows only on ``commit_o`` while no commit is offered. An
+eqy proof with ``commit_o`` masked by ``commit_valid_o`` was tried and stayed
+undecided. In M023 the take-tag pipeline of the lane's update block is flushed
+by the first passes after reset, because the pass pipeline resets to empty and
+no integration-control take reaches the decision stage before a pass read
+after reset has shifted its own tag through every stage. No eqy proof of the
+whole lane was attempted.
+
+Tests written for survivors
+---------------------------
+
+Two rows survived their first test and are now killed by tests of their own.
+
+``dv/unit/loop_engine_mutants`` (``make test-loop_engine_mutants``) takes
+2,005 updates through the output queue of the loop engine, with the round
+index at or around ``apply_index - 16`` and with the apply index near the
+split of the 48-bit compare at bit 24. An update is expected late exactly when
+the round index is greater than ``apply_index - 16``, as the loop engine
+chapter gives it. The loop engine test keeps the round index below 2^24, which
+is why M012 survived there.
+
+``dv/unit/corr_lane_mutants`` (``make test-corr_lane_mutants``) drives the
+lane control block with the head slot counting through the lane, gives every
+slot a disable-now command and writes it back in the cycle where the head
+reads the same slot. It expects the command to be taken only with the head 12
+slots past the slot, the disable-now request to be set by the command and
+cleared by the write-back, and the head read and the slot status to change
+only after the clock edge. The lane never writes back the slot it reads at the
+head, so the lane test cannot see M018.
