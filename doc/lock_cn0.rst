@@ -282,6 +282,43 @@ A register write takes effect for dumps that reach the stage that uses it
 after the write, so a testbench that compares with a model changes registers
 only while no dump is in flight.
 
+Structure
+---------
+
+``csh_lock_cn0`` contains no logic of its own beyond ``dump_ready_o``. It
+connects seven submodules, each in a file of its own, that follow the cycles
+of the table above. A submodule holds the registers that carry a dump in the
+cycles given below, together with the logic in front of them, so the byte
+partial products listed under cycle 2, for example, belong to
+``csh_lock_sums``.
+
+=====================  ===========  ==============================================================
+Module                 Cycles       Contents
+=====================  ===========  ==============================================================
+``csh_lock_window``    1 to 2       Restart and skip, prompt scaling, product operands, control
+                                    word and known bits, window count and completion
+``csh_lock_sums``      3 to 10      Products, ``dot`` and ``cross``, sums word
+``csh_lock_eval``      11 to 16     ``SI - SQ`` and ``SI + SQ``, leading ones, table lookups and
+                                    ``D``, detector margins
+``csh_lock_scale``     17 to 19     ``D * G + 2^19``, and the channel whose counters are read in
+                                    cycle 18
+``csh_lock_detect``    20           Clamp, code detector, counters and flags in their register
+                                    file, ``irq_lock_change_o``
+``csh_lock_queue``     after 20     Update queue and its output register
+``csh_lock_regs``      none         Registers, ``LOCK_STATUS`` decode, ``LOCK_UPDATES``,
+                                    ``LOCK_SKIPPED`` and ``LOCK_LOST``
+=====================  ===========  ==============================================================
+
+The types that cross between submodules are declared in ``csh_lock_pkg``:
+the tag that travels with every dump, the sums word, the channel's word of
+counters, flags and C/N0, the update record, and two stage bundles. ``operands_t``
+carries a dump from ``csh_lock_window`` to ``csh_lock_sums`` with its byte
+operands and window completion. ``outcome_t`` carries the tag and the
+detector results beside the C/N0 value from ``csh_lock_eval`` through
+``csh_lock_scale`` to ``csh_lock_detect``. The record of cycle 19 is formed
+by ``csh_lock_detect`` and registered by ``csh_lock_queue``, which reads the
+channel's waiting bit in the same cycle.
+
 Accuracy
 --------
 

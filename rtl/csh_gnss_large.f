@@ -47,6 +47,14 @@ rtl/csh_loop_filter.sv
 rtl/csh_loop_regs.sv
 rtl/csh_loop_out.sv
 rtl/csh_loop_engine.sv
+rtl/csh_lock_pkg.sv
+rtl/csh_lock_window.sv
+rtl/csh_lock_sums.sv
+rtl/csh_lock_eval.sv
+rtl/csh_lock_scale.sv
+rtl/csh_lock_detect.sv
+rtl/csh_lock_queue.sv
+rtl/csh_lock_regs.sv
 rtl/csh_lock_cn0.sv
 rtl/csh_ring_fifo.sv
 rtl/csh_ring_ptr.sv
