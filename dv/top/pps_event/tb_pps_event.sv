@@ -180,10 +180,16 @@ module tb_pps_event;
     int first_pulses;
 
     #1;
+`ifdef VERILATOR
+    env = new(u_harness.axil, u_harness.axi, 2, u_harness.misc, Channels);
+    env.attach_band(0, u_harness.band_vif[0]);
+    env.attach_band(1, u_harness.band_vif[1]);
+`else
     band_vif = new[2];
     band_vif[0] = u_harness.band_vif[0];
     band_vif[1] = u_harness.band_vif[1];
     env = new(u_harness.axil, u_harness.axi, band_vif, u_harness.misc, Channels);
+`endif
     env.watchdog_limit = 64'd2_000_000;
 
     u_harness.rst_n = 1'b0;
