@@ -396,7 +396,8 @@ at the code epoch of sample ``r + 1`` shows from the entry of pass ``r + 1`` on.
 During pre-roll the period count keeps its previous value. ``blanked`` counts the
 blanked samples taken by the channel since the last latched epoch (the epoch's
 own sample counts toward the next one), and the flags are those seen since the
-last latched epoch.
+last latched epoch. A skipped epoch is not latched, so its counts and flags
+carry over to the next entry.
 
 Registers
 ---------
@@ -499,9 +500,12 @@ Field        Word    Bits       Meaning
 ===========  ======  =========  ================================================
 index        0       47:0       Sample index of the measurement epoch
 rtype        0       63:56      0x01
-skipped      1       15:0       Epochs skipped since the last written record
+skipped      1       15:0       Epochs skipped while the previous record was read, since the
+                                last admitted record (records dropped at a full, disabled or
+                                stopped ring count in that ring's DROPS instead)
 band_fault   1       23:16      Bit b set when band b had a fault or delivered an invalid
-                                sample since the last epoch that was not skipped
+                                sample since the last epoch that was not skipped, the sample
+                                of this epoch round included
 channels     1       31:24      Number of entries
 epoch_count  1       63:32      Number of the epoch, counting from 0
 ===========  ======  =========  ================================================
