@@ -302,7 +302,7 @@ Module                 Cycles       Contents
                                     ``D``, detector margins
 ``csh_lock_scale``     17 to 19     ``D * G + 2^19``, and the channel whose counters are read in
                                     cycle 18
-``csh_lock_detect``    20           Clamp, code detector, counters and flags in their register
+``csh_lock_detect``    19 to 20     Clamp, code detector, counters and flags in their register
                                     file, ``irq_lock_change_o``
 ``csh_lock_queue``     after 20     Update queue and its output register
 ``csh_lock_regs``      none         Registers, ``LOCK_STATUS`` decode, ``LOCK_UPDATES``,

@@ -18,7 +18,7 @@ package csh_lock_pkg;
   localparam int unsigned ThreshW = 8;
   localparam int unsigned LockCountW = 3;
 
-  // threshold copies, one an operand segment of the detector products
+  // one threshold copy for each operand segment of the detector products
   localparam int unsigned OperandSegs = 4;
 
   // products, each formed from four byte partial products
