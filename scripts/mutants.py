@@ -187,7 +187,11 @@ def draw(args):
     picked = subprocess.run(["shuf", f"--random-source={source}"], input="\n".join(candidates) + "\n",
                             capture_output=True, text=True, check=True).stdout.split()
 
-    quota = {"control": args.count - args.count // 2, "data": args.count // 2}
+    if args.kind == "both":
+        quota = {"control": args.count - args.count // 2, "data": args.count // 2}
+    else:
+        quota = {"control": 0, "data": 0}
+        quota[args.kind] = args.count
     next_id = max([int(r["id"][1:]) for r in rows if r["id"][1:].isdigit()] + [0]) + 1
     new_rows = []
     for item in picked:
@@ -410,6 +414,8 @@ def main():
     p_draw.add_argument("--count", type=int, default=30)
     p_draw.add_argument("--seed", type=int, default=1)
     p_draw.add_argument("--files", nargs="*")
+    p_draw.add_argument("--kind", choices=["both", "control", "data"], default="both",
+                        help="draw only control or only data lines, to restore the half split")
     p_run = sub.add_parser("run")
     p_run.add_argument("--table", default="dv/mutants.tsv")
     p_run.add_argument("--only", nargs="*")
