@@ -257,6 +257,7 @@ module csh_ring_meas
   `CSH_ASSERT_NEVER(EpochWhileDeciding, epoch && pending_q, clk_i, rst_ni)
   `CSH_ASSERT(HoldRisesAfterAdmit, admit_o |=> meas_hold_o, clk_i, rst_ni)
   `CSH_ASSERT_NEVER(CaptureOverWords, capture_q && words_q != '0, clk_i, rst_ni)
+  `CSH_ASSERT(CaptureOnlyRunning, capture_q |-> state_q == MeasRun, clk_i, rst_ni)
   `CSH_COVER(CoverSkip, skip, clk_i, rst_ni)
 
 endmodule
