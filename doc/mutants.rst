@@ -81,10 +81,21 @@ leaves the row survived.
 Results
 -------
 
-The table below is the outcome of ``make mutants`` on a clean clone of commit
-0469a80, which took 113 s of wall time on 8 cores while other work shared the
-machine. It gave 15 killed, 3 proved equivalent and 2 waived, so 20 passed and
-0 failed. Line numbers are those of the draw.
+Ten rows left the table after the first run: four did not build and six had
+lost their line, three of them because their module was split into several
+files. A later split took M010's line into another file, so it left the table
+as well. Two later draws, ``draw --count 7 --kind control --seed 20261221`` and
+``draw --count 3 --kind data --seed 20261222``, then one more data row with
+``--seed 20261223``, brought the table back to 30 rows, 15 of them control.
+M032 survived and was proved equivalent, and M039 and M041 survived their first
+run. M039 is killed by the assertion ``CaptureOnlyRunning`` of the measurement
+reader, and M041 by the reciprocal test ``loop_recip``, which was written for
+it and is now the row's test.
+
+The table below is the outcome of ``make mutants`` on the final design: 25
+killed, 3 proved equivalent and 2 waived, so 30 passed and 0 failed, in 143 s
+of wall time on 8 cores while other work shared the machine. Line numbers are
+those of the draw.
 
 .. list-table::
    :header-rows: 1
@@ -146,14 +157,6 @@ machine. It gave 15 killed, 3 proved equivalent and 2 waived, so 20 passed and
      - control
      - ring_dma
      - killed (burst length check)
-   * - M010
-     - csh_lock_cn0
-     - csh_lock_cn0.sv:91
-     - ``for (int b = 0; b < SquareW; b++) begin``
-     - ``for (int b = 1; b < SquareW; b++) begin``
-     - data
-     - lock_cn0
-     - proved equivalent
    * - M012
      - csh_loop_out
      - csh_loop_out.sv:93
@@ -258,6 +261,94 @@ machine. It gave 15 killed, 3 proved equivalent and 2 waived, so 20 passed and
      - control
      - host_if
      - killed (watchdog)
+   * - M031
+     - csh_lane_update
+     - csh_lane_update.sv:252
+     - ``if (write) begin``
+     - ``if (!(write)) begin``
+     - control
+     - corr_lane
+     - killed
+   * - M032
+     - csh_lane_ctrl
+     - csh_lane_ctrl.sv:66
+     - ``assign commit_slot_free = commit_distance > (SLOT_W + 1) ...``
+     - ``assign commit_slot_free = commit_distance > (SLOT_W + 2) ...``
+     - control
+     - corr_lane
+     - proved equivalent
+   * - M033
+     - csh_lock_detect
+     - csh_lock_detect.sv:160
+     - ``&& result_i.tag.chan == $past(read_chan_i), clk_i, rst_ni)``
+     - ``&& result_i.tag.chan != $past(read_chan_i), clk_i, rst_ni)``
+     - control
+     - lock_cn0
+     - killed
+   * - M034
+     - csh_lane_meas
+     - csh_lane_meas.sv:54
+     - ``if (!rst_ni) begin``
+     - ``if (!(!rst_ni)) begin``
+     - control
+     - corr_lane
+     - killed
+   * - M035
+     - csh_corr_lane
+     - csh_corr_lane.sv:504
+     - ``late_start: pipe_q[LANE_WB].valid && pipe_q[LANE_WB].eve ...``
+     - ``late_start: pipe_d[LANE_WB].valid && pipe_q[LANE_WB].eve ...``
+     - control
+     - corr_lane
+     - killed
+   * - M036
+     - csh_lock_eval
+     - csh_lock_eval.sv:78
+     - ``s11_valid_q <= 1'b0;``
+     - ``s11_valid_q <= 1'b1;``
+     - control
+     - lock_cn0
+     - killed
+   * - M037
+     - csh_ring_meas
+     - csh_ring_meas.sv:216
+     - ``if (words_q == 3'd1 && !reads_left_q) begin``
+     - ``if (words_q == 3'd1) begin``
+     - control
+     - ring_dma
+     - killed
+   * - M038
+     - csh_lock_sums
+     - csh_lock_sums.sv:306
+     - ``s9_dot_low_q <= (SumLowW + 1)'(s8_base.sum_dot[SumLowW-1 ...``
+     - ``s9_dot_low_q <= (SumLowW - 1)'(s8_base.sum_dot[SumLowW-1 ...``
+     - data
+     - lock_cn0
+     - killed
+   * - M039
+     - csh_ring_meas
+     - csh_ring_meas.sv:188
+     - ``capture_q      <= 1'b0;``
+     - ``capture_q      <= 1'b1;``
+     - data
+     - ring_dma
+     - killed
+   * - M040
+     - csh_lock_log2_rom
+     - csh_lock_log2_rom.sv:50
+     - ``8'd40: value_o = 16'd13886;``
+     - ``8'd41: value_o = 16'd13886;``
+     - data
+     - lock_cn0
+     - killed
+   * - M041
+     - csh_recip
+     - csh_recip.sv:20
+     - ``16'd32897,``
+     - ``16'd32898,``
+     - data
+     - loop_recip
+     - killed
 
 Ten of the thirty rows drawn have left the table. Seven were control lines,
 so 8 of the 20 rows now in it are control lines.
