@@ -3,9 +3,10 @@ Design review
 
 The plan of the block was reviewed before design by reviewers who had no part
 in it. They worked concrete cases through the plan and reported the faults they
-could show. A second reading of the plan added six more cases. Each fault below
-was fixed in the plan or in the design, and the last column names the test or
-run that covers it. A row whose test does not exist says so.
+could show. A second reading of the plan added six more cases (rows 9 to 14),
+and a review of the finished RTL and its formal proofs added the rest. Each
+fault below was fixed in the plan or in the design, and the last column names
+the test or run that covers it. A row whose test does not exist says so.
 
 .. list-table::
    :header-rows: 1
@@ -24,7 +25,9 @@ run that covers it. A row whose test does not exist says so.
      - The standby bank is written in one wide write, in a cycle where no pass
        of that slot is in the lane, and the arm bit is set in that same cycle.
        A replaced commit never applies.
-     - PENDING
+     - ``make test-corr_lane`` (replacing commit on the epoch), ``make test-replace_commit``
+       at the top, and the proofs ``corr_lane/atomic_write``, ``atomic_flip`` and
+       ``atomic_bank`` of ``make formal``
    * - 2
      - A serial copy of about 100 cycles, one round of slot granularity, code
        Doppler and commits queued on one shadow port push the apply point past
@@ -32,7 +35,8 @@ run that covers it. A row whose test does not exist says so.
      - high
      - One wide shadow row per channel. A commit is taken by the lane within 28
        cycles of the request, so commits never queue.
-     - PENDING
+     - ``make test-commit_latency`` and ``make test-reconfig``: eight commits back to
+       back, worst 572,898 core cycles against the requirement of 572,980
    * - 3
      - Re-coding a tracking channel reloads chip 0 of the next period from the
        old bank, so the first period after the commit correlates the old code
@@ -42,14 +46,17 @@ run that covers it. A row whose test does not exist says so.
      - At the epoch where a commit applies the generator re-seeds chip 0 and
        chip 1 from the new bank. Every window chip carries its bank, and a tap
        on a chip of another bank reads 0.
-     - PENDING
+     - ``make test-code_gen`` (re-seed with only register B's initial state changed,
+       then only the segment states), ``make test-corr_lane`` (re-code commit) and
+       ``make test-isolation``
    * - 4
      - A commit that only changes tap spacing copies a stale carrier frequency
        into the active bank, the NCO jumps and the PLL slips.
      - high
      - Frequency words, phases, integration control and slew state are live
        state. A commit loads the frequency words only with ``load_freq``.
-     - PENDING
+     - ``make test-corr_lane`` (spacing-only commit, updates applied on both sides)
+       and ``make test-isolation``
    * - 5
      - A backward code slew cannot be made by a forward-only generator, and near
        chip 0 the prompt re-crosses the same epoch, dumping twice and applying an
@@ -58,7 +65,8 @@ run that covers it. A row whose test does not exist says so.
      - Slews act through the code NCO. A backward slew holds the code phase, a
        forward slew adds at most a quarter chip per sample, and the phase never
        moves backward.
-     - PENDING
+     - ``make test-corr_lane`` (half-chip and host slews of both signs across chip 0,
+       merged slews) and the bump-jump case of ``make test-corners``
    * - 6
      - A level step larger than the blanking threshold flags every sample, so
        the noise floor never rises and the AGC never lowers its gain.
@@ -71,8 +79,10 @@ run that covers it. A row whose test does not exist says so.
        16 samples passes unnoticed.
      - medium
      - The write side marks the next stored entry with a gap flag and a
-       saturating drop count.
-     - PENDING
+       saturating drop count, and a 16-bit tag counts every band clock, so a
+       dropped sample rides as an invalid sample in its own round.
+     - ``make test-band_if`` and ``make test-prim_fifo``: drops of 1, 15, 16, 17 and 32
+       samples, each riding as exactly that many invalid samples
    * - 8
      - Noncoherent sums of a 10.23 Mcps code at the Doppler limit drift 1.3
        chips over 20 ms, and 20 ms of that code do not fit 128 KiB at 4 bits.
@@ -88,7 +98,9 @@ run that covers it. A row whose test does not exist says so.
      - high
      - The lane takes a commit only between a slot's write-back and its next
        read, and does the whole update in that cycle.
-     - PENDING
+     - ``make test-corr_lane`` (second commit timed onto the epoch pass),
+       ``make test-commit_epoch`` and the proofs ``corr_lane/atomic_flip`` and
+       ``corr_lane/atomic_bank`` of ``make formal``
    * - 10
      - A band sample that is never written (valid low for one band clock) lets
        the FIFO level fall by one with no fault, so every channel of the band
@@ -96,7 +108,8 @@ run that covers it. A row whose test does not exist says so.
      - high
      - The sequence tag counts every band clock, and the read side compares each
        entry's tag with the expected one.
-     - PENDING
+     - ``make test-band_if``: one missing sample rides as one invalid sample and no
+       later sample moves
    * - 11
      - Secondary-code sign changes inside the coherent millisecond of an
        acquisition make the search report a Doppler 750 Hz off.
@@ -114,7 +127,8 @@ run that covers it. A row whose test does not exist says so.
      - The lane keeps a reseed flag set by any commit that loads the frequency
        words or resets the loops, and clears it only after a dump that is not
        truncated. The loop engine re-seeds on that flag.
-     - PENDING
+     - ``make test-loop_engine`` (re-seed carried through a truncated dump) and
+       ``make test-corr_lane`` (reseed flag kept until a dump that is not truncated)
    * - 13
      - A channel armed for a start index that has already passed waits 2^48
        samples, and a disable never applies because no code epoch comes.
@@ -122,10 +136,57 @@ run that covers it. A row whose test does not exist says so.
      - A start index in the past starts the channel at its next pass with a
        late-start flag and interrupt. Disable now acts at the next pass in any
        state.
-     - PENDING
+     - ``make test-disable_cases`` (late start, disable now on an armed channel and
+       on channels at code rate 0) and ``make test-corr_lane``
    * - 14
      - The acquisition code memory holds 8,192 chips, so a 10,230-chip code
        cannot be searched over a full period.
      - medium
      - The code memory holds 10,230 chips and the replica 20,460 samples.
      - Not built. The rule is in the acquisition chapter and the test plan.
+   * - 15
+     - After 128 commits without a reseed, the 8-bit modular compare takes
+       records of the current generation for old ones and every loop, lock and
+       integration-control record is discarded.
+     - high
+     - The reseed generation never trails the generation by more than 64.
+     - ``make test-corr_lane`` (200 plain commits with the loop running)
+   * - 16
+     - Two host slews two rounds apart: the second replaces the waiting first
+       and one commanded slew is lost without a count.
+     - medium
+     - Waiting slews of one kind add up, and the slew count counts every record.
+     - ``make test-corr_lane`` (two and three slews back to back, host and
+       bump-jump slews meeting)
+   * - 17
+     - A full integration-control queue defers a channel's post, so whether it
+       lengthens its integrations depends on how many other channels posted.
+     - medium
+     - One waiting record per channel, in the dump manager and the lock unit.
+     - ``make test-dump_mgr`` (two runs differing in one channel's setting)
+   * - 18
+     - Two dumps of one channel reach the lock unit three cycles apart after a
+       disable now right behind an epoch.
+     - medium
+     - The dump manager keeps two dumps of one channel six cycles apart.
+     - ``make test-dump_mgr`` and ``dump_mgr/forward`` of ``make formal``
+   * - 19
+     - Every band fault slips the band against the time base for good.
+     - medium
+     - Samples keep their rounds by tag. Only a band that runs off by more than
+       its FIFO holds is re-centred, and the shift is counted in SLIP.
+     - ``make test-band_if`` (no-slip cases and forced re-centring)
+   * - 20
+     - A reset of one clock domain changes FIFO and handshake outputs in the
+       other domain between its clock edges.
+     - medium
+     - Each side is reset by its own reset and learns of the other side's reset
+       through a synchronized handshake.
+     - ``make test-prim_fifo``, ``make test-prim_sync`` and ``make test-band_if``
+       (outputs change only on their own clock edges)
+   * - 21
+     - The update arbiter and the lane's commit port take a transfer while the
+       core reset is asserted.
+     - medium
+     - Both ports stay closed until the first clock edge after reset.
+     - ``update_arb/*_reset`` and ``corr_lane/reset`` of ``make formal``
