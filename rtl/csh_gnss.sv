@@ -384,5 +384,19 @@ module csh_gnss
 
   // acquisition is not in this build yet
   assign irq_src.acq_done = 1'b0;
+  assign reg_rsp[TgtAcq] = '0;
+
+  `CSH_ASSERT_NEVER(NoAcqAccess, reg_req[TgtAcq].valid, clk_i, core_rst_n)
+
+  // mitigation is not in this build yet
+  assign reg_rsp[TgtMitB] = '0;
+  assign reg_rsp[TgtMitC] = '0;
+
+  `CSH_ASSERT_NEVER(NoMitAccess, reg_req[TgtMitB].valid | reg_req[TgtMitC].valid, clk_i, core_rst_n)
+
+  // code RAM windows are not in this build yet
+  assign reg_rsp[TgtCodeRam] = '0;
+
+  `CSH_ASSERT_NEVER(NoCodeRamAccess, reg_req[TgtCodeRam].valid, clk_i, core_rst_n)
 
 endmodule

@@ -1,4 +1,5 @@
 rtl/csh_pkg.sv
+rtl/csh_acq_pkg.sv
 rtl/prim/csh_rst_sync.sv
 rtl/prim/csh_sync2.sv
 rtl/prim/csh_handshake_sync.sv

@@ -155,9 +155,14 @@ module csh_host_if
         dec_target = TargetW'(TgtBand0) + TargetW'(launch_addr[9:8]);
         dec_mapped = 32'(launch_addr[11:8]) < NumBands;
       end
+      8'h03: begin
+        dec_target = launch_addr[11] ? TargetW'(TgtMitC) : TargetW'(TgtMitB);
+        dec_mapped = (32'(launch_addr[11]) + 1) < NumBands;
+      end
       8'h04:   dec_target = TargetW'(TgtRing);
       8'h05:   dec_target = TargetW'(TgtDump);
       8'h06:   dec_target = TargetW'(TgtLock);
+      8'h07:   dec_target = TargetW'(TgtAcq);
       8'h08:   dec_target = TargetW'(TgtChan);
       8'h10, 8'h11, 8'h12, 8'h13, 8'h14, 8'h15, 8'h16, 8'h17: begin
         dec_target = TargetW'(TgtChan);
@@ -168,6 +173,13 @@ module csh_host_if
       8'h28, 8'h29, 8'h2a, 8'h2b, 8'h2c, 8'h2d, 8'h2e: begin
         dec_target = TargetW'(TgtLoop);
         dec_mapped = 32'(launch_addr[15:9]) < NumChannels;
+      end
+      8'h40, 8'h41, 8'h42, 8'h43, 8'h44, 8'h45, 8'h46, 8'h47,
+      8'h48, 8'h49, 8'h4a, 8'h4b, 8'h4c, 8'h4d, 8'h4e, 8'h4f,
+      8'h50, 8'h51, 8'h52, 8'h53, 8'h54, 8'h55, 8'h56, 8'h57,
+      8'h58, 8'h59, 8'h5a, 8'h5b, 8'h5c, 8'h5d, 8'h5e, 8'h5f: begin
+        dec_target = TargetW'(TgtCodeRam);
+        dec_mapped = 32'(launch_addr[16:10]) < NumChannels;
       end
       default: dec_mapped = 1'b0;
     endcase

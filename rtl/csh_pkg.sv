@@ -317,6 +317,22 @@ package csh_pkg;
   // acquisition ring record, four words, format set by the acquisition engine
   typedef logic [3:0][63:0] acq_rec_t;
 
+  // acquisition handoff to the channel manager, fields override the channel's shadow row
+  typedef struct packed {
+    chan_t             chan;
+    index_t            start_index;
+    logic [CHIP_W-1:0] start_chip;
+    logic [NCO_W-1:0]  start_frac;
+    logic [NCO_W-1:0]  carr_freq;
+    logic [NCO_W-1:0]  code_freq;
+  } handoff_req_t;
+
+  typedef enum logic [1:0] {
+    HandoffStarted = 2'd0,
+    HandoffBusy    = 2'd1,
+    HandoffRefused = 2'd2
+  } handoff_status_e;
+
   // register bus from the host interface to each unit window
   typedef struct packed {
     logic                    valid;
@@ -363,10 +379,20 @@ package csh_pkg;
     TgtDump     = 4'd5,
     TgtLock     = 4'd6,
     TgtChan     = 4'd7,
-    TgtLoop     = 4'd8
+    TgtLoop     = 4'd8,
+    TgtMitB     = 4'd9,
+    TgtMitC     = 4'd10,
+    TgtAcq      = 4'd11,
+    TgtCodeRam  = 4'd12
   } reg_target_e;
 
-  localparam int unsigned REG_TARGETS = 9;
+  localparam int unsigned REG_TARGETS = 13;
+
+  // mitigation window halves, band B low and band C high
+  localparam int unsigned MIT_WIN_BYTES = 32'h800;
+
+  // code RAM window, one 1 KiB page per channel
+  localparam int unsigned CODE_RAM_PAGE_BYTES = 32'h400;
 
   // interrupt sources, one pulse per event
   typedef struct packed {
