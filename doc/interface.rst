@@ -180,6 +180,21 @@ handshake. Shadow writes after that belong to the next commit. A commit whose
 row has ``start_chip`` above ``code.len_m1``, or a ``code_freq`` of 2^31 or
 more, is refused with SLVERR and nothing is sent to the lane.
 
+The pass that first sees a commit is fixed in cycles. Let ``t0`` be the core
+cycle of the later of the AW and W handshakes of the ``COMMIT`` write. The
+register slave launches the write in the first cycle ``L >= t0 + 1`` in which
+it has no access in progress (an access is in progress from its launch to the
+cycle of its response handshake), and when a read waits at the same time the
+two alternate, starting with the kind that was not launched last. The channel
+manager offers the commit to the lane from cycle ``L + 4``. The lane of channel
+``c`` takes it in the first cycle ``t >= L + 4`` whose slot ``s`` has
+``(s - c mod 14) mod 14`` equal to 12 or 13. The first pass of the channel
+whose head cycle is later than ``t`` sees it. The pass of channel ``c`` in
+round ``r`` has its head cycle in slot ``c mod 14`` of round ``r`` and processes
+sample ``r``. A commit seen by the pass of sample ``r`` applies at the epoch of
+sample ``r + 1`` when that pass ends a code period, and at a later epoch
+otherwise. With the slave idle, ``L = t0 + 1``.
+
 An armed commit applies as follows.
 
 * Idle or armed channel: the channel becomes armed and waits for
@@ -585,8 +600,9 @@ Requests that meet
 Case                                                           Outcome
 =============================================================  ==============================================================
 A commit arms a channel on the same sample as its code epoch   The commit applies at that epoch when the lane took it before
-                                                               the channel's pass in that round, and at the next epoch
-                                                               otherwise. It never applies half.
+                                                               the head cycle of the pass that ends the code period, and at
+                                                               the next epoch otherwise (see Configuration banks and
+                                                               commits for the cycle of the take). It never applies half.
 A commit and a neighbour's dump on the same sample             Independent. The neighbour's dump is unaffected.
 A replacing commit before the first applies                    The first never applies. The generation increments once.
 A commit and a loop update on the same sample                  The update applies first (step 4), then the commit at the
