@@ -81,7 +81,17 @@ module csh_ram_1r1w #(
 
   if (Depth * Width <= FlopBits) begin : g_flops
     logic [Width-1:0] mem_q[Depth];
+    logic [Width-1:0] mem_read[2**AddrW];
     logic [Width-1:0] rdata_q;
+
+    // addresses past the depth read zero, so no read passes the end of the array
+    for (genvar a = 0; a < 2 ** AddrW; a++) begin : g_read
+      if (a < Depth) begin : g_word
+        assign mem_read[a] = mem_q[a];
+      end else begin : g_pad
+        assign mem_read[a] = '0;
+      end
+    end
 
     always_ff @(posedge clk_i) begin
       if (we_i) begin
@@ -91,7 +101,7 @@ module csh_ram_1r1w #(
 
     always_ff @(posedge clk_i) begin
       if (re_i) begin
-        rdata_q <= mem_q[raddr_i];
+        rdata_q <= mem_read[raddr_i];
       end
     end
 
@@ -153,7 +163,14 @@ module csh_ram_1r1w #(
       end
     end
 
-    assign rdata_pad = row_rdata[rrow_q];
+    always_comb begin
+      rdata_pad = '0;
+      for (int unsigned r = 0; r < Rows; r++) begin
+        if (rrow_q == RowW'(r)) begin
+          rdata_pad = row_rdata[r];
+        end
+      end
+    end
     assign rdata_o   = rdata_pad[Width-1:0];
 
     if (PadWidth > Width) begin : g_pad

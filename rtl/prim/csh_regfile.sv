@@ -39,8 +39,19 @@ module csh_regfile #(
     end
   end
 
+  // addresses past the depth read zero, so no read passes the end of the array
+  logic [Width-1:0] mem_read[2**AddrW];
+
+  for (genvar a = 0; a < 2 ** AddrW; a++) begin : g_word
+    if (a < Depth) begin : g_stored
+      assign mem_read[a] = mem_q[a];
+    end else begin : g_pad
+      assign mem_read[a] = '0;
+    end
+  end
+
   for (genvar p = 0; p < ReadPorts; p++) begin : g_read
-    assign rdata_o[p] = mem_q[raddr_i[p]];
+    assign rdata_o[p] = mem_read[raddr_i[p]];
   end
 
   // slot state must stay within what synthesis builds from flops
