@@ -141,11 +141,17 @@ module csh_timebase
   logic          pps_q;
   logic   [31:0] pps_hold_q;
   logic          irq_pps_q;
-  logic   [31:0] epoch_period_eff;
-  logic   [31:0] pps_period_eff;
+  logic   [31:0] epoch_period_m1;
+  logic   [31:0] pps_period_m1;
 
-  assign epoch_period_eff = epoch_period_q < MinPeriod ? MinPeriod : epoch_period_q;
-  assign pps_period_eff   = pps_period_q < MinPeriod ? MinPeriod : pps_period_q;
+  // reload values, the decrement beside the short-period test rather than behind it
+  logic [31:0] epoch_reload;
+  logic [31:0] pps_reload;
+
+  assign epoch_period_m1 = epoch_period_q - 32'd1;
+  assign pps_period_m1   = pps_period_q - 32'd1;
+  assign epoch_reload = epoch_period_q < MinPeriod ? MinPeriod - 32'd1 : epoch_period_m1;
+  assign pps_reload = pps_period_q < MinPeriod ? MinPeriod - 32'd1 : pps_period_m1;
 
   // event marks
   logic                 mark_sync;
@@ -229,7 +235,7 @@ module csh_timebase
         if (epoch_sched_q != SchedOff) begin
           if (epoch_hit_q) begin
             epoch_sched_q    <= SchedCount;
-            epoch_left_q     <= epoch_period_eff - 32'd1;
+            epoch_left_q     <= epoch_reload;
             epoch_count_q    <= epoch_next_num_q;
             epoch_next_num_q <= epoch_next_num_q + 32'd1;
           end else if (epoch_sched_q == SchedCount) begin
@@ -277,7 +283,7 @@ module csh_timebase
         if (pps_sched_q != SchedOff) begin
           if (pps_hit_q) begin
             pps_sched_q <= SchedCount;
-            pps_left_q  <= pps_period_eff - 32'd1;
+            pps_left_q  <= pps_reload;
           end else if (pps_sched_q == SchedCount) begin
             pps_left_q <= pps_left_q - 32'd1;
           end
