@@ -125,8 +125,9 @@ Register access
 ---------------
 
 A register request is registered before it is decoded and is answered in the
-second cycle after it is presented. A write takes effect at the clock edge
-that raises the answer. A dropped or lost record is counted in DROPS one cycle
+third cycle after it is presented. The decoded write is registered once more
+before it reaches the ring pointers, and takes effect at the clock edge that
+raises the answer. A dropped or lost record is counted in DROPS one cycle
 after the drop.
 
 .. include:: regs/ring_dma.rst

@@ -108,6 +108,12 @@ module csh_ring_dma
   logic   [NumRings-1:0]                 rd_we;
   logic   [NumRings-1:0]                 ctrl_we;
   logic   [        31:0]                 reg_wdata;
+  logic   [NumRings-1:0]                 base_lo_we_q;
+  logic   [NumRings-1:0]                 base_hi_we_q;
+  logic   [NumRings-1:0]                 size_we_q;
+  logic   [NumRings-1:0]                 rd_we_q;
+  logic   [NumRings-1:0]                 ctrl_we_q;
+  logic   [        31:0]                 reg_wdata_q;
   logic   [NumRings-1:0]                 admit_ok;
   logic   [NumRings-1:0]                 writable;
   logic   [NumRings-1:0][          31:0] ring_start;
@@ -142,12 +148,12 @@ module csh_ring_dma
     ) u_ring_ptr (
         .clk_i          (clk_i),
         .rst_ni         (rst_ni),
-        .base_lo_we_i   (base_lo_we[r]),
-        .base_hi_we_i   (base_hi_we[r]),
-        .size_we_i      (size_we[r]),
-        .rd_we_i        (rd_we[r]),
-        .ctrl_we_i      (ctrl_we[r]),
-        .wdata_i        (reg_wdata),
+        .base_lo_we_i   (base_lo_we_q[r]),
+        .base_hi_we_i   (base_hi_we_q[r]),
+        .size_we_i      (size_we_q[r]),
+        .rd_we_i        (rd_we_q[r]),
+        .ctrl_we_i      (ctrl_we_q[r]),
+        .wdata_i        (reg_wdata_q),
         .admit_ok_o     (admit_ok[r]),
         .writable_o     (writable[r]),
         .start_o        (ring_start[r]),
@@ -521,16 +527,23 @@ module csh_ring_dma
   logic      [31:0] reg_rdata;
   logic             reg_write;
 
+  logic req_take;
+  logic decided_q;
+  logic dec_err_q;
+  logic [31:0] dec_rdata_q;
+
+  assign req_take = reg_req_i.valid && !req_valid_q && !decided_q && !rsp_ready_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       req_valid_q <= 1'b0;
     end else begin
-      req_valid_q <= reg_req_i.valid && !req_valid_q && !rsp_ready_q;
+      req_valid_q <= req_take;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (reg_req_i.valid && !req_valid_q && !rsp_ready_q) begin
+    if (req_take) begin
       req_q <= reg_req_i;
     end
   end
@@ -634,16 +647,47 @@ module csh_ring_dma
     assign ctrl_we[r]    = selected && reg_index == RegCtrl;
   end
 
+  // register writes reach the ring pointers a cycle after the decode, because the decode and
+  // its fan-out into every pointer do not fit one cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      base_lo_we_q <= '0;
+      base_hi_we_q <= '0;
+      size_we_q    <= '0;
+      rd_we_q      <= '0;
+      ctrl_we_q    <= '0;
+      reg_wdata_q  <= '0;
+    end else begin
+      base_lo_we_q <= base_lo_we;
+      base_hi_we_q <= base_hi_we;
+      size_we_q    <= size_we;
+      rd_we_q      <= rd_we;
+      ctrl_we_q    <= ctrl_we;
+      if (reg_write) begin
+        reg_wdata_q <= reg_wdata;
+      end
+    end
+  end
+
+  // the answer rises with the edge that applies the registered write
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      decided_q   <= 1'b0;
+      dec_err_q   <= 1'b0;
+      dec_rdata_q <= '0;
       rsp_ready_q <= 1'b0;
       rsp_err_q   <= 1'b0;
       rsp_rdata_q <= '0;
     end else begin
-      rsp_ready_q <= reg_access;
+      decided_q <= reg_access;
       if (reg_access) begin
-        rsp_err_q   <= reg_err;
-        rsp_rdata_q <= (req_q.write || reg_err) ? '0 : reg_rdata;
+        dec_err_q   <= reg_err;
+        dec_rdata_q <= (req_q.write || reg_err) ? '0 : reg_rdata;
+      end
+      rsp_ready_q <= decided_q;
+      if (decided_q) begin
+        rsp_err_q   <= dec_err_q;
+        rsp_rdata_q <= dec_rdata_q;
       end
     end
   end

@@ -72,20 +72,32 @@ module csh_ring_ptr
 
   // free space, two stages from the pointers, in 8-byte words because every offset is aligned
   localparam int unsigned WordW = 29;
-  localparam int unsigned LowW = 15;
-  localparam int unsigned HighW = WordW - LowW;
+  localparam int unsigned LowW = 10;
+  localparam int unsigned MidW = 10;
+  localparam int unsigned HighW = WordW - LowW - MidW;
   localparam logic [WordW:0] RecWords = (WordW + 1)'(RecBytes / 8);
   localparam logic [WordW+1:0] ReserveWords = (WordW + 2)'(Reserve / 8);
 
-  // both upper halves are formed at once and picked by the lower borrow, to keep the carry chain short
+  // each upper segment is formed with and without a borrow and picked by the borrow below,
+  // to keep the carry chain short
   function automatic logic [WordW:0] subtract(logic [WordW-1:0] a, logic [WordW-1:0] b);
     logic [ LowW:0] low;
+    logic [ MidW:0] mid;
+    logic [ MidW:0] mid_borrow;
     logic [HighW:0] high;
     logic [HighW:0] high_borrow;
+    logic           mid_out;
     low         = {1'b0, a[LowW-1:0]} - {1'b0, b[LowW-1:0]};
-    high        = {1'b0, a[WordW-1:LowW]} - {1'b0, b[WordW-1:LowW]};
-    high_borrow = {1'b0, a[WordW-1:LowW]} + {1'b1, ~b[WordW-1:LowW]};
-    return low[LowW] ? {high_borrow, low[LowW-1:0]} : {high, low[LowW-1:0]};
+    mid         = {1'b0, a[LowW+:MidW]} - {1'b0, b[LowW+:MidW]};
+    mid_borrow  = {1'b0, a[LowW+:MidW]} + {1'b1, ~b[LowW+:MidW]};
+    high        = {1'b0, a[WordW-1:LowW+MidW]} - {1'b0, b[WordW-1:LowW+MidW]};
+    high_borrow = {1'b0, a[WordW-1:LowW+MidW]} + {1'b1, ~b[WordW-1:LowW+MidW]};
+    mid_out     = low[LowW] ? mid_borrow[MidW] : mid[MidW];
+    return {
+      mid_out ? high_borrow : high,
+      low[LowW] ? mid_borrow[MidW-1:0] : mid[MidW-1:0],
+      low[LowW-1:0]
+    };
   endfunction
 
   logic signed [  WordW:0] diff_q;

@@ -462,9 +462,11 @@ module tb_ring_dma;
       end
       if (acq_valid && acq_ready) begin
         record_t rec;
+        logic [3:0][63:0] acq_words;
         rec.words = new[SmallWords];
-        for (int k = 0; k < SmallWords; k++) rec.words[k] = acq[k];
-        rec.id = acq[0][47:0];
+        acq_words = acq;
+        for (int k = 0; k < SmallWords; k++) rec.words[k] = acq_words[k];
+        rec.id = acq_words[0][47:0];
         rec.maybe = 1'b0;
         model_offer(2, rec);
       end
@@ -677,10 +679,10 @@ module tb_ring_dma;
       acq_valid <= 1'b0;
     end else if (acq_pending) begin
     end else if (sources_on[2] && $urandom_range(0, 999) < acq_rate) begin
-      acq_rec_t a;
+      logic [3:0][63:0] a;
       a = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
       a[0][47:0] = 48'h2_0000_0000 + 48'(acq_sent);
-      acq <= a;
+      acq <= acq_rec_t'(a);
       acq_valid <= 1'b1;
       acq_sent++;
     end else begin
