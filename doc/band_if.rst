@@ -12,10 +12,11 @@ The unit is built from these modules.
 ===============  ======================================================================
 Module           Contents
 ===============  ======================================================================
-csh_band_if      Write side, read side, START_INDEX, requantization, fault counters
+csh_band_if      Write side, read side, START_INDEX, requantization, padding, fault counters
 csh_band_stats   Power statistics over a window of valid samples
+csh_band_agc     AGC statistic window, lockout decision, floor seed and integrator
 csh_band_regs    Register decode, host registers, read data and the AGC crossing
-csh_band_if_pkg  Register widths, the sample pair type and the magnitude function
+csh_band_if_pkg  Register widths, sample types, AGC settings, magnitude and envelope
 ===============  ======================================================================
 
 Ports
@@ -35,11 +36,21 @@ band_agc_o     out    6 bits      AGC word, band domain
 round_i        in     round_t     Round broadcast of the time base
 reg_req_i      in     reg_req_t   Register request, window ``0x02000 + 0x100*BandIndex``
 reg_rsp_o      out    reg_rsp_t   Register response
-sample_o       out    sample3_t   Sample of the current round
+mit_sample_o   out    sample8_t   8-bit sample popped in this round, slots 1 to 0
+requant_o      out    24 bits     REQUANT thresholds, for the band's mitigation unit
+mit_agc_i      in     agc_sam..   Delayed sample and pulse flag from mitigation
+seed_valid_o   out    logic       Floor seed of a lockout window, slot 6
+seed_o         out    16 bits     Floor seed
+sample_o       out    sample3_t   Sample of the current round (band A only, else 0)
 fault_o        out    logic       One-cycle pulse per fault event
+lockout_o      out    logic       One-cycle pulse per lockout window
 =============  =====  ==========  =======================================================
 
-The parameter ``BandIndex`` only appears in STATUS.
+The parameter ``BandIndex`` only appears in STATUS. With ``HasMitigation``
+set (bands B and C) the unit hands its popped sample to ``csh_mitigation``,
+takes the AGC statistic from it, and drives ``sample_o`` with 0. Without it
+(band A) the unit requantizes and pads its own sample and its AGC statistic
+takes the popped samples, none of them flagged.
 
 Write side
 ----------
@@ -93,10 +104,14 @@ expected tag and goes to Run. In the other cycles of a round it pops and
 discards the head while the FIFO holds more than 8. A core reset and a band
 reset both leave the read side in Wait.
 
-The entry popped at the start of round ``r`` is presented on ``sample_o`` for
-the whole of round ``r + 1``. ``sample_o`` is registered and changes only into
-the cycle in which ``round_i.start`` is high. The latency from the pop to the
-correlators is one round for every band.
+The entry popped at the start of round ``r`` is presented to the correlators
+for the whole of round ``r + 34`` on every band (``BAND_LATENCY``). Band A
+requantizes it in round ``r`` and delays the result through 33 more rounds,
+and bands B and C take 34 rounds through mitigation. ``sample_o`` is
+registered and changes only into the cycle in which ``round_i.start`` is high.
+``fault_o`` is delayed with the samples, so it pulses in the first cycle of the
+round that presents the first substitute of an event, and START_INDEX is the
+round that presents the first sample (the pop round plus 34).
 
 Recentring
 ----------
@@ -235,9 +250,11 @@ The requantizer maps each 8-bit component ``x`` to a 3-bit code ``{s, m}``.
 ``s`` is the sign bit of ``x``, and ``m`` counts the thresholds T1, T2 and T3 of
 REQUANT that are at or below ``|x|`` (``|-128|`` is 128). The code stands for
 ``(s ? -1 : 1) * (2*m + 1)``. The thresholds should be ascending, but the rule
-holds for any values. The same path is used on every band until mitigation
-exists, and the ``blanked`` flag of ``sample_o`` is always 0. A new REQUANT
-value applies to the entry popped at the next round start after the write.
+holds for any values. The ``blanked`` flag of ``sample_o`` is always 0. A new
+REQUANT value applies to the entry popped at the next round start after the
+write. Bands B and C use the same REQUANT thresholds in their mitigation unit,
+where they apply to the output selected in the next slot 12 (see the
+mitigation chapter).
 
 Power statistics
 ----------------
@@ -251,21 +268,57 @@ three sums read by software always belong to one window. The mean magnitude
 and mean power are the sums divided by the window length in software.
 
 The sample popped at the start of a round is added in slot 3 of that round. A
-STAT_WINDOW write in slots 0 to 2 of a round makes that round's sample the
-first of the new window, and a write in a later slot makes it the sample of
-the next round.
+STAT_WINDOW write whose request arrives in slots 0 to 1 of a round makes that
+round's sample the first of the new window, and a later one makes it the
+sample of the next round, because the register takes the write a cycle after
+the request.
 
 AGC
 ---
 
-The AGC register is carried to ``band_agc_o`` through ``csh_handshake_sync``.
-A write to AGC, a band reset and the end of a core reset each send the
-register's value again, so ``band_agc_o`` returns to the register value a few
-band clocks after either reset. During a core reset ``band_agc_o`` keeps its
-value. The one exception is a word that the handshake took just before the
-core reset, which is either delivered whole within three band clocks of the
-assertion or lost. The AGC loop is not built: the word changes only when
-software writes it.
+The AGC word is carried to ``band_agc_o`` through ``csh_handshake_sync``. A
+higher word asks the front end for more gain. A change of the word, a band
+reset and the end of a core reset each send the current word again, so
+``band_agc_o`` returns to the current word a few band clocks after either
+reset. During a core reset ``band_agc_o`` keeps its value. The one exception is
+a word that the handshake took just before the core reset, which is either
+delivered whole within three band clocks of the assertion or lost. A word that
+changes while the handshake is busy is sent when it is free, so only the
+latest word is delivered.
+
+The AGC statistic takes one sample a round in slot 3: the popped sample on
+band A, and on bands B and C the delayed sample with its ``pulse`` flag from
+mitigation (the sample popped 32 rounds earlier). Only valid samples count.
+With ``W = AGC_CTRL.WINDOW``, a window closes on its ``2^W``-th valid sample,
+and over it the unit sums the envelopes ``e = |I| + |Q|`` of all samples
+(``S_all``), the envelopes and the count of the samples not flagged
+(``S_in``, ``N_in``), and the count of the flagged samples (``N_p``). At the
+end of the window:
+
+1. The window locks out when ``N_p > LOCKOUT.LIMIT``. It is then counted in
+   LOCKOUTS, ``lockout_o`` pulses, and the floor seed ``(S_all << 7) >> W``
+   goes to the mitigation unit in slot 6 of that round.
+2. ``S, N`` are ``S_all, 2^W`` for a lockout window and ``S_in, N_in``
+   otherwise.
+3. ``E = (TARGET * N - S) >>> W`` (arithmetic shift, rounding toward minus
+   infinity), so ``E`` is the error of the mean weighted by the share of
+   samples taken.
+4. In loop mode (``AGC_CTRL.LOOP``) the 18-bit integrator becomes
+   ``clamp(ACC + E * GAIN, 0, 2^18 - 1)`` and the word is ``ACC[17:12]``.
+   In host mode the integrator and the word hold.
+
+The new word is in place in slot 9 of the round that closed the window. A
+write to AGC sets the word and the integrator to ``word * 2^12`` in both modes,
+and wins over a loop update in the same cycle. A write to AGC_CTRL,
+AGC_TARGET or LOCKOUT restarts the window and clears its sums. The window,
+target and gain of an update are those in force when its window closed. Band A
+never locks out.
+
+A band reset makes the band deliver invalid samples, which the window does not
+count, so the loop holds until the band runs again. An update in progress
+completes, and the word it produces is sent once the band side is out of
+reset. A core reset returns the integrator to 0x20000, the word to 0x20 and the
+window to empty, and the word 0x20 is sent after the release.
 
 Pipeline
 --------
@@ -277,9 +330,37 @@ Slot   Step
 1      Requantization, magnitudes, squares, full-scale flags, fault counters,
        SLIP
 2      Power ``I^2 + Q^2``, START_INDEX moved by a recentring
-3      Window sums
-13     ``sample_o`` and ``fault_o`` loaded for the next round
+3      Window sums, AGC sample taken
+4      AGC window sums, window end
+5, 6   Lockout decision, floor seed (slot 6)
+7..9   AGC error, step and integrator
+13     Padding and fault delay advance, ``sample_o`` and ``fault_o`` loaded
 =====  ===========================================================
+
+A register request is registered before it is decoded, so a write takes effect
+and a read is taken in the cycle after the request arrives, and the response
+follows a cycle later.
 
 Late entries in Run and surplus entries in Wait are discarded in any slot but
 0. The FIFO is emptied for a recentring in any slot.
+
+Timing
+------
+
+``make synth SYN_TOPS=csh_band_if`` synthesizes ``csh_band_if`` on its own at
+the ASAP7 slow corner against the core clock (1.746 ns), with the unit's inputs
+and outputs given a fifth of the period. The netlist slack is the worst over
+every data endpoint without wires, and the estimate is the synthesis tool's own
+estimate of the laid-out path.
+
+==============  =============  ========  ======  =========  ========
+Top             Netlist slack  Estimate  Cells   Registers  Area um2
+==============  =============  ========  ======  =========  ========
+csh_band_if     63.3 ps        85 ps     8,776   2,198      1,409.6
+==============  =============  ========  ======  =========  ========
+
+The STAT_WINDOW write and the STAT_SEQ read are decoded from the incoming
+request and registered beside it, because they enable wide registers of the
+statistics. The power sum adds only its low 17 bits in the cycle of a sample
+and takes the high bits from a copy incremented in advance, which is ready
+because a sample comes at most once a round.

@@ -4,21 +4,28 @@ module csh_band_if
   import csh_pkg::*;
   import csh_band_if_pkg::*;
 #(
-    parameter int unsigned BandIndex = 0
+    parameter int unsigned BandIndex     = 0,
+    parameter bit          HasMitigation = 1'b0
 ) (
-    input  logic           clk_i,
-    input  logic           rst_ni,
-    input  logic           band_clk_i,
-    input  logic           band_rst_ni,
-    input  logic           band_valid_i,
-    input  logic     [7:0] band_i_i,
-    input  logic     [7:0] band_q_i,
-    output logic     [5:0] band_agc_o,
-    input  round_t         round_i,
-    input  reg_req_t       reg_req_i,
-    output reg_rsp_t       reg_rsp_o,
-    output sample3_t       sample_o,
-    output logic           fault_o
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  logic                      band_clk_i,
+    input  logic                      band_rst_ni,
+    input  logic                      band_valid_i,
+    input  logic        [        7:0] band_i_i,
+    input  logic        [        7:0] band_q_i,
+    output logic        [        5:0] band_agc_o,
+    input  round_t                    round_i,
+    input  reg_req_t                  reg_req_i,
+    output reg_rsp_t                  reg_rsp_o,
+    output sample8_t                  mit_sample_o,
+    output logic        [       23:0] requant_o,
+    input  agc_sample_t               mit_agc_i,
+    output logic                      seed_valid_o,
+    output logic        [FLOOR_W-1:0] seed_o,
+    output sample3_t                  sample_o,
+    output logic                      fault_o,
+    output logic                      lockout_o
 );
 
   localparam int unsigned Depth = 16;
@@ -31,6 +38,8 @@ module csh_band_if
   localparam logic [PtrW-1:0] TopLevel = PtrW'(Depth - 4);
   localparam int unsigned HalfIndexW = INDEX_W / 2;
   localparam slot_t LastSlot = slot_t'(SLOTS - 1);
+  // rounds between this unit's round output and the lanes, the rest of BAND_LATENCY
+  localparam int unsigned PadRounds = BAND_LATENCY - 1;
 
   typedef enum logic {
     StWait = 1'b0,
@@ -283,23 +292,33 @@ module csh_band_if
     end
   end
   // START_INDEX: set by the first sample after a start, moved by every recentring
-  logic                    seed_q;
-  logic                    count_q;
-  logic                    shift_valid_q;
-  logic   [    SLIP_W-1:0] shift_q;
-  logic                    move_valid_q;
-  index_t                  move_q;
-  logic                    sum_valid_q;
-  logic   [  HalfIndexW:0] sum_low_q;
-  logic   [HalfIndexW-1:0] sum_high_q;
-  index_t                  start_index_q;
-  logic   [    SLIP_W-1:0] slip_q;
+  logic                         seed_q;
+  logic                         seed_add_q;
+  logic        [  HalfIndexW:0] seed_low_q;
+  logic        [HalfIndexW-1:0] seed_high_q;
+  logic                         count_q;
+  logic                         shift_valid_q;
+  logic        [    SLIP_W-1:0] shift_q;
+  logic                         move_valid_q;
+  index_t                       move_q;
+  logic                         sum_valid_q;
+  logic        [  HalfIndexW:0] sum_low_q;
+  logic        [HalfIndexW-1:0] sum_high_q;
+  index_t                       start_index_q;
+  logic        [    SLIP_W-1:0] slip_q;
+  logic signed [      SLIP_W:0] shift_negated;
 
-  // the shift is registered, negated and added in two halves before it is applied, to keep the
-  // tag compare and a 48-bit carry out of one cycle
+  assign shift_negated = -$signed({shift_q[SLIP_W-1], shift_q});
+
+  // the shift is registered, negated in its own width and added in two halves before it is
+  // applied, to keep the tag compare and a 48-bit carry out of one cycle; the first index is
+  // the round index plus the rest of the band latency, added in two halves as well
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       seed_q        <= 1'b0;
+      seed_add_q    <= 1'b0;
+      seed_low_q    <= '0;
+      seed_high_q   <= '0;
       shift_valid_q <= 1'b0;
       shift_q       <= '0;
       move_valid_q  <= 1'b0;
@@ -312,14 +331,21 @@ module csh_band_if
     end else begin
       shift_valid_q <= round_start && take && state_q == StWait && recentre_q;
       shift_q       <= SLIP_W'(tag_diff);
+      seed_add_q    <= round_start && seed_q;
       if (round_start) begin
         seed_q <= take && state_q == StWait && !recentre_q;
         if (seed_q) begin
-          start_index_q <= round_i.index;
+          seed_low_q  <= {1'b0, round_i.index[HalfIndexW-1:0]} + (HalfIndexW + 1)'(PadRounds);
+          seed_high_q <= round_i.index[INDEX_W-1:HalfIndexW];
         end
       end
+      if (seed_add_q) begin
+        start_index_q <= {
+          seed_high_q + HalfIndexW'(seed_low_q[HalfIndexW]), seed_low_q[HalfIndexW-1:0]
+        };
+      end
       move_valid_q <= shift_valid_q;
-      move_q       <= -index_t'($signed(shift_q));
+      move_q       <= index_t'(shift_negated);
       if (shift_valid_q) begin
         slip_q <= add_saturated(slip_q, shift_q);
       end
@@ -361,43 +387,67 @@ module csh_band_if
     end
   end
 
-  // stage b: requantize
-  logic [2:0] code_i_q;
-  logic [2:0] code_q_q;
+  // 8-bit sample of the round for mitigation, held from slot 1 to slot 0
+  assign mit_sample_o = '{valid: ent_valid_q, iq: ent_q};
+  assign requant_o    = requant;
+
+  // fault flag of every round, delayed with the samples
+  logic [PadRounds-1:0] fault_pad_q;
+  logic                 fault_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      code_i_q <= '0;
-      code_q_q <= '0;
+      fault_pad_q <= '0;
+      fault_q     <= 1'b0;
     end else begin
-      if (round_i.slot == slot_t'(1)) begin
-        code_i_q <= requantize(ent_q.i, requant);
-        code_q_q <= requantize(ent_q.q, requant);
-      end
-    end
-  end
-
-  // round output, changes only into slot 0
-  sample3_t sample_q;
-  logic     fault_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sample_q <= '0;
-      fault_q  <= 1'b0;
-    end else begin
-      fault_q <= last_slot && ent_cause_q != '0;
+      fault_q <= last_slot && fault_pad_q[PadRounds-1];
       if (last_slot) begin
-        sample_q.valid   <= ent_valid_q;
-        sample_q.blanked <= 1'b0;
-        sample_q.i       <= ent_valid_q ? code_i_q : '0;
-        sample_q.q       <= ent_valid_q ? code_q_q : '0;
+        fault_pad_q <= {fault_pad_q[PadRounds-2:0], ent_cause_q != '0};
       end
     end
   end
 
-  assign sample_o = sample_q;
-  assign fault_o  = fault_q;
+  assign fault_o = fault_q;
+
+  if (HasMitigation) begin : g_no_pad
+    assign sample_o = '0;
+  end else begin : g_pad
+    // stage b: requantize
+    logic [2:0] code_i_q;
+    logic [2:0] code_q_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        code_i_q <= '0;
+        code_q_q <= '0;
+      end else begin
+        if (round_i.slot == slot_t'(1)) begin
+          code_i_q <= requantize(ent_q.i, requant);
+          code_q_q <= requantize(ent_q.q, requant);
+        end
+      end
+    end
+
+    // padding to the latency of the mitigated bands, output changes only into slot 0
+    sample3_t [PadRounds:0] pad_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        pad_q <= '0;
+      end else if (last_slot) begin
+        pad_q[0].valid     <= ent_valid_q;
+        pad_q[0].blanked   <= 1'b0;
+        pad_q[0].i         <= ent_valid_q ? code_i_q : '0;
+        pad_q[0].q         <= ent_valid_q ? code_q_q : '0;
+        pad_q[PadRounds:1] <= pad_q[PadRounds-1:0];
+      end
+    end
+
+    assign sample_o = pad_q[PadRounds];
+
+    `CSH_ASSERT(SampleChangesAtStart, !round_i.start |-> $stable(sample_o), clk_i, rst_ni)
+    `CSH_ASSERT(FaultGivesInvalid, fault_o |-> !sample_o.valid, clk_i, rst_ni)
+  end
 
   // fault and drop counters
   logic [31:0] fault_count_q;
@@ -454,6 +504,54 @@ module csh_band_if
       .full_o        (stat_full)
   );
 
+  // agc loop on the samples of the band's own statistic point
+  agc_sample_t                 agc_sample;
+  agc_cfg_t                    agc_cfg;
+  logic                        agc_restart;
+  logic                        agc_word_wr;
+  logic        [    AGC_W-1:0] agc_word_wdata;
+  logic        [    AGC_W-1:0] agc_word;
+  logic                        agc_changed;
+  logic        [AGC_ACC_W-1:0] agc_acc;
+  logic                        lockout;
+  logic        [         31:0] lockout_count_q;
+
+  if (HasMitigation) begin : g_mit_agc
+    assign agc_sample = mit_agc_i;
+  end else begin : g_own_agc
+    assign agc_sample = '{valid: ent_valid_q, pulse: 1'b0, iq: ent_q};
+
+    logic unused_mit_agc;
+    assign unused_mit_agc = ^mit_agc_i;
+  end
+
+  csh_band_agc u_agc (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .slot_i        (round_i.slot),
+      .sample_i      (agc_sample),
+      .cfg_i         (agc_cfg),
+      .restart_i     (agc_restart),
+      .word_wr_i     (agc_word_wr),
+      .word_wdata_i  (agc_word_wdata),
+      .word_o        (agc_word),
+      .word_changed_o(agc_changed),
+      .acc_o         (agc_acc),
+      .seed_valid_o  (seed_valid_o),
+      .seed_o        (seed_o),
+      .lockout_o     (lockout)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lockout_count_q <= '0;
+    end else if (lockout) begin
+      lockout_count_q <= lockout_count_q + 32'd1;
+    end
+  end
+
+  assign lockout_o = lockout;
+
   // register block and the agc crossing
   csh_band_regs #(
       .BandIndex(BandIndex),
@@ -467,6 +565,14 @@ module csh_band_if
       .reg_req_i        (reg_req_i),
       .reg_rsp_o        (reg_rsp_o),
       .requant_o        (requant),
+      .agc_cfg_o        (agc_cfg),
+      .agc_restart_o    (agc_restart),
+      .agc_word_wr_o    (agc_word_wr),
+      .agc_word_wdata_o (agc_word_wdata),
+      .agc_word_i       (agc_word),
+      .agc_changed_i    (agc_changed),
+      .agc_acc_i        (agc_acc),
+      .lockout_count_i  (lockout_count_q),
       .window_m1_o      (window_m1),
       .limit_o          (limit),
       .window_write_o   (window_write),
@@ -500,9 +606,7 @@ module csh_band_if
   `CSH_ASSERT(ExpectAdvancesEveryRound, rst_ni && round_start && !take |=> expect_tag_q == $past
                                         (expect_tag_q) + TagW'(1), clk_i, rst_ni)
   `CSH_ASSERT(NoPopWhenEmpty, rd_pop |-> !rd_empty, clk_i, rst_ni)
-  `CSH_ASSERT(SampleChangesAtStart, !round_i.start |-> $stable(sample_o), clk_i, rst_ni)
   `CSH_ASSERT(FaultAtStart, fault_o |-> round_i.start, clk_i, rst_ni)
-  `CSH_ASSERT(FaultGivesInvalid, fault_o |-> !sample_o.valid, clk_i, rst_ni)
   `CSH_ASSERT(OneCausePerEvent, $onehot0(cause), clk_i, rst_ni)
   `CSH_ASSERT(CauseOnlyAtStart, cause != '0 |-> round_start, clk_i, rst_ni)
   `CSH_ASSERT(WaitDiscardsAboveHalf,

@@ -15,6 +15,14 @@ module csh_band_regs
     input  reg_req_t                  reg_req_i,
     output reg_rsp_t                  reg_rsp_o,
     output logic     [          23:0] requant_o,
+    output agc_cfg_t                  agc_cfg_o,
+    output logic                      agc_restart_o,
+    output logic                      agc_word_wr_o,
+    output logic     [     AGC_W-1:0] agc_word_wdata_o,
+    input  logic     [     AGC_W-1:0] agc_word_i,
+    input  logic                      agc_changed_i,
+    input  logic     [ AGC_ACC_W-1:0] agc_acc_i,
+    input  logic     [          31:0] lockout_count_i,
     output logic     [  WINDOW_W-1:0] window_m1_o,
     output logic     [   LIMIT_W-1:0] limit_o,
     output logic                      window_write_o,
@@ -53,11 +61,23 @@ module csh_band_regs
   localparam logic [7:0] OffStartHi = 8'h30;
   localparam logic [7:0] OffSlip = 8'h34;
   localparam logic [7:0] OffRecentre = 8'h38;
+  localparam logic [7:0] OffAgcCtrl = 8'h3C;
+  localparam logic [7:0] OffAgcTarget = 8'h40;
+  localparam logic [7:0] OffLockout = 8'h44;
+  localparam logic [7:0] OffLockouts = 8'h48;
+  localparam logic [7:0] OffAgcAcc = 8'h4C;
 
   localparam logic [23:0] RequantReset = 24'h30_20_10;
   localparam logic [WINDOW_W-1:0] WindowReset = WINDOW_W'(4092 - 1);
   localparam logic [LIMIT_W-1:0] LimitReset = 8'd63;
   localparam logic [AGC_W-1:0] AgcReset = 6'h20;
+  localparam agc_cfg_t AgcCfgReset = '{
+      loop: 1'b0,
+      window_log2: AGC_LOG_W'(12),
+      target: AGC_TARGET_W'(40),
+      gain: AGC_GAIN_W'(16),
+      lock_limit: LOCK_LIMIT_W'(2048)
+  };
 
   function automatic logic [31:0] merge_bytes(logic [31:0] old, logic [31:0] data,
                                               logic [3:0] strobe);
@@ -68,51 +88,107 @@ module csh_band_regs
     return merged;
   endfunction
 
-  // register access
-  logic        req_new;
-  logic        req_write;
-  logic        req_read;
-  logic [ 7:0] req_off;
-  logic [31:0] wdata;
-  logic [ 3:0] wstrb;
+  // register access: the request is registered and decoded a cycle later
+  reg_req_t        req_q;
+  logic            busy_q;
+  logic            take;
+  logic            req_new;
+  logic            req_write;
+  logic            req_read;
+  logic     [ 7:0] req_off;
+  logic     [31:0] wdata;
+  logic     [ 3:0] wstrb;
+  logic            window_write_q;
+  logic            stat_read_q;
 
-  assign req_new   = reg_req_i.valid & ~reg_rsp_o.ready;
-  assign req_write = req_new & reg_req_i.write;
-  assign req_read  = req_new & ~reg_req_i.write;
-  assign req_off   = reg_req_i.addr[7:0];
-  assign wdata     = reg_req_i.wdata;
-  assign wstrb     = reg_req_i.wstrb;
+  assign take = reg_req_i.valid && !busy_q && !reg_rsp_o.ready;
 
-  logic                wr_agc;
-  logic                wr_requant;
-  logic                wr_window;
-  logic                wr_limit;
-  logic                rd_stat_seq;
-  logic [   AGC_W-1:0] agc_q;
-  logic                agc_pending_q;
-  logic                agc_src_ready;
-  logic                agc_dst_valid;
-  logic [        23:0] requant_q;
-  logic [WINDOW_W-1:0] window_m1_q;
-  logic [ LIMIT_W-1:0] limit_q;
-  logic [        15:0] start_hi_latch_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_q  <= '0;
+      busy_q <= 1'b0;
+    end else begin
+      busy_q <= take;
+      if (take) begin
+        req_q <= reg_req_i;
+      end
+    end
+  end
 
-  assign wr_agc      = req_write && req_off == OffAgc;
-  assign wr_requant  = req_write && req_off == OffRequant;
-  assign wr_window   = req_write && req_off == OffStatWindow;
-  assign wr_limit    = req_write && req_off == OffRecentre;
-  assign rd_stat_seq = req_read && req_off == OffStatSeq;
+  // the STAT_WINDOW write and the STAT_SEQ read enable wide registers in the statistics, so
+  // they are decoded from the incoming request and registered beside it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      window_write_q <= 1'b0;
+      stat_read_q    <= 1'b0;
+    end else begin
+      window_write_q <= take && reg_req_i.write && reg_req_i.addr[7:0] == OffStatWindow;
+      stat_read_q    <= take && !reg_req_i.write && reg_req_i.addr[7:0] == OffStatSeq;
+    end
+  end
+
+  assign req_new   = busy_q;
+  assign req_write = req_new & req_q.write;
+  assign req_read  = req_new & ~req_q.write;
+  assign req_off   = req_q.addr[7:0];
+  assign wdata     = req_q.wdata;
+  assign wstrb     = req_q.wstrb;
+
+  logic                    wr_agc;
+  logic                    wr_requant;
+  logic                    wr_window;
+  logic                    wr_limit;
+  logic                    wr_agc_ctrl;
+  logic                    wr_agc_target;
+  logic                    wr_lockout;
+  logic                    rd_stat_seq;
+  agc_cfg_t                agc_cfg_q;
+  logic     [        31:0] agc_ctrl_word;
+  logic     [        31:0] lockout_word;
+  logic                    agc_pending_q;
+  logic                    agc_src_ready;
+  logic                    agc_dst_valid;
+  logic     [        23:0] requant_q;
+  logic     [WINDOW_W-1:0] window_m1_q;
+  logic     [ LIMIT_W-1:0] limit_q;
+  logic     [        15:0] start_hi_latch_q;
+
+  assign wr_agc        = req_write && req_off == OffAgc;
+  assign wr_requant    = req_write && req_off == OffRequant;
+  assign wr_window     = window_write_q;
+  assign wr_limit      = req_write && req_off == OffRecentre;
+  assign wr_agc_ctrl   = req_write && req_off == OffAgcCtrl;
+  assign wr_agc_target = req_write && req_off == OffAgcTarget;
+  assign wr_lockout    = req_write && req_off == OffLockout;
+  // only the fields of the merged words are kept
+  logic unused_bits;
+  assign unused_bits = ^{req_q.valid, agc_ctrl_word[31:24], agc_ctrl_word[15:12], agc_ctrl_word[7:1],
+                         lockout_word[31:16]};
+
+  assign agc_ctrl_word = merge_bytes(
+      {8'h0, agc_cfg_q.gain, 4'h0, agc_cfg_q.window_log2, 7'h0, agc_cfg_q.loop}, wdata, wstrb
+  );
+  assign lockout_word = merge_bytes({16'h0, agc_cfg_q.lock_limit}, wdata, wstrb);
+  assign rd_stat_seq = stat_read_q;
 
   // host registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      agc_q       <= AgcReset;
+      agc_cfg_q   <= AgcCfgReset;
       requant_q   <= RequantReset;
       window_m1_q <= WindowReset;
       limit_q     <= LimitReset;
     end else begin
-      if (wr_agc && wstrb[0]) begin
-        agc_q <= wdata[AGC_W-1:0];
+      if (wr_agc_ctrl) begin
+        agc_cfg_q.loop        <= agc_ctrl_word[0];
+        agc_cfg_q.window_log2 <= agc_ctrl_word[11:8];
+        agc_cfg_q.gain        <= agc_ctrl_word[23:16];
+      end
+      if (wr_agc_target) begin
+        agc_cfg_q.target <= AGC_TARGET_W'(merge_bytes({23'h0, agc_cfg_q.target}, wdata, wstrb));
+      end
+      if (wr_lockout) begin
+        agc_cfg_q.lock_limit <= lockout_word[LOCK_LIMIT_W-1:0];
       end
       if (wr_requant) begin
         requant_q <= 24'(merge_bytes({8'h0, requant_q}, wdata, wstrb));
@@ -130,7 +206,7 @@ module csh_band_regs
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       agc_pending_q <= 1'b1;
-    end else if ((wr_agc && wstrb[0]) || in_reset_i) begin
+    end else if (agc_changed_i || in_reset_i) begin
       agc_pending_q <= 1'b1;
     end else if (agc_src_ready) begin
       agc_pending_q <= 1'b0;
@@ -145,7 +221,7 @@ module csh_band_regs
       .src_clk_i  (clk_i),
       .src_rst_ni (rst_ni),
       .src_valid_i(agc_pending_q),
-      .src_data_i (agc_q),
+      .src_data_i (agc_word_i),
       .src_ready_o(agc_src_ready),
       .dst_clk_i  (band_clk_i),
       .dst_rst_ni (band_rst_ni),
@@ -160,7 +236,7 @@ module csh_band_regs
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       start_hi_latch_q <= '0;
-    end else if (req_read && req_off == OffStartLo) begin
+    end else if (req_read && req_off == OffStartLo && req_q.addr[1:0] == 2'b00) begin
       start_hi_latch_q <= start_index_i[47:32];
     end
   end
@@ -184,9 +260,23 @@ module csh_band_regs
       rsp_rdata_d = {reset_count_i, missing_count_i, overflow_count_i, underflow_count_i};
       OffDropCount: rsp_rdata_d = drop_count_i;
       OffAgc: begin
-        rsp_rdata_d = {26'h0, agc_q};
+        rsp_rdata_d = {26'h0, agc_word_i};
         read_only   = 1'b0;
       end
+      OffAgcCtrl: begin
+        rsp_rdata_d = {8'h0, agc_cfg_q.gain, 4'h0, agc_cfg_q.window_log2, 7'h0, agc_cfg_q.loop};
+        read_only   = 1'b0;
+      end
+      OffAgcTarget: begin
+        rsp_rdata_d = {23'h0, agc_cfg_q.target};
+        read_only   = 1'b0;
+      end
+      OffLockout: begin
+        rsp_rdata_d = {16'h0, agc_cfg_q.lock_limit};
+        read_only   = 1'b0;
+      end
+      OffLockouts: rsp_rdata_d = lockout_count_i;
+      OffAgcAcc: rsp_rdata_d = 32'(agc_acc_i);
       OffRequant: begin
         rsp_rdata_d = {8'h0, requant_q};
         read_only   = 1'b0;
@@ -208,13 +298,13 @@ module csh_band_regs
       end
       default: rsp_err_d = 1'b1;
     endcase
-    if (reg_req_i.write && read_only) begin
+    if (req_q.write && read_only) begin
       rsp_err_d = 1'b1;
     end
-    if (reg_req_i.addr[1:0] != 2'b00) begin
+    if (req_q.addr[1:0] != 2'b00) begin
       rsp_err_d = 1'b1;
     end
-    if (rsp_err_d || reg_req_i.write) begin
+    if (rsp_err_d || req_q.write) begin
       rsp_rdata_d = '0;
     end
   end
@@ -231,17 +321,24 @@ module csh_band_regs
     end
   end
 
-  assign reg_rsp_o.ready = rsp_ready_q;
-  assign reg_rsp_o.err   = rsp_err_q;
-  assign reg_rsp_o.rdata = rsp_rdata_q;
+  assign reg_rsp_o.ready  = rsp_ready_q;
+  assign reg_rsp_o.err    = rsp_err_q;
+  assign reg_rsp_o.rdata  = rsp_rdata_q;
 
-  assign requant_o       = requant_q;
-  assign window_m1_o     = window_m1_q;
-  assign limit_o         = limit_q;
-  assign window_write_o  = wr_window;
-  assign stat_read_o     = rd_stat_seq;
+  assign requant_o        = requant_q;
+  assign agc_cfg_o        = agc_cfg_q;
+  assign agc_restart_o    = wr_agc_ctrl | wr_agc_target | wr_lockout;
+  assign agc_word_wr_o    = wr_agc && wstrb[0];
+  assign agc_word_wdata_o = wdata[AGC_W-1:0];
+  assign window_m1_o      = window_m1_q;
+  assign limit_o          = limit_q;
+  assign window_write_o   = wr_window;
+  assign stat_read_o      = rd_stat_seq;
 
   `CSH_ASSERT(RspOnlyOnRequest, reg_rsp_o.ready |-> reg_req_i.valid, clk_i, rst_ni)
   `CSH_ASSERT(RspPulse, reg_rsp_o.ready |=> !reg_rsp_o.ready, clk_i, rst_ni)
+  `CSH_ASSERT(WindowWriteDecoded, wr_window == (req_write && req_off == OffStatWindow), clk_i,
+              rst_ni)
+  `CSH_ASSERT(StatReadDecoded, rd_stat_seq == (req_read && req_off == OffStatSeq), clk_i, rst_ni)
 
 endmodule

@@ -17,18 +17,21 @@ module csh_band_stats
     output logic [FULL_SUM_W-1:0] full_o
 );
 
+  localparam int unsigned PowerW = 17;
+  localparam int unsigned PowHighW = POW_SUM_W - PowerW;
+
   function automatic logic full_scale(logic [7:0] x);
     return x == 8'h80 || x == 8'h7F;
   endfunction
 
   // magnitudes and squares of the round's sample
-  logic [ 8:0] mag_q;
-  logic [15:0] square_i_q;
-  logic [15:0] square_q_q;
-  logic        full_q;
-  logic        stat_valid_b_q;
-  logic [16:0] power_q;
-  logic        stat_valid_c_q;
+  logic [       8:0] mag_q;
+  logic [      15:0] square_i_q;
+  logic [      15:0] square_q_q;
+  logic              full_q;
+  logic              stat_valid_b_q;
+  logic [PowerW-1:0] power_q;
+  logic              stat_valid_c_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -50,7 +53,7 @@ module csh_band_stats
         stat_valid_b_q <= sample_valid_i;
       end
       if (stat_valid_b_q) begin
-        power_q <= 17'(square_i_q) + 17'(square_q_q);
+        power_q <= PowerW'(square_i_q) + PowerW'(square_q_q);
       end
     end
   end
@@ -86,9 +89,27 @@ module csh_band_stats
     end
   end
 
-  assign mag_next   = mag_acc_q + MAG_SUM_W'(mag_c_q);
-  assign pow_next   = pow_acc_q + POW_SUM_W'(power_q);
-  assign full_next  = full_acc_q + FULL_SUM_W'(full_c_q);
+  // the power sum adds its low bits only and takes the high bits from a copy incremented in
+  // advance, which is ready because a sample comes at most once a round
+  logic [PowerW:0] pow_low_sum;
+  logic [PowHighW-1:0] pow_high_inc_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pow_high_inc_q <= PowHighW'(1);
+    end else if (restart_i || window_end) begin
+      pow_high_inc_q <= PowHighW'(1);
+    end else begin
+      pow_high_inc_q <= pow_acc_q[POW_SUM_W-1:PowerW] + PowHighW'(1);
+    end
+  end
+
+  assign pow_low_sum = {1'b0, pow_acc_q[PowerW-1:0]} + {1'b0, power_q};
+  assign mag_next = mag_acc_q + MAG_SUM_W'(mag_c_q);
+  assign pow_next = {
+    pow_low_sum[PowerW] ? pow_high_inc_q : pow_acc_q[POW_SUM_W-1:PowerW], pow_low_sum[PowerW-1:0]
+  };
+  assign full_next = full_acc_q + FULL_SUM_W'(full_c_q);
   assign window_end = stat_valid_c_q && window_pos_q == window_m1_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -140,5 +161,9 @@ module csh_band_stats
   assign full_o = full_read_q;
 
   `CSH_ASSERT(WindowPositionInRange, window_pos_q <= window_m1_i, clk_i, rst_ni)
+  `CSH_ASSERT(OneSampleInTwoCycles, stat_valid_c_q |=> !stat_valid_c_q, clk_i, rst_ni)
+  `CSH_ASSERT(PowHighReady,
+              stat_valid_c_q |-> pow_high_inc_q == pow_acc_q[POW_SUM_W-1:PowerW] + PowHighW'(1),
+              clk_i, rst_ni)
 
 endmodule

@@ -21,7 +21,8 @@ FAULT_CAUSE     0x08    7:0    0           Underflow faults, read only, wraps
 \                       31:24  0           Band reset faults
 DROP_COUNT      0x0C    31:0   0           Samples dropped at a full FIFO, read only, wraps. Each gap
                                            adds its own count, which saturates at 15
-AGC             0x10    5:0    0x20        AGC word sent to ``band_agc_o[b]``
+AGC             0x10    5:0    0x20        AGC word sent to ``band_agc_o[b]``. A read returns the
+                                           current word, a write sets the word and the integrator
 REQUANT         0x14    7:0    16          Requantizer threshold T1
 \                       15:8   32          Requantizer threshold T2
 \                       23:16  48          Requantizer threshold T3
@@ -39,6 +40,13 @@ SLIP            0x34    15:0   0           Sum of the recentring shifts in sampl
 \                       31:24  0           RECENTRES, recentrings, wraps
 RECENTRE        0x38    7:0    63          LIMIT, a top or bottom condition at more than LIMIT
                                            consecutive round starts recentres the band
+AGC_CTRL        0x3C    0      0           LOOP, 1 runs the AGC loop, 0 leaves the word to the host
+\                       11:8   12          WINDOW, the AGC window is ``2^WINDOW`` valid samples
+\                       23:16  16          GAIN, integrator gain per unit of error
+AGC_TARGET      0x40    8:0    40          TARGET, mean ``|I| + |Q|`` the loop aims at
+LOCKOUT         0x44    15:0   2048        LIMIT, a window with more flagged samples locks out
+LOCKOUTS        0x48    31:0   0           Lockout windows, read only, wraps
+AGC_ACC         0x4C    17:0   0x20000     AGC integrator, the word is bits 17:12, read only
 ==============  ======  =====  ==========  =========================================================
 
 STAT_MAG, STAT_POW and STAT_FULL return the values captured by the last read

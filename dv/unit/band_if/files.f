@@ -7,5 +7,6 @@ rtl/prim/csh_handshake_sync.sv
 rtl/csh_band_if_pkg.sv
 rtl/csh_band_stats.sv
 rtl/csh_band_regs.sv
+rtl/csh_band_agc.sv
 rtl/csh_band_if.sv
 dv/unit/band_if/tb_band_if.sv

@@ -25,6 +25,8 @@ module tb_band_if;
   localparam logic [19:0] Recentre = Base + 20'h38;
   localparam int unsigned LimitDefault = 63;
   localparam int unsigned TopLevel = 12;
+  // rounds a sample waits after the band interface's own round, to match the mitigated bands
+  localparam int unsigned PadRounds = 33;
 
   // After a band reset the first sample stored is on the eighth band edge after the release.
   // After a core reset the read side drops its request on the fifth core edge after the
@@ -67,8 +69,14 @@ module tb_band_if;
     .round_i      (round),
     .reg_req_i    (req),
     .reg_rsp_o    (rsp),
+    .mit_sample_o (),
+    .requant_o    (),
+    .mit_agc_i    ('0),
+    .seed_valid_o (),
+    .seed_o       (),
     .sample_o     (sample),
-    .fault_o      (fault)
+    .fault_o      (fault),
+    .lockout_o    ()
   );
 
   int unsigned passed;
@@ -277,6 +285,8 @@ module tb_band_if;
   // the fifo level at each round start, for the recentring limit (read at the fifo's port)
   int unsigned top_run;
   int unsigned top_run_prev;
+  // top runs of the last rounds, because a fault pulse comes PadRounds rounds after its cause
+  int unsigned top_run_hist[PadRounds+1];
   int unsigned top_runs_at_pulse[$];
 
   // window sums of the samples presented, for the power statistics
@@ -326,8 +336,10 @@ module tb_band_if;
     end else if (round.start) begin
       longint r;
       r = longint'(round.index);
-      top_run_prev = top_run;
+      top_run_prev = top_run_hist[PadRounds];
       top_run = dut.u_fifo.rd_level_o >= TopLevel ? top_run + 1 : 0;
+      for (int k = PadRounds; k > 0; k--) top_run_hist[k] = top_run_hist[k-1];
+      top_run_hist[0] = top_run;
       if (fault) begin
         fault_pulses++;
         pulse_runs.push_back(invalid_run + 1);
@@ -588,7 +600,7 @@ module tb_band_if;
     end
     restore_phase(home, 0.25, 1.0);
     if (count == 1) write_reg(Recentre, LimitDefault);
-    wait_rounds(40);
+    wait_rounds(40 + PadRounds);
     check(drops_seen - start == count, $sformatf("dropped %0d samples for a drop of %0d",
                                                  drops_seen - start, count));
   endtask
@@ -691,12 +703,12 @@ module tb_band_if;
     write_reg(Status, 32'h1, 1'b1);
     write_reg(StartLo, 32'h1, 1'b1);
     write_reg(Slip, 32'h1, 1'b1);
-    write_reg(Base + 20'h3C, 32'h1, 1'b1);
-    read_reg(Base + 20'h3C, value, 1'b1);
+    write_reg(Base + 20'h50, 32'h1, 1'b1);
+    read_reg(Base + 20'h50, value, 1'b1);
     read_reg(Base + 20'h11, value, 1'b1);
     check(band_agc == 6'h20, "band_agc_o reset value");
 
-    wait_rounds(40);
+    wait_rounds(40 + PadRounds);
     expect_running("after start");
     check(!expect_first, "a first sample was delivered after reset");
     read_reg(Status, value);
@@ -715,13 +727,13 @@ module tb_band_if;
       $display("level %0d after %0d ppm", value[12:8], int'(ppm_runs[k]));
     end
     band_half = BandNominal / 2;
-    wait_rounds(20);
+    wait_rounds(20 + PadRounds);
 
     // a missing sample rides as one substitute and the band keeps its place
     snapshot_faults();
     @(posedge band_clk);
     drop_valid_once = 1'b1;
-    wait_rounds(30);
+    wait_rounds(30 + PadRounds);
     expect_faults(1, 1, 2, 1, "one missing sample");
     expect_no_shift(1, 1, "one missing sample");
     expect_running("after missing sample");
@@ -731,7 +743,7 @@ module tb_band_if;
     for (int k = 0; k < 5; k++) begin
       snapshot_faults();
       drop_samples(drop_counts[k]);
-      wait_rounds(20);
+      wait_rounds(20 + PadRounds);
       expect_faults(1, 1, 1, 1, $sformatf("drop of %0d", drop_counts[k]));
       expect_no_shift(drop_counts[k], drop_counts[k], $sformatf("drop of %0d", drop_counts[k]));
       expect_running("after drop");
@@ -749,7 +761,7 @@ module tb_band_if;
     while (band_phase() > home - 14) @(posedge clk);
     band_stopped = 1'b0;
     restore_phase(home, 0.5, 2.0);
-    wait_rounds(30);
+    wait_rounds(30 + PadRounds);
     expect_faults(1, 1, 0, 1, "short underflow");
     expect_no_shift(2, 20, "short underflow");
     expect_running("after short underflow");
@@ -759,9 +771,9 @@ module tb_band_if;
     snapshot_faults();
     shifts_allowed = 1'b1;
     band_stopped = 1'b1;
-    wait_rounds(12);
+    wait_rounds(12 + PadRounds);
     band_stopped = 1'b0;
-    wait_rounds(LimitDefault + 40);
+    wait_rounds(LimitDefault + 40 + PadRounds);
     shifts_allowed = 1'b0;
     expect_faults(2, 2, 0, 1, "band clock stopped");
     expect_faults(2, 2, 4, 1, "band clock stopped");
@@ -780,7 +792,7 @@ module tb_band_if;
     band_half = BandNominal / 2 * (1.0 - 5000.0e-6);
     wait_rounds(3200);
     band_half = BandNominal / 2;
-    wait_rounds(LimitDefault + 40);
+    wait_rounds(LimitDefault + 40 + PadRounds);
     shifts_allowed = 1'b0;
     expect_faults(2, 8, 4, 2, "band 5000 ppm fast");
     check(fault_pulses - base_faults == shift_events - base_shifts && last_shift > 0, $sformatf(
@@ -803,7 +815,7 @@ module tb_band_if;
     band_half = BandNominal / 2 * (1.0 + 5000.0e-6);
     wait_rounds(2000);
     band_half = BandNominal / 2;
-    wait_rounds(40);
+    wait_rounds(40 + PadRounds);
     shifts_allowed = 1'b0;
     expect_faults(2, 2, 4, 1, "band 5000 ppm slow");
     check(shift_events == base_shifts + 1 && last_shift < 0, $sformatf(
@@ -831,7 +843,7 @@ module tb_band_if;
         wait_rounds(20000);
         band_stopped = 1'b0;
       end
-      wait_rounds(LimitDefault + 60);
+      wait_rounds(LimitDefault + 60 + PadRounds);
       shifts_allowed = 1'b0;
       expect_faults(1, 2, 4, 1, $sformatf("long move %0d", k));
       check(shift_events == base_shifts + 1, $sformatf("long move %0d: %0d moves", k,
@@ -846,7 +858,7 @@ module tb_band_if;
 
     // requantizer on random data with several threshold sets
     data_mode = DataRandom;
-    wait_rounds(30);
+    wait_rounds(30 + PadRounds);
     for (int k = 0; k < 4; k++) begin
       logic [7:0] t1;
       logic [7:0] t2;
@@ -857,18 +869,18 @@ module tb_band_if;
       while (round.slot != 7) @(negedge clk);
       write_reg(Requant, {8'h0, t3, t2, t1});
       thresholds = '{t1, t2, t3};
-      skip_data_checks = 3;
+      skip_data_checks = 3 + PadRounds;
       wait_rounds(2000);
     end
     write_reg(Requant, 32'h0030_2010);
     thresholds = '{8'd16, 8'd32, 8'd48};
-    skip_data_checks = 3;
-    wait_rounds(10);
+    skip_data_checks = 3 + PadRounds;
+    wait_rounds(10 + PadRounds);
 
     // power statistics over windows of 300 samples
     read_reg(StatSeq, seq_before);
     while (round.slot != 5) @(negedge clk);
-    stat_first_round = longint'(round.index) + 2;
+    stat_first_round = longint'(round.index) + 2 + PadRounds;
     stat_window = 300;
     stat_mag.delete();
     stat_pow.delete();
@@ -886,6 +898,8 @@ module tb_band_if;
       read_reg(StatMag, mag);
       read_reg(StatPow, pow);
       read_reg(StatFull, full);
+      // the statistic sees a sample PadRounds rounds before it is presented
+      wait_rounds(PadRounds + 1);
       w = seq - seq_before;
       check(w >= 1, "no window completed");
       check(mag == stat_mag[w] && pow == stat_pow[w] && full == stat_full[w], $sformatf(
@@ -901,7 +915,7 @@ module tb_band_if;
 
     // band reset alone in mid traffic: one fault, agc back to reset value, then resent
     data_mode = DataTimeline;
-    wait_rounds(30);
+    wait_rounds(30 + PadRounds);
     snapshot_faults();
     @(negedge band_clk);
     band_rst_n = 1'b0;
@@ -915,7 +929,7 @@ module tb_band_if;
     wait (!watch_release);
     first_n_after_reset = release_edge + BandReleaseEdges;
     expect_first = 1'b1;
-    wait_rounds(30);
+    wait_rounds(30 + PadRounds);
     expect_faults(1, 1, 3, 1, "band reset");
     check(!expect_first, "a first sample was delivered after the band reset");
     expect_running("after band reset");
@@ -932,7 +946,7 @@ module tb_band_if;
     expect_reg(FaultCount, 32'h0, "FAULT_COUNT after core reset");
     expect_reg(Slip, 32'h0, "SLIP after core reset");
     expect_reg(Recentre, LimitDefault, "RECENTRE after core reset");
-    wait_rounds(30);
+    wait_rounds(30 + PadRounds);
     check(!expect_first, "a first sample was delivered after the core reset");
     expect_running("after core reset");
     check(band_agc == 6'h20, $sformatf("band_agc_o %02h after core reset", band_agc));

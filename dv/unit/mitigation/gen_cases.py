@@ -1,0 +1,301 @@
+#!/usr/bin/env python3
+"""Directed cases of the mitigation unit and their expected outputs from mit_model.
+
+usage: gen_cases.py ROOT SEED, run in the test's build folder. Writes
+stimulus.txt (valid, I, Q of every round), ops.txt (register and port
+operations, one round each) and expected.txt (presented sample, AGC word and
+lockout flag of every round). The mitigation_cascade test calls main() with the
+cascade case, which adds three swaps that load all four notches after the reset.
+"""
+import sys
+from pathlib import Path
+
+import numpy as np
+from scipy import signal
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+import mit_model as mm  # noqa: E402
+
+FS = 40.92e6
+SIGMA = 8.0
+BASE = 0x03000
+
+
+def k_word(g_word, freq):
+    """Centre coefficient -2 g cos(w0) in Q2.14 for a G word (Q1.15)."""
+    g = g_word / 32768.0
+    return int(round(-2.0 * g * np.cos(2.0 * np.pi * freq / FS) * 16384.0)) & 0xFFFF
+
+
+def g_word(bandwidth):
+    """G word of SciPy's iirnotch for a notch bandwidth in Hz."""
+    beta = np.tan(np.pi * bandwidth / FS)
+    return int(round(32768.0 / (1.0 + beta)))
+
+
+def pulse(x, centre, amplitude, freq, phase):
+    width = 3.5e-6 / (2.0 * np.sqrt(2.0 * np.log(2.0))) * FS
+    lo, hi = max(0, int(centre - 6 * width)), min(len(x), int(centre + 6 * width) + 1)
+    n = np.arange(lo, hi)
+    x[lo:hi] += amplitude * np.exp(-0.5 * ((n - centre) / width) ** 2) * np.exp(
+        2j * np.pi * (freq * n / FS + phase))
+
+
+def build(seed, case):
+    rng = np.random.default_rng(seed)
+    total = 36000
+    n = np.arange(total)
+    x = SIGMA * (rng.standard_normal(total) + 1j * rng.standard_normal(total))
+    noise_amp = SIGMA * np.sqrt(2.0)
+    beacons = (-6.45e6, 1.55e6, 8.55e6)
+
+    # pulse pairs of three beacons, with pairs placed across the swap samples
+    centres = []
+    for b, rate in enumerate((1200, 1000, 800)):
+        t = rng.random() / rate * FS
+        while t < total:
+            amp = noise_amp * rng.uniform(5, 100)
+            centres.append((t, amp, beacons[b]))
+            t += rng.exponential(1.0 / rate) * FS
+    for swap_sample in (2000, 14000, 20500):
+        centres.append((swap_sample - mm.LATENCY - 40.0, noise_amp * 100, beacons[0]))
+    for t, amp, f in centres:
+        phase = rng.random()
+        for offset in (0.0, 12e-6 * FS):
+            pulse(x, t + offset, amp, f, phase)
+
+    # CW tone for the adapting notch, then a 12 dB level step
+    tone = (n >= 6000) & (n < 14000)
+    x[tone] += 5 * noise_amp * np.exp(2j * np.pi * (3.1e6 * n[tone] / FS + 0.3))
+    x[n >= 24000] *= 10 ** (12 / 20)
+
+    xi = np.clip(np.round(x.real), -128, 127).astype(int)
+    xq = np.clip(np.round(x.imag), -128, 127).astype(int)
+    valid = np.ones(total, dtype=int)
+    valid[rng.choice(total, 60, replace=False)] = 0
+    xi[valid == 0] = 0
+    xq[valid == 0] = 0
+
+    g200 = g_word(200e3)
+    g500 = g_word(500e3)
+    ops = {}
+
+    def op(r, *fields):
+        while r in ops:
+            r += 1
+        ops[r] = fields
+
+    def wr(r, off, data, err=0):
+        op(r, "w", BASE + off, data, err)
+
+    def rd(r, off):
+        op(r, "r", BASE + off)
+
+    # bypass with pulses, blanking from sample 2000 by a swap
+    op(0, "requant", 5, 9, 14)
+    op(1, "agc", 1, 10, 13, 64, 512)
+    wr(3, 0x10, 0x08_7F_40)
+    wr(4, 0x14, 0x10_10)
+    wr(5, 0x40, 0x0001)
+    wr(6, 0x08, 2000)
+    wr(7, 0x0C, 0)
+    wr(8, 0x04, 1)
+    wr(9, 0x44, 0x1234, 1)
+    rd(10, 0x00)
+    rd(1990, 0x00)
+    rd(2100, 0x00)
+    rd(2101, 0x24)
+    rd(2102, 0x1C)
+    rd(2103, 0x20)
+
+    # notch mode from sample 8000: notch 0 adapts onto the tone from 600 kHz away
+    wr(2200, 0x40, 0x1_1_1_3_0 | 0x2)
+    wr(2201, 0x44, k_word(g200, 2.5e6))
+    wr(2202, 0x48, g200)
+    wr(2203, 0x08, 8000)
+    wr(2204, 0x04, 1)
+    wr(2205, 0x14, 0x20_08)
+    for r in range(8100, 14000, 500):
+        rd(r, 0x30)
+
+    # hybrid from sample 14000, with a pulse across it: notch 0 keeps its adapted K
+    wr(9000, 0x40, 0xE_F_F_2_3)
+    for j, f in enumerate((3.1e6, *beacons)):
+        wr(9001 + 2 * j, 0x44 + 8 * j, k_word(g500, f))
+        wr(9002 + 2 * j, 0x48 + 8 * j, g500)
+    wr(9010, 0x08, 14000)
+    wr(9011, 0x04, 1)
+    wr(9012, 0x48, 0x4000, 1)
+    rd(13990, 0x00)
+    rd(14100, 0x00)
+    rd(14101, 0x80)
+    rd(14102, 0x30)
+    rd(14103, 0x34)
+
+    # a swap armed late takes the next sample and sets LATE; back to blank mode
+    wr(20000, 0x40, 0x0001)
+    wr(20001, 0x08, 20100)
+    wr(20499, 0x04, 1)
+    rd(20600, 0x00)
+    rd(20601, 0x24)
+    rd(20602, 0x18)
+
+    # the 12 dB step at 24000 in blank mode, then hybrid from 28000
+    for r in range(23900, 27000, 97):
+        rd(r, 0x18)
+    wr(26000, 0x40, 0xF_F_F_2_3)
+    wr(26001, 0x08, 28000)
+    wr(26002, 0x04, 1)
+    rd(28100, 0x00)
+
+    # reset in mid traffic, then blank mode again from a fresh start
+    op(30000, "reset")
+    op(30001, "requant", 5, 9, 14)
+    op(30002, "agc", 1, 10, 13, 64, 512)
+    wr(30003, 0x40, 0x0001)
+    wr(30004, 0x08, 100)
+    wr(30005, 0x04, 1)
+    rd(30200, 0x00)
+    rd(30201, 0x18)
+    if case == "cascade":
+        cascade_ops(wr, rd, g500, beacons)
+    rd(35000, 0x1C)
+    rd(35001, 0x20)
+    return total, valid, xi, xq, ops
+
+
+def cascade_ops(wr, rd, g500, beacons):
+    """All four notches in notch mode from index 2000 after the reset, then new K for all four."""
+    wr(30300, 0x40, 0xF_0_F_4_2)
+    for j, f in enumerate((3.1e6, *beacons)):
+        wr(30301 + 2 * j, 0x44 + 8 * j, k_word(g500, f))
+        wr(30302 + 2 * j, 0x48 + 8 * j, g500)
+    wr(30310, 0x08, 2000)
+    wr(30311, 0x04, 1)
+
+    # the notches are running, so a stale K on the first item of index 4000 shows
+    wr(32100, 0x40, 0xF_0_F_4_2)
+    for j, f in enumerate((4.0e6, -2.0e6, 6.0e6, -9.0e6)):
+        wr(32101 + 2 * j, 0x44 + 8 * j, k_word(g500, f))
+        wr(32102 + 2 * j, 0x48 + 8 * j, g500)
+    wr(32110, 0x08, 4000)
+    wr(32111, 0x04, 1)
+    rd(34100, 0x00)
+    rd(34101, 0x24)
+    rd(34102, 0x30)
+
+    # the same with adaptation on: every notch steps on the swap sample itself (checked below),
+    # and that step must survive into the next sample
+    wr(34200, 0x40, 0xF_F_F_3_2)
+    for j, f in enumerate((3.0e6, -6.4e6, 1.6e6, 8.5e6)):
+        wr(34201 + 2 * j, 0x44 + 8 * j, k_word(g500, f))
+        wr(34202 + 2 * j, 0x48 + 8 * j, g500)
+    wr(34210, 0x08, 4603)
+    wr(34211, 0x04, 1)
+    for j in range(4):
+        rd(34606 + j, 0x30 + 4 * j)
+
+
+def signed16(value):
+    return value - 0x10000 if value & 0x8000 else value
+
+
+def run_model(total, valid, xi, xq, ops):
+    model = mm.Model()
+    lines = []
+    # the adapting notch: K within 128 of the ideal value within 1,024 samples of the swap,
+    # then within 256 while the tone lasts (the testbench reads K from the unit meanwhile)
+    ideal = signed16(k_word(g_word(200e3), 3.1e6))
+    converged = None
+    worst = 0
+    swap_steps = []
+    for r in range(total):
+        out, word, lockout, swapped = model.round(bool(valid[r]), int(xi[r]), int(xq[r]))
+        if swapped:
+            swap_steps.append([a - b for a, b in zip(model.k_after[0], model.k_before[0])])
+        if 8000 <= r + 2 < 14000 - mm.LATENCY:
+            error = abs(model.live.k[0] - ideal)
+            if converged is None and error <= 128:
+                converged = r + 2
+            if converged is not None:
+                worst = max(worst, error)
+        fields = ops.get(r)
+        skip_word = 0
+        if fields is not None:
+            kind = fields[0]
+            if kind == "w":
+                err = model.write(fields[1], fields[2])
+                assert err == fields[3], (r, fields, err)
+            elif kind == "r":
+                value, err = model.read(fields[1])
+                ops[r] = ("r", fields[1], value, err)
+            elif kind == "requant":
+                model.thresholds = tuple(fields[1:4])
+            elif kind == "agc":
+                agc = model.agc
+                agc.loop, agc.window, agc.target, agc.gain, agc.limit = fields[1:6]
+                agc.restart()
+            elif kind == "reset":
+                model.reset()
+                skip_word = 1
+        lines.append(f"{out:02x} {word:02x} {int(lockout)} {skip_word}")
+    if converged is None or converged - 8000 > 1024 or worst > 256:
+        sys.exit(f"notch did not converge as specified: at {converged}, worst error {worst}")
+    print(f"notch 0 within 128 of K {ideal} after {converged - 8000} samples, "
+          f"then within {worst}")
+    return lines, model, swap_steps
+
+
+def check_against_scipy(seed):
+    """The model's notch against SciPy's iirnotch filtering the same samples."""
+    rng = np.random.default_rng(seed + 7)
+    count = 6000
+    raw_i = np.clip(np.round(rng.normal(0, 20, count)), -128, 127).astype(int)
+    raw_q = np.clip(np.round(rng.normal(0, 20, count)), -128, 127).astype(int)
+    freq = 4.0e6
+    b, a = signal.iirnotch(freq, freq / 500e3, fs=FS)
+    model = mm.Model()
+    bank = model.standby()
+    bank.mode, bank.en, bank.adapt, bank.load = mm.MODE_NOTCH, 0x2, 0, 0xF
+    bank.g[1] = int(round(b[0] * 32768))
+    bank.k[1] = int(round(b[1] * 16384))
+    model.arm(0)
+    out = []
+    for r in range(count + mm.DELAY):
+        v = r < count
+        model.round(v, int(raw_i[r]) if v else 0, int(raw_q[r]) if v else 0)
+        if r >= mm.DELAY:
+            out.append(model.state[1][0][2] / 32.0)
+    out = np.array(out[100:])
+    ref = signal.lfilter(b, a, raw_i.astype(float))[100:]
+    error = np.sqrt(np.mean((out - ref) ** 2)) / np.sqrt(np.mean(ref ** 2))
+    if error > 0.01:
+        sys.exit(f"notch differs from iirnotch by {error:.4f} of its output")
+    print(f"notch against iirnotch at {freq / 1e6} MHz: relative error {error:.5f}")
+
+
+def main(case="base"):
+    seed = int(sys.argv[2]) if len(sys.argv) > 2 else 1
+    check_against_scipy(seed)
+    total, valid, xi, xq, ops = build(seed, case)
+    lines, model, swap_steps = run_model(total, valid, xi, xq, ops)
+    if case == "cascade" and not all(swap_steps[-1]):
+        sys.exit(f"a notch does not step on the last swap sample: {swap_steps[-1]}")
+    with open("stimulus.txt", "w") as f:
+        for r in range(total):
+            f.write(f"{valid[r]} {xi[r] & 0xFF:02x} {xq[r] & 0xFF:02x}\n")
+    with open("ops.txt", "w") as f:
+        for r in sorted(ops):
+            fields = ops[r]
+            if fields[0] in ("w", "r"):
+                f.write(f"{r} {fields[0]} {fields[1]:05x} {fields[2] & 0xFFFFFFFF:08x} {fields[3]}\n")
+            else:
+                f.write(f"{r} {fields[0]} " + " ".join(str(v) for v in fields[1:]) + "\n")
+    with open("expected.txt", "w") as f:
+        f.write("\n".join(lines) + "\n")
+    print(f"{total} rounds, {len(ops)} operations, {model.agc.lockouts} lockouts after the reset, "
+          f"{model.swaps} swaps after the reset, live K {model.live.k}")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,281 @@
+`timescale 1ns / 1ps
+
+module tb_mitigation;
+  import csh_pkg::*;
+  import csh_band_if_pkg::*;
+
+  localparam longint Watchdog = 2_000_000;
+
+  logic         clk;
+  logic         rst_n;
+  round_t       round;
+  reg_req_t     req;
+  reg_rsp_t     rsp;
+  sample8_t     sample;
+  logic [23:0]  requant;
+  agc_sample_t  agc_sample;
+  sample3_t     out;
+  agc_cfg_t     agc_cfg;
+  logic         agc_restart;
+  logic         word_wr;
+  logic [5:0]   word_wdata;
+  logic [5:0]   word;
+  logic         seed_valid;
+  logic [15:0]  seed;
+  logic         lockout;
+
+  csh_mitigation dut (
+    .clk_i        (clk),
+    .rst_ni       (rst_n),
+    .round_i      (round),
+    .reg_req_i    (req),
+    .reg_rsp_o    (rsp),
+    .sample_i     (sample),
+    .requant_i    (requant),
+    .seed_valid_i (seed_valid),
+    .seed_i       (seed),
+    .agc_o        (agc_sample),
+    .sample_o     (out)
+  );
+
+  csh_band_agc u_agc (
+    .clk_i         (clk),
+    .rst_ni        (rst_n),
+    .slot_i        (round.slot),
+    .sample_i      (agc_sample),
+    .cfg_i         (agc_cfg),
+    .restart_i     (agc_restart),
+    .word_wr_i     (word_wr),
+    .word_wdata_i  (word_wdata),
+    .word_o        (word),
+    .word_changed_o(),
+    .acc_o         (),
+    .seed_valid_o  (seed_valid),
+    .seed_o        (seed),
+    .lockout_o     (lockout)
+  );
+
+  int unsigned passed;
+  int unsigned failed;
+  int unsigned mismatches;
+  longint      cycle;
+
+  task automatic check(bit ok, string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed < 20) $error("%s", what);
+    end
+  endtask
+
+  initial clk = 1'b0;
+  always #0.873 clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > Watchdog) $fatal(1, "watchdog: no end after %0d cycles", cycle);
+  end
+
+  // rounds as the time base drives them, restarting at round 0 after a reset
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      round.index      <= '0;
+      round.slot       <= '0;
+      round.start      <= 1'b1;
+      round.meas_epoch <= 1'b0;
+    end else begin
+      round.slot  <= round.slot == 13 ? '0 : round.slot + 1;
+      round.start <= round.slot == 13;
+      if (round.slot == 13) round.index <= round.index + 1;
+    end
+  end
+
+  // files from the generator
+  typedef struct {
+    logic [7:0] out;
+    logic [5:0] word;
+    bit         lockout;
+    bit         skip_word;
+  } expect_t;
+
+  typedef struct {
+    string       kind;
+    logic [19:0] addr;
+    logic [31:0] data;
+    bit          err;
+    int          args[5];
+  } op_t;
+
+  sample8_t stimulus[$];
+  expect_t  expected[$];
+  op_t      ops[int];
+
+  task automatic load_files();
+    int fd;
+    int code;
+    int valid;
+    int i_value;
+    int q_value;
+    int line;
+    expect_t e;
+    fd = $fopen("stimulus.txt", "r");
+    if (fd == 0) $fatal(1, "stimulus.txt missing");
+    while ($fscanf(fd, "%d %h %h", valid, i_value, q_value) == 3) begin
+      stimulus.push_back('{valid: 1'(valid), iq: '{i: 8'(i_value), q: 8'(q_value)}});
+    end
+    $fclose(fd);
+    fd = $fopen("expected.txt", "r");
+    if (fd == 0) $fatal(1, "expected.txt missing");
+    while (1) begin
+      int o;
+      int w;
+      int l;
+      int s;
+      code = $fscanf(fd, "%h %h %d %d", o, w, l, s);
+      if (code != 4) break;
+      e.out = 8'(o);
+      e.word = 6'(w);
+      e.lockout = 1'(l);
+      e.skip_word = 1'(s);
+      expected.push_back(e);
+    end
+    $fclose(fd);
+    fd = $fopen("ops.txt", "r");
+    if (fd == 0) $fatal(1, "ops.txt missing");
+    while ($fscanf(fd, "%d", line) == 1) begin
+      op_t o;
+      string kind;
+      code = $fscanf(fd, "%s", kind);
+      o.kind = kind;
+      if (kind == "w" || kind == "r") begin
+        int a;
+        int d;
+        int er;
+        code = $fscanf(fd, "%h %h %d", a, d, er);
+        o.addr = 20'(a);
+        o.data = 32'(d);
+        o.err = 1'(er);
+      end else if (kind == "requant") begin
+        code = $fscanf(fd, "%d %d %d", o.args[0], o.args[1], o.args[2]);
+      end else if (kind == "agc") begin
+        code = $fscanf(fd, "%d %d %d %d %d", o.args[0], o.args[1], o.args[2], o.args[3],
+                       o.args[4]);
+      end else if (kind != "reset") begin
+        $fatal(1, "ops.txt: unknown operation %s", kind);
+      end
+      ops[line] = o;
+    end
+    $fclose(fd);
+    if (stimulus.size() == 0 || stimulus.size() != expected.size()) begin
+      $fatal(1, "stimulus and expected files do not match");
+    end
+  endtask
+
+  // one register access, request in slot 11 so that a write lands at the end of slot 12
+  task automatic bus(op_t o, int line);
+    req.valid = 1'b1;
+    req.write = o.kind == "w";
+    req.addr  = o.addr;
+    req.wdata = o.kind == "w" ? o.data : '0;
+    req.wstrb = o.kind == "w" ? 4'hF : 4'h0;
+    do @(posedge clk); while (!rsp.ready);
+    check(rsp.err == o.err, $sformatf("round line %0d: %s %05h err %0b, expected %0b", line,
+                                      o.kind, o.addr, rsp.err, o.err));
+    if (o.kind == "r" && !o.err) begin
+      check(rsp.rdata == o.data, $sformatf("round line %0d: read %05h = %08h, expected %08h",
+                                           line, o.addr, rsp.rdata, o.data));
+    end
+    @(negedge clk);
+    req = '0;
+  endtask
+
+  int lockouts_seen;
+  int lockouts_expected;
+
+  always @(posedge clk) begin
+    if (rst_n && lockout) lockouts_seen++;
+  end
+
+  initial begin
+    int line;
+    passed = 0;
+    failed = 0;
+    mismatches = 0;
+    cycle = 0;
+    lockouts_seen = 0;
+    lockouts_expected = 0;
+    req = '0;
+    sample = '0;
+    requant = 24'h30_20_10;
+    agc_cfg = '{loop: 1'b0, window_log2: 4'd12, target: 9'd40, gain: 8'd16, lock_limit: 16'd2048};
+    agc_restart = 1'b0;
+    word_wr = 1'b0;
+    word_wdata = '0;
+    rst_n = 1'b0;
+    load_files();
+    repeat (5) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    for (line = 0; line < stimulus.size(); line++) begin
+      bit is_reset;
+      // slot 0: check the presented sample, then hand the round its sample
+      while (round.slot != 0) @(negedge clk);
+      if (out != expected[line].out) begin
+        mismatches++;
+        if (mismatches < 20) begin
+          $error("round line %0d: sample %02h, expected %02h", line, out, expected[line].out);
+        end
+      end
+      @(posedge clk);
+      sample <= stimulus[line];
+      is_reset = ops.exists(line) && ops[line].kind == "reset";
+
+      // slot 7: a reset in mid traffic
+      if (is_reset) begin
+        while (round.slot != 7) @(negedge clk);
+        rst_n = 1'b0;
+        repeat (3) @(negedge clk);
+        rst_n = 1'b1;
+        continue;
+      end
+
+      // slot 11: agc word and lockout of the round, then any operation
+      while (round.slot != 11) @(negedge clk);
+      if (!expected[line].skip_word) begin
+        check(word == expected[line].word, $sformatf("round line %0d: agc word %02h, expected %02h",
+                                                     line, word, expected[line].word));
+      end
+      if (expected[line].lockout) lockouts_expected++;
+      if (ops.exists(line)) begin
+        op_t o;
+        o = ops[line];
+        if (o.kind == "w" || o.kind == "r") begin
+          bus(o, line);
+        end else begin
+          while (round.slot != 12) @(negedge clk);
+          @(posedge clk);
+          if (o.kind == "requant") begin
+            requant <= {8'(o.args[2]), 8'(o.args[1]), 8'(o.args[0])};
+          end else begin
+            agc_cfg <= '{loop: 1'(o.args[0]), window_log2: 4'(o.args[1]), target: 9'(o.args[2]),
+                         gain: 8'(o.args[3]), lock_limit: 16'(o.args[4])};
+            agc_restart <= 1'b1;
+            @(posedge clk);
+            agc_restart <= 1'b0;
+          end
+        end
+      end
+    end
+
+    check(mismatches == 0, $sformatf("%0d sample mismatches", mismatches));
+    check(lockouts_seen == lockouts_expected, $sformatf("%0d lockouts, expected %0d",
+                                                        lockouts_seen, lockouts_expected));
+    $display("%0d rounds compared, %0d lockouts", stimulus.size(), lockouts_seen);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed == 0) $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

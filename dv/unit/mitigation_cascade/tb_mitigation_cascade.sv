@@ -1,0 +1,8 @@
+`timescale 1ns / 1ps
+
+// the mitigation bench, run on the cascade stimulus
+module tb_mitigation_cascade;
+
+  tb_mitigation bench ();
+
+endmodule
