@@ -1,0 +1,10 @@
+`timescale 1ns / 1ps
+
+module tb_acq_search;
+
+  acq_search_bench #(
+      .NumHyp(32),
+      .NumFft(4)
+  ) u_bench ();
+
+endmodule

@@ -1,0 +1,10 @@
+`timescale 1ns / 1ps
+
+module tb_acq_search_small;
+
+  acq_search_bench #(
+      .NumHyp(8),
+      .NumFft(1)
+  ) u_bench ();
+
+endmodule

@@ -1,0 +1,134 @@
+`include "csh_assert.svh"
+
+module csh_acq_fft
+  import csh_acq_pkg::*;
+  import csh_acq_core_pkg::*;
+(
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  logic                            flush_i,
+    input  logic signed [    ACQ_FFT_W-1:0] re_i,
+    input  logic signed [    ACQ_FFT_W-1:0] im_i,
+    input  logic        [ACQ_FFT_POS_W-1:0] pos_i,
+    input  logic                            start_i,
+    output logic        [    ACQ_MAG_W-1:0] power_o,
+    output logic        [ACQ_FFT_POS_W-1:0] pos_o,
+    output logic                            start_o
+);
+
+  localparam int unsigned Stages = $clog2(ACQ_FFT_N);
+  localparam int unsigned SquareW = 2 * ACQ_FFT_W;
+
+  logic signed [ACQ_FFT_W-1:0] re[Stages+1];
+  logic signed [ACQ_FFT_W-1:0] im[Stages+1];
+  logic [ACQ_FFT_POS_W-1:0] pos[Stages+1];
+  logic start[Stages+1];
+
+  assign re[0] = re_i;
+  assign im[0] = im_i;
+  assign pos[0] = pos_i;
+  assign start[0] = start_i;
+
+  for (genvar s = 0; s < Stages; s++) begin : g_stage
+    csh_acq_fft_stage #(
+        .Stage(s)
+    ) u_stage (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .flush_i(flush_i),
+        .re_i   (re[s]),
+        .im_i   (im[s]),
+        .pos_i  (pos[s]),
+        .start_i(start[s]),
+        .re_o   (re[s+1]),
+        .im_o   (im[s+1]),
+        .pos_o  (pos[s+1]),
+        .start_o(start[s+1])
+    );
+  end
+
+  // Power from three products of 9-bit halves of each part (high by high, high by low, low by
+  // low), summed over both parts, then joined in two steps, so no carry runs over more than
+  // about 20 bits.
+  localparam int unsigned PartW = ACQ_FFT_W / 2;
+  localparam int unsigned ProductW = 2 * PartW;
+  localparam int unsigned PairW = ProductW + 1;
+  localparam int unsigned JoinW = PairW + PartW + 1;
+  localparam int unsigned Latency = 5;
+
+  typedef struct packed {
+    logic [ProductW-1:0]        high;
+    logic signed [ProductW-1:0] mixed;
+    logic [ProductW-1:0]        low;
+  } parts_t;
+
+  // each product reads its own registered copy of the value, kept apart in synthesis
+  function automatic parts_t parts_of(logic signed [ACQ_FFT_W-1:0] value[3]);
+    parts_t parts;
+    logic signed [PartW-1:0] upper;
+    logic signed [PartW-1:0] upper_mixed;
+    logic signed [PartW:0] lower_mixed;
+    logic signed [PartW:0] lower;
+    upper = value[0][ACQ_FFT_W-1:PartW];
+    upper_mixed = value[1][ACQ_FFT_W-1:PartW];
+    lower_mixed = {1'b0, value[1][PartW-1:0]};
+    lower = {1'b0, value[2][PartW-1:0]};
+    parts.high = ProductW'(upper * upper);
+    parts.mixed = ProductW'(upper_mixed * lower_mixed);
+    parts.low = ProductW'(lower * lower);
+    return parts;
+  endfunction
+
+  (* keep *) logic signed [ACQ_FFT_W-1:0] value_re_q[3];
+  (* keep *) logic signed [ACQ_FFT_W-1:0] value_im_q[3];
+  parts_t parts_re_q;
+  parts_t parts_im_q;
+  logic [PairW-1:0] high_q;
+  logic signed [PairW-1:0] mixed_q;
+  logic [PairW-1:0] low_q;
+  logic [PairW-1:0] join_high_q;
+  logic signed [JoinW-1:0] join_low_q;
+  logic [SquareW:0] power_sum;
+  logic [ACQ_MAG_W-1:0] power_q;
+  logic [ACQ_FFT_POS_W-1:0] pos_q[Latency];
+  logic start_q[Latency];
+
+  always_ff @(posedge clk_i) begin
+    for (int k = 0; k < 3; k++) begin
+      value_re_q[k] <= re[Stages];
+      value_im_q[k] <= im[Stages];
+    end
+    parts_re_q <= parts_of(value_re_q);
+    parts_im_q <= parts_of(value_im_q);
+    high_q <= PairW'(parts_re_q.high) + PairW'(parts_im_q.high);
+    mixed_q <= PairW'(parts_re_q.mixed) + PairW'(parts_im_q.mixed);
+    low_q <= PairW'(parts_re_q.low) + PairW'(parts_im_q.low);
+    join_high_q <= high_q;
+    join_low_q <= JoinW'(low_q) + (JoinW'(mixed_q) <<< (PartW + 1));
+    power_q <= ACQ_MAG_W'(power_sum >> ACQ_POW_SHIFT);
+  end
+
+  // the low join can be negative, so it is sign-extended into the sum
+  assign power_sum = ((SquareW + 1)'(join_high_q) << (2 * PartW)) + (SquareW + 1)'(join_low_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int k = 0; k < Latency; k++) begin
+        pos_q[k]   <= '0;
+        start_q[k] <= 1'b0;
+      end
+    end else begin
+      pos_q[0]   <= pos[Stages];
+      start_q[0] <= start[Stages] && !flush_i;
+      for (int k = 1; k < Latency; k++) begin
+        pos_q[k]   <= pos_q[k-1];
+        start_q[k] <= start_q[k-1] && !flush_i;
+      end
+    end
+  end
+
+  assign power_o = power_q;
+  assign pos_o   = pos_q[Latency-1];
+  assign start_o = start_q[Latency-1];
+
+endmodule
