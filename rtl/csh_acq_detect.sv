@@ -1,0 +1,114 @@
+`include "csh_assert.svh"
+
+module csh_acq_detect
+  import csh_pkg::*;
+  import csh_acq_pkg::*;
+  import csh_acq_ctrl_pkg::*;
+(
+    input  logic                    clk_i,
+    input  logic                    rst_ni,
+    input  logic                    valid_i,
+    input  logic [   ACQ_MAG_W-1:0] peak_mag_i,
+    input  logic [ ACQ_CELLS_W-1:0] cell_count_i,
+    input  logic [   ACQ_SUM_W-1:0] cell_sum_i,
+    input  logic [ACQ_THRESH_W-1:0] threshold_i,
+    output logic                    valid_o,
+    output logic                    detected_o
+);
+
+  localparam int unsigned PeakW = ACQ_MAG_W + ACQ_CELLS_W;
+  localparam int unsigned SumW = ACQ_THRESH_W + ACQ_SUM_W;
+  localparam int unsigned CmpW = 64;
+  localparam int unsigned HalfW = CmpW / 2;
+
+  // peak * count and threshold * sum, side by side
+  logic             peak_valid;
+  logic             sum_valid;
+  logic [PeakW-1:0] peak_prod;
+  logic [ SumW-1:0] sum_prod;
+
+  csh_acq_mul #(
+      .AW(ACQ_MAG_W),
+      .BW(ACQ_CELLS_W)
+  ) u_peak_mul (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(valid_i),
+      .a_i    (peak_mag_i),
+      .b_i    (cell_count_i),
+      .valid_o(peak_valid),
+      .prod_o (peak_prod)
+  );
+
+  csh_acq_mul #(
+      .AW(ACQ_THRESH_W),
+      .BW(ACQ_SUM_W)
+  ) u_sum_mul (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(valid_i),
+      .a_i    (threshold_i),
+      .b_i    (cell_sum_i),
+      .valid_o(sum_valid),
+      .prod_o (sum_prod)
+  );
+
+  // a search that reported no cells never detects, whatever the threshold
+  logic [ACQ_CELLS_W-1:0] cell_count_held;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cell_count_held <= '0;
+    end else if (valid_i) begin
+      cell_count_held <= cell_count_i;
+    end
+  end
+
+  // the threshold has four fractional bits, so the peak side is scaled by 16
+  logic [CmpW-1:0] left;
+  logic [CmpW-1:0] right;
+
+  assign left  = CmpW'({peak_prod, ACQ_THRESH_FRAC'(0)});
+  assign right = CmpW'(sum_prod);
+
+  // compare by halves
+  logic high_greater_q;
+  logic high_equal_q;
+  logic low_not_less_q;
+  logic cmp_valid_q;
+  logic cells_q;
+  logic detected_q;
+  logic valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      high_greater_q <= 1'b0;
+      high_equal_q   <= 1'b0;
+      low_not_less_q <= 1'b0;
+      cmp_valid_q    <= 1'b0;
+      cells_q        <= 1'b0;
+      detected_q     <= 1'b0;
+      valid_q        <= 1'b0;
+    end else begin
+      cmp_valid_q <= peak_valid;
+      valid_q     <= cmp_valid_q;
+      if (peak_valid) begin
+        high_greater_q <= left[CmpW-1:HalfW] > right[CmpW-1:HalfW];
+        high_equal_q   <= left[CmpW-1:HalfW] == right[CmpW-1:HalfW];
+        low_not_less_q <= left[HalfW-1:0] >= right[HalfW-1:0];
+        cells_q        <= cell_count_held != '0;
+      end
+      if (cmp_valid_q) begin
+        detected_q <= (high_greater_q || (high_equal_q && low_not_less_q)) && cells_q;
+      end
+    end
+  end
+
+  assign valid_o    = valid_q;
+  assign detected_o = detected_q;
+
+  `CSH_ASSERT_STATIC(ProductsFit, PeakW + ACQ_THRESH_FRAC <= CmpW && SumW <= CmpW)
+  `CSH_ASSERT(ProductsTogether, peak_valid == sum_valid, clk_i, rst_ni)
+  `CSH_ASSERT_KNOWN(DetectValidKnown, valid_o, clk_i, rst_ni)
+
+endmodule
