@@ -7,9 +7,9 @@ it can write a prompt record for the prompt ring, and it keeps each channel's
 integration length and alignment in step with its register by posting
 integration-control updates to the lanes.
 
-Secondary-code and bit synchronization are not built. The unit never sets
-``sec_vld`` in an update, and a channel's integration length and phase come
-only from its ``INTCFG`` register.
+Secondary-code and bit synchronization follow the rules of the interface
+specification (section Synchronization). A channel whose ``SYNCCFG.MODE`` is 0
+takes its integration length and phase from ``INTCFG`` alone.
 
 The unit is built from these modules.
 
@@ -19,6 +19,7 @@ Module             Contents
 csh_dump_mgr       Lane collection, output register, registers, ``INTCFG`` file, counters
 csh_dump_prompt    Prompt records, the prompt FIFO and the drop interrupt
 csh_dump_intctl    Integration-control pipeline, remembered channel state, update queue
+csh_dump_sync      Synchronization pipeline, its settings, codes and state rows
 csh_dump_mgr_pkg   ``INTCFG`` type and the longest integration
 =================  ====================================================================
 
@@ -38,6 +39,7 @@ lane_dump_i[l]          in     dump_t           The dump of lane ``l``
 lane_dump_ready_o[l]    out    logic            The dump of lane ``l`` is taken in this cycle
 dump_valid_o            out    logic            A dump is offered to the loop engine and lock unit
 dump_o                  out    dump_t           The dump
+dump_sync_o             out    logic            Sync flag of the dump's channel after its previous dump
 dump_ready_i            in     logic            The loop engine takes the dump
 prompt_valid_o          out    logic            A prompt record is offered to the ring DMA
 prompt_o                out    prompt_rec_t     The prompt record
@@ -161,6 +163,28 @@ written back in the last, which decides the post. No other dump of the channel
 can write it in between, because dumps of one channel are at least six cycles
 apart. The remembered state and the configuration sit in flop register files.
 
+Synchronization pipeline
+------------------------
+
+``csh_dump_sync`` runs beside the integration-control pipeline and hands it
+its result for each dump in the last of the seven stages. The channel's state
+row (candidate sets or bins, positions, counts, polarity and flags, 309 bits)
+is read from a 1R1W RAM in the cycle after the dump is taken and written back
+five cycles later, before the channel's next dump can read it. The settings
+sit in a flop register file and the codes in four word-wide RAMs, both read
+in the same cycle as the state. A flag per channel marks the rows written
+since reset, and another marks channels whose settings were written, so no
+state relies on RAM contents after reset.
+
+The stages after the read remove candidates and move them by one position,
+count sign changes, and check synced dumps (stage 2), find whether exactly
+one candidate is left and its position, and the largest bin (stage 3), judge
+the bins and decide (stage 4), and write back (stage 5). Positions advance by
+up to 20 periods modulo the cycle length through five conditional
+subtractions, so no divider is used. The sync flag that is forwarded with a
+dump is read from a flop per channel, which the channel's previous dump wrote
+at least six cycles earlier.
+
 Update queue
 ------------
 
@@ -178,9 +202,12 @@ one entry per waiting bit, so it never overflows, and nothing is deferred or
 dropped. Assertions check both.
 
 With the update arbiter serving this port at least one cycle in four, a record
-waits at most 4 x 84 cycles (24 rounds) behind the other channels. A
-replacement therefore only happens on a channel that posts twice within that
-time, which needs codes shorter than about 24 samples or a held update port.
+waits at most 4 x 84 cycles behind the other channels. The interface
+specification (section Integration-control delay) adds the other steps, 443
+cycles from the head read of the closing pass to the lane in all, and the
+channel manager refuses commits of codes shorter than 32 samples, for which
+that would pass the next epoch. A replacement therefore only happens while
+the update port is held.
 
 Verification
 ------------
@@ -218,7 +245,19 @@ against its own model of the lanes and of the posting rule above
   epoch (at full speed and with ``dump_ready_i`` high 35% of the time) and
   400 rounds of short codes on all lanes with ``dump_ready_i`` high 60% of
   the time.
-* Register reset values, masks, refused ``INTCFG`` writes, read-only
-  registers, unaligned and unused offsets.
+* Synchronization over 420 code periods against a lane and signal model and
+  a model of the synchronization rules, every update record and every
+  forwarded sync flag compared: the 20-bit code 00000100110101001110 starting
+  at position 13 with inverted polarity, a 10-bit code with data, two 128-bit
+  codes of both polarities, bit sync on 50 bit/s data over 20-period bits with
+  20-period integrations, a commit in the middle of a search, and a polarity
+  inversion that loses the sync and finds it again, beside a channel with
+  synchronization off. At the end every synced secondary channel's generator
+  index equals the received position, every channel runs its configured
+  length, and every long dump ends on a multiple of its length within the
+  cycle. ``SYNC_GAINED``, ``SYNC_LOST`` and ``SYNC_STATUS`` match the model.
+* Register reset values, masks, refused ``INTCFG`` and ``SYNCCFG`` writes,
+  write-only secondary codes, read-only registers, unaligned and unused
+  offsets.
 * A core reset in the middle of a burst: no handshake while it lasts, a
   register read in the first cycle after it, then a full burst again.

@@ -194,8 +194,9 @@ and flag ``f``::
     f' = (c' == N) ? 1 : (c' == 0) ? 0 : f
 
 A flag is therefore set after ``N`` more passing than failing windows and
-cleared after ``N`` more failing ones. ``sync`` is always 0, because secondary
-code and bit synchronization are not built.
+cleared after ``N`` more failing ones. ``sync`` is the dump manager's sync flag
+that rode with the dump completing the window (``dump_sync_i``, see
+Synchronization in the interface specification). It is 0 after a restart.
 
 A restart sets every counter, every flag and ``cn0`` to 0 before the dump is
 used. A restart with ``K = 1`` that is used completes its window at once.
@@ -236,7 +237,8 @@ ever dropped, and the queue cannot overflow, so no record of one channel
 depends on how many other channels have records waiting. With the arbiter
 serving this port at least one cycle in four, a record waits at most 4 x 84
 cycles, so a replacement needs windows that complete faster than that, such
-as windows of one dump on codes shorter than about 24 samples.
+as windows of one dump on codes shorter than 24 samples, which the channel
+manager refuses (codes under 32 samples), or a held update port.
 
 Pipeline
 --------
@@ -327,18 +329,20 @@ for a given C/N0 and integration time. The noise of each arm is Gaussian with
 a standard deviation of ``50 * sqrt(samples)``, about the level that the
 3-bit samples and the wipeoff give, and the signal amplitude is
 ``sqrt(2 * sigma^2 * C/N0 * T)``. The carrier phase error is zero and the data
-sign changes at random with a probability of 1/20 per dump. Each point below
+sign changes at random with a probability of 1/20 per dump. The noise of each
+channel comes from a generator of the testbench's own, restarted for each
+point, so a point gives the same figures in every simulator. Each point below
 is taken over 84 channels of 1 ms dumps (40,920 samples).
 
 ==========  ==========  ==========  ===========  ===========  ========
 True C/N0   Window      Windows     Mean         Bias         Spread
 ==========  ==========  ==========  ===========  ===========  ========
-30 dB-Hz    32 dumps    672         29.86 dB-Hz  -0.14 dB     2.18 dB
-35 dB-Hz    32 dumps    672         35.15 dB-Hz  +0.15 dB     1.43 dB
-40 dB-Hz    32 dumps    672         40.22 dB-Hz  +0.22 dB     1.27 dB
-45 dB-Hz    32 dumps    672         45.13 dB-Hz  +0.13 dB     1.20 dB
-50 dB-Hz    32 dumps    672         50.09 dB-Hz  +0.09 dB     1.05 dB
-30 dB-Hz    128 dumps   168         30.01 dB-Hz  +0.01 dB     1.16 dB
+30 dB-Hz    32 dumps    672         29.83 dB-Hz  -0.17 dB     2.50 dB
+35 dB-Hz    32 dumps    672         35.06 dB-Hz  +0.06 dB     1.39 dB
+40 dB-Hz    32 dumps    672         40.06 dB-Hz  +0.06 dB     1.16 dB
+45 dB-Hz    32 dumps    672         45.10 dB-Hz  +0.10 dB     1.11 dB
+50 dB-Hz    32 dumps    672         50.09 dB-Hz  +0.09 dB     1.07 dB
+30 dB-Hz    128 dumps   168         29.95 dB-Hz  -0.05 dB     0.92 dB
 ==========  ==========  ==========  ===========  ===========  ========
 
 The spread is the standard deviation of the window estimates. It is set by
@@ -386,7 +390,7 @@ its newest, and ``LOCK_LOST`` counts the rest.
 Known issues
 ------------
 
-* C/N0 spread of 2.18 dB at 30 dB-Hz with 32-dump windows, over the
+* C/N0 spread of 2.50 dB at 30 dB-Hz with 32-dump windows, over the
   testbench's limit of 1.5 dB. Longer windows reduce it.
 * The estimate needs the carrier phase to be tracked. A channel held by its
   frequency loop alone reads a low C/N0 and loses its code lock flag.

@@ -6,8 +6,8 @@ channel. It takes each dump from the dump manager, computes the discriminators
 and loop filters of the dump's channel and sends one update record to the lanes
 with the new carrier and code frequency words. One pipelined datapath serves all
 channels. Each channel keeps its loop state (integrators, previous prompt and
-bump-jump counter) in a state RAM and its settings and four coefficient sets in
-registers.
+bump-jump counter) in a state RAM, the period count of its last dump in
+flops, and its settings and four coefficient sets in registers.
 
 The arithmetic below is exact. Every value is an integer, every product and sum
 is formed at full width unless a width is given, ``>>>`` is an arithmetic right
@@ -71,14 +71,18 @@ same as below, bit for bit.
 Operation            Implementation
 ===================  ================================================================
 16 by 16 product     Four byte partial products in one cycle, summed in the next
-                     (2 cycles)
+                     (2 cycles), each operand registered twice so that every
+                     bit loads one partial product
 Saturating add       Three inputs at most, through one carry-save step, summed in
                      three carry-select segments and clamped in the second cycle
                      (2 cycles)
 Aiding term          Inputs registered, two 16 by 16 products, then the carry into
                      the top half taken by selection (4 cycles)
-CORDIC iteration     One cycle, steered by four registered copies of the sign of
-                     ``y``
+CORDIC iteration     One cycle, steered by ten registered copies of the sign of
+                     ``y``, one for each 5-bit group of the ``x`` and ``y``
+                     adders, one for ``z`` and one for the shifted ``y``. The
+                     ``x`` and ``y`` adds form their upper halves for both
+                     carries and select one
 ===================  ================================================================
 
 The discriminators take 30 cycles. The prompt angle and the five magnitudes
@@ -283,9 +287,30 @@ Set   Name        Term
 6     ``KC2``     DLL, into the code integrator ``C``
 ====  ==========  =========================================================
 
-Each channel holds four coefficient sets. ``SET`` in ``CTRL`` selects the active
-one. Changing it changes only the coefficients, and every integrator carries
-over.
+Each channel holds four coefficient sets. ``SET`` in ``CTRL`` selects the set
+for dumps of one code period and ``LONG_SET`` the set for longer dumps when
+``LONG_EN`` is set, so software loads a set for each integration length and
+the engine switches between them as the dump manager lengthens and shortens
+the integrations. Changing the set changes only the coefficients, and every
+integrator carries over.
+
+The engine keeps the low 8 bits of the period count of each channel's last
+dump and a valid bit, both cleared by reset. Every dump, processed or not,
+stores its ``period_count[7:0]`` and sets the valid bit when the channel is
+enabled, or clears it when the channel is disabled. A dump uses ``LONG_SET``
+when all of these hold, and ``SET`` otherwise:
+
+* ``LONG_EN`` is set,
+* the dump does not have ``first``,
+* the valid bit was set before the dump,
+* ``(period_count[7:0] - stored) mod 256`` is greater than 1.
+
+A channel that gains sync therefore takes ``LONG_SET`` from its first long
+dump on. After a loss of sync or a commit the dump manager returns it to
+one-period integrations, and the first one-period dump takes ``SET`` again.
+The long integration cut short there is truncated and is not processed, and
+a long dump of a new generation that comes before the return still takes
+``LONG_SET``, because it spans more than one period.
 
 Carrier loop
 ~~~~~~~~~~~~
@@ -411,10 +436,14 @@ Verification
 ``make test-loop_engine`` checks the engine against a reference model written
 from this chapter in the testbench. The model and the engine agree bit for bit
 on every update record of about 900 dumps with random sums (from zero to full
-32-bit scale), random flags, random carrier and code modes, Costas and PLL
-discriminators and random coefficient sets, including integrator and output
+32-bit scale), random flags, random period counts (one period, 2 to 20 periods or a jump), random
+carrier and code modes, Costas and PLL discriminators, random coefficient sets
+and long-integration sets, including integrator and output
 saturation. Directed cases cover coefficient set switches on a tracking channel
-(every integrator kept), re-seeding through a truncated dump, skipped truncated
+(every integrator kept), the long-integration set taken at the first dump of
+four periods and given up at the first one-period dump after a truncated dump
+(loss of sync) and after a commit with re-seed, a start of tracking, a
+disabled channel and ``LONG_EN`` clear, re-seeding through a truncated dump, skipped truncated
 and invalid dumps, disabled channels, bump-jump slews of both signs, the
 register map (reset values, byte strobes, SLVERR cases) and the global counters
 against the model's counts. A burst of 84 dumps in one round, one per cycle, is

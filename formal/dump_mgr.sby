@@ -11,7 +11,7 @@ depth 7
 smtbmc yices
 
 [script]
-read_slang -D FORMAL -D CSH_NO_SVA -I . csh_pkg.sv csh_regfile.sv fakeregfile_blackbox.sv csh_ram_1r1w_macro.sv csh_ram_1r1w.sv csh_rec_fifo.sv csh_dump_mgr_pkg.sv csh_dump_prompt.sv csh_dump_intctl.sv csh_dump_mgr.sv dump_mgr_props.sv --top csh_dump_mgr -G NumLanes=3
+read_slang -D FORMAL -D CSH_NO_SVA -I . csh_pkg.sv csh_regfile.sv fakeregfile_blackbox.sv csh_ram_1r1w_macro.sv csh_ram_1r1w.sv csh_rec_fifo.sv csh_dump_mgr_pkg.sv csh_dump_prompt.sv csh_dump_sync.sv csh_dump_intctl.sv csh_dump_mgr.sv dump_mgr_props.sv --top csh_dump_mgr -G NumLanes=3
 prep -top csh_dump_mgr
 cutpoint -blackbox
 delete -port csh_dump_mgr/o:*
@@ -30,6 +30,7 @@ fakeregfile_blackbox.sv
 ../rtl/csh_rec_fifo.sv
 ../rtl/csh_dump_mgr_pkg.sv
 ../rtl/csh_dump_prompt.sv
+../rtl/csh_dump_sync.sv
 ../rtl/csh_dump_intctl.sv
 ../rtl/csh_dump_mgr.sv
 dump_mgr_props.sv

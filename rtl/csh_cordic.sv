@@ -12,6 +12,10 @@ module csh_cordic
 );
 
   localparam int unsigned GuardBits = 2;
+  localparam int unsigned SignGroups = 4;
+  localparam int unsigned GroupW = CORDIC_W / SignGroups;
+  localparam int unsigned LowW = CORDIC_W / 2;
+  localparam int unsigned HighW = CORDIC_W - LowW;
 
   // atan(2^-i) in units of 2^-20 cycle
   localparam logic [CORDIC_ITERS-1:0][ANGLE_W-1:0] AtanTable = {
@@ -33,22 +37,23 @@ module csh_cordic
     20'd131072
   };
 
-  logic signed [CORDIC_W-1:0] x_q         [CORDIC_ITERS+1];
-  logic signed [CORDIC_W-1:0] y_q         [CORDIC_ITERS+1];
-  logic        [ ANGLE_W-1:0] z_q         [CORDIC_ITERS+1];
+  logic signed [  CORDIC_W-1:0] x_q         [CORDIC_ITERS+1];
+  logic signed [  CORDIC_W-1:0] y_q         [CORDIC_ITERS+1];
+  logic        [   ANGLE_W-1:0] z_q         [CORDIC_ITERS+1];
 
   // The sign of y steers all three adders of an iteration and fills the top bits of the shifted
-  // y, about 60 loads. Four copies of it split that load, and keep stops synthesis from joining
-  // them again, because the load would otherwise sit in front of every adder.
-  (* keep *)logic                       neg_x_q     [CORDIC_ITERS+1];
-  (* keep *)logic                       neg_y_q     [CORDIC_ITERS+1];
-  (* keep *)logic                       neg_z_q     [CORDIC_ITERS+1];
-  (* keep *)logic                       neg_fill_q  [CORDIC_ITERS+1];
+  // y, about 60 loads. Copies of it split that load, one for each group of five bits of the x
+  // and y adders, and keep stops synthesis from joining them again, because the load would
+  // otherwise sit in front of every adder.
+  (* keep *)logic        [SignGroups-1:0] neg_x_q     [CORDIC_ITERS+1];
+  (* keep *)logic        [SignGroups-1:0] neg_y_q     [CORDIC_ITERS+1];
+  (* keep *)logic                         neg_z_q     [CORDIC_ITERS+1];
+  (* keep *)logic                         neg_fill_q  [CORDIC_ITERS+1];
 
   // pre-rotation into the right half-plane
-  logic signed [CORDIC_W-1:0] x_wide;
-  logic signed [CORDIC_W-1:0] y_wide;
-  logic                       y_neg_first;
+  logic signed [  CORDIC_W-1:0] x_wide;
+  logic signed [  CORDIC_W-1:0] y_wide;
+  logic                         y_neg_first;
 
   assign x_wide      = CORDIC_W'(x_i) <<< GuardBits;
   assign y_wide      = CORDIC_W'(y_i) <<< GuardBits;
@@ -64,15 +69,28 @@ module csh_cordic
       y_q[0] <= y_wide;
       z_q[0] <= '0;
     end
-    neg_x_q[0]    <= y_neg_first;
-    neg_y_q[0]    <= y_neg_first;
+    neg_x_q[0]    <= {SignGroups{y_neg_first}};
+    neg_y_q[0]    <= {SignGroups{y_neg_first}};
     neg_z_q[0]    <= y_neg_first;
     neg_fill_q[0] <= y_neg_first;
   end
 
   // vectoring iterations
+  // The adds and subtracts are written as an add of the operand XOR its group's sign copy, plus
+  // the sign as carry in, which is the same sum. Each add is split in two halves with the upper
+  // half formed for both carries, because synthesis otherwise builds one ripple chain whose end
+  // is the sign that the next iteration needs first.
   for (genvar i = 0; i < CORDIC_ITERS; i++) begin : g_iter
     logic signed [CORDIC_W-1:0] y_shift;
+    logic signed [CORDIC_W-1:0] x_shift;
+    logic        [CORDIC_W-1:0] x_flip;
+    logic        [CORDIC_W-1:0] y_flip;
+    logic        [CORDIC_W-1:0] x_operand;
+    logic        [CORDIC_W-1:0] y_operand;
+    logic        [      LowW:0] x_low;
+    logic        [      LowW:0] y_low;
+    logic        [   HighW-1:0] x_high    [2];
+    logic        [   HighW-1:0] y_high    [2];
     logic signed [CORDIC_W-1:0] x_next;
     logic signed [CORDIC_W-1:0] y_next;
     logic        [ ANGLE_W-1:0] z_next;
@@ -82,8 +100,23 @@ module csh_cordic
       for (int b = CORDIC_W - 1 - i; b < CORDIC_W; b++) begin
         y_shift[b] = neg_fill_q[i];
       end
-      x_next = neg_x_q[i] ? x_q[i] - y_shift : x_q[i] + y_shift;
-      y_next = neg_y_q[i] ? y_q[i] + (x_q[i] >>> i) : y_q[i] - (x_q[i] >>> i);
+      x_shift = x_q[i] >>> i;
+      for (int b = 0; b < CORDIC_W; b++) begin
+        x_flip[b] = neg_x_q[i][b/GroupW];
+        y_flip[b] = !neg_y_q[i][b/GroupW];
+      end
+      x_operand = y_shift ^ x_flip;
+      y_operand = x_shift ^ y_flip;
+
+      x_low = {1'b0, x_q[i][LowW-1:0]} + {1'b0, x_operand[LowW-1:0]} + (LowW + 1)'(neg_x_q[i][0]);
+      y_low = {1'b0, y_q[i][LowW-1:0]} + {1'b0, y_operand[LowW-1:0]} + (LowW + 1)'(!neg_y_q[i][0]);
+      for (int c = 0; c < 2; c++) begin
+        x_high[c] = x_q[i][CORDIC_W-1:LowW] + x_operand[CORDIC_W-1:LowW] + HighW'(c);
+        y_high[c] = y_q[i][CORDIC_W-1:LowW] + y_operand[CORDIC_W-1:LowW] + HighW'(c);
+      end
+
+      x_next = {x_high[x_low[LowW]], x_low[LowW-1:0]};
+      y_next = {y_high[y_low[LowW]], y_low[LowW-1:0]};
       z_next = neg_z_q[i] ? z_q[i] - AtanTable[i] : z_q[i] + AtanTable[i];
     end
 
@@ -91,8 +124,8 @@ module csh_cordic
       x_q[i+1]        <= x_next;
       y_q[i+1]        <= y_next;
       z_q[i+1]        <= z_next;
-      neg_x_q[i+1]    <= y_next[CORDIC_W-1];
-      neg_y_q[i+1]    <= y_next[CORDIC_W-1];
+      neg_x_q[i+1]    <= {SignGroups{y_next[CORDIC_W-1]}};
+      neg_y_q[i+1]    <= {SignGroups{y_next[CORDIC_W-1]}};
       neg_z_q[i+1]    <= y_next[CORDIC_W-1];
       neg_fill_q[i+1] <= y_next[CORDIC_W-1];
     end
@@ -106,5 +139,6 @@ module csh_cordic
                       neg_z_q[CORDIC_ITERS], neg_fill_q[CORDIC_ITERS]};
 
   `CSH_ASSERT_STATIC(MagFitsWidth, MAG_W == CORDIC_W)
+  `CSH_ASSERT_STATIC(EvenSignGroups, CORDIC_W % SignGroups == 0)
 
 endmodule

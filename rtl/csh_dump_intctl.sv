@@ -14,6 +14,8 @@ module csh_dump_intctl
     input  logic                    t0_valid_i,
     output logic    [ChanAddrW-1:0] cfg_raddr_o,
     input  intcfg_t                 cfg_i,
+    input  logic                    sync_valid_i,
+    input  sync_result_t            sync_i,
     output logic                    upd_valid_o,
     output update_t                 upd_o,
     input  logic                    upd_ready_i,
@@ -40,7 +42,10 @@ module csh_dump_intctl
     chan_t                chan;
     gen_t                 gen;
     index_t               apply_index;
+    logic                 periods_vld;
     logic [PERIODS_W-1:0] periods;
+    logic                 sec_vld;
+    logic [SEC_IDX_W-1:0] sec_index;
   } intctl_rec_t;
 
   typedef logic [PeriodCountW-1:0][ResidueW-1:0] weights_t;
@@ -345,8 +350,25 @@ module csh_dump_intctl
     current.gen = t5_gen_q;
   end
 
-  assign target_known = current.known && current.periods_m1 == t5_cfg_q.periods_m1 &&
-      current.phase == t5_cfg_q.phase;
+  // With synchronization on, a channel runs one-period integrations until it is synced and
+  // then the configured length, started where a secondary code or bit cycle begins.
+  logic [PERIODS_W-1:0] target_periods_m1;
+  logic [PERIODS_W-1:0] target_phase;
+  logic aligned_here;
+
+  always_comb begin
+    target_periods_m1 = t5_cfg_q.periods_m1;
+    target_phase = t5_cfg_q.phase;
+    aligned_here = t5_residue_q == before_phase;
+    if (sync_i.on) begin
+      target_periods_m1 = sync_i.synced ? t5_cfg_q.periods_m1 : '0;
+      target_phase = '0;
+      aligned_here = sync_i.cycle_end;
+    end
+  end
+
+  assign target_known = current.known && current.periods_m1 == target_periods_m1 &&
+      current.phase == target_phase;
   assign before_phase = t5_cfg_q.phase == '0 ? t5_cfg_q.periods_m1 : t5_cfg_q.phase - 1'b1;
 
   // a channel changes length only from one-period integrations, at the epoch before its phase
@@ -355,21 +377,21 @@ module csh_dump_intctl
     want_target = 1'b0;
     if (t5_cfg_q.enable && !target_known) begin
       if (current.known && current.periods_m1 == '0) begin
-        want_target = t5_residue_q == before_phase;
+        want_target = aligned_here;
       end else begin
         want_one = 1'b1;
       end
     end
   end
 
-  assign post = t5_valid_q && (want_one || want_target);
+  assign post = t5_valid_q && (want_one || want_target || sync_i.sec_post);
 
   always_comb begin
     posted_next = current;
-    if (post) begin
+    if (want_one || want_target) begin
       posted_next.known = 1'b1;
-      posted_next.periods_m1 = want_target ? t5_cfg_q.periods_m1 : '0;
-      posted_next.phase = want_target ? t5_cfg_q.phase : '0;
+      posted_next.periods_m1 = want_target ? target_periods_m1 : '0;
+      posted_next.phase = want_target ? target_phase : '0;
     end
   end
 
@@ -377,11 +399,15 @@ module csh_dump_intctl
     post_rec.chan = t5_chan_q;
     post_rec.gen = t5_gen_q;
     post_rec.apply_index = t5_apply_q;
-    post_rec.periods = want_target ? t5_cfg_q.periods_m1 + 1'b1 : PERIODS_W'(1);
+    post_rec.periods_vld = want_one || want_target;
+    post_rec.periods = want_target ? target_periods_m1 + 1'b1 : PERIODS_W'(1);
+    post_rec.sec_vld = sync_i.sec_post;
+    post_rec.sec_index = sync_i.sec_index;
   end
 
   // update queue, at most one waiting record per channel
   logic [NumChannels-1:0] waiting_q;
+  logic [OrderDepth-1:0] waiting_padded;
   logic post_waiting;
   logic enqueue;
   logic replace;
@@ -400,11 +426,13 @@ module csh_dump_intctl
     if (!rst_ni) begin
       t5_waiting_q <= 1'b0;
     end else begin
-      t5_waiting_q <= waiting_q[ChanAddrW'(t4_chan_q)] &&
+      t5_waiting_q <= waiting_padded[ChanAddrW'(t4_chan_q)] &&
           !(issue && order_head == ChanAddrW'(t4_chan_q));
     end
   end
 
+  // channels past the build's count read as not waiting
+  assign waiting_padded = OrderDepth'(waiting_q);
   assign post_waiting = t5_waiting_q;
   assign enqueue = post && !post_waiting;
   assign replace = post && post_waiting;
@@ -468,8 +496,10 @@ module csh_dump_intctl
     upd_o.gen = intctl_head.gen;
     upd_o.apply_index = intctl_head.apply_index;
     upd_o.host = 1'b0;
-    upd_o.intctl_vld = 1'b1;
-    upd_o.int_periods = intctl_head.periods;
+    upd_o.intctl_vld = intctl_head.periods_vld;
+    upd_o.int_periods = intctl_head.periods_vld ? intctl_head.periods : '0;
+    upd_o.sec_vld = intctl_head.sec_vld;
+    upd_o.sec_index = intctl_head.sec_index;
   end
 
   assign upd_valid_o = upd_valid_q;
@@ -485,10 +515,11 @@ module csh_dump_intctl
               rst_ni)
   `CSH_ASSERT(PostedPeriodsLegal,
               post |-> post_rec.periods >= 1 && 32'(post_rec.periods) <= MAX_PERIODS, clk_i, rst_ni)
+  `CSH_ASSERT(SyncResultInStep, t5_valid_q == sync_valid_i, clk_i, rst_ni)
   `CSH_ASSERT(ResidueBelowPeriods, t4_valid_q |-> t4_residue <= SumW'(t4_cfg_q.periods_m1), clk_i,
               rst_ni)
   `CSH_ASSERT_NEVER(OrderQueueOverflow, enqueue && !order_ready, clk_i, rst_ni)
-  `CSH_ASSERT(IssueWaiting, issue |-> waiting_q[order_head], clk_i, rst_ni)
+  `CSH_ASSERT(IssueWaiting, issue |-> waiting_padded[order_head], clk_i, rst_ni)
   `CSH_ASSERT(IssuedChannelMatches, issue |=> upd_o.chan == chan_t'($past(order_head)), clk_i,
               rst_ni)
   `CSH_ASSERT(OrderHoldsWaiting, 32'(order_level) == 32'($countones(waiting_q)), clk_i, rst_ni)
@@ -496,7 +527,7 @@ module csh_dump_intctl
       ChannelTwiceInFlight,
       accept_i && ((t0_valid_i && t0_chan_q == taken_i.chan) || (t1_valid_q && t1_chan_q == taken_i.chan) || (t2_valid_q && t2_chan_q == taken_i.chan) || (t3_valid_q && t3_chan_q == taken_i.chan) || (t4_valid_q && t4_chan_q == taken_i.chan)),
       clk_i, rst_ni)
-  `CSH_ASSERT(EarlyWaitingBit, t5_valid_q |-> t5_waiting_q == waiting_q[ChanAddrW'(t5_chan_q)],
+  `CSH_ASSERT(EarlyWaitingBit, t5_valid_q |-> t5_waiting_q == waiting_padded[ChanAddrW'(t5_chan_q)],
               clk_i, rst_ni)
   `CSH_ASSERT_NEVER(EarlyReadMeetsWrite, t4_valid_q && t5_valid_q && t4_chan_q == t5_chan_q, clk_i,
                     rst_ni)

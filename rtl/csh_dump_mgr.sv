@@ -17,6 +17,7 @@ module csh_dump_mgr
     output logic        [NumLanes-1:0] lane_dump_ready_o,
     output logic                       dump_valid_o,
     output dump_t                      dump_o,
+    output logic                       dump_sync_o,
     input  logic                       dump_ready_i,
     output logic                       prompt_valid_o,
     output prompt_rec_t                prompt_o,
@@ -42,6 +43,8 @@ module csh_dump_mgr
   logic [31:0] drops_q;
   logic [31:0] posts_q;
   logic [31:0] replaced_q;
+  logic [31:0] gained_q;
+  logic [31:0] lost_q;
   logic clear_stats;
 
   assign mask_wide = (4 * 32)'(prompt_mask_q);
@@ -182,6 +185,56 @@ module csh_dump_mgr
       .irq_prompt_dropped_o(irq_prompt_dropped_o)
   );
 
+  // synchronization
+  localparam int unsigned PaddedChannels = 2 ** ChanAddrW;
+
+  logic sync_cfg_we;
+  logic [ChanAddrW-1:0] sync_cfg_addr;
+  synccfg_t sync_cfg_wdata;
+  synccfg_t sync_cfg_rdata;
+  logic sync_code_we;
+  logic [ChanAddrW-1:0] sync_code_addr;
+  logic [$clog2(SEC_WORDS)-1:0] sync_code_word;
+  logic [31:0] sync_code_wdata;
+  logic sync_valid;
+  sync_result_t sync_result;
+  logic [NumChannels-1:0] synced;
+  logic [NumChannels-1:0] sync_pol;
+  logic [PaddedChannels-1:0] synced_padded;
+  logic [PaddedChannels-1:0] pol_padded;
+  logic sync_gained;
+  logic sync_lost;
+
+  csh_dump_sync #(
+      .NumChannels(NumChannels)
+  ) u_sync (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .accept_i      (accept),
+      .taken_i       (taken),
+      .cfg_we_i      (sync_cfg_we),
+      .cfg_waddr_i   (sync_cfg_addr),
+      .cfg_wdata_i   (sync_cfg_wdata),
+      .cfg_raddr_i   (sync_cfg_addr),
+      .cfg_rdata_o   (sync_cfg_rdata),
+      .code_we_i     (sync_code_we),
+      .code_waddr_i  (sync_code_addr),
+      .code_word_i   (sync_code_word),
+      .code_wdata_i  (sync_code_wdata),
+      .result_valid_o(sync_valid),
+      .result_o      (sync_result),
+      .synced_o      (synced),
+      .pol_o         (sync_pol),
+      .gained_o      (sync_gained),
+      .lost_o        (sync_lost)
+  );
+
+  // The flag of a forwarded dump is read from the channel's flag after its previous dump. That
+  // dump was taken six or more cycles earlier, so its write-back is already done.
+  assign synced_padded = PaddedChannels'(synced);
+  assign pol_padded = PaddedChannels'(sync_pol);
+  assign dump_sync_o = synced_padded[ChanAddrW'(dump_o.chan)];
+
   // integration control
   logic [1:0][ChanAddrW-1:0] cfg_raddr;
   logic [1:0][$bits(intcfg_t)-1:0] cfg_rdata;
@@ -198,6 +251,8 @@ module csh_dump_mgr
       .t0_valid_i (t0_valid_q),
       .cfg_raddr_o(cfg_raddr[0]),
       .cfg_i      (intcfg_t'(cfg_rdata[0])),
+      .sync_valid_i(sync_valid),
+      .sync_i      (sync_result),
       .upd_valid_o(upd_valid_o),
       .upd_o      (upd_o),
       .upd_ready_i(upd_ready_i),
@@ -212,6 +267,11 @@ module csh_dump_mgr
   localparam logic [11:0] OffDrops = 12'h00C;
   localparam logic [11:0] OffPosts = 12'h010;
   localparam logic [11:0] OffReplaced = 12'h014;
+  localparam logic [11:0] OffGained = 12'h018;
+  localparam logic [11:0] OffLost = 12'h01C;
+  localparam logic [11:0] OffSyncCfg = 12'h300;
+  localparam logic [11:0] OffSyncStatus = 12'h500;
+  localparam logic [11:0] OffSecCode = 12'h800;
   localparam logic [11:0] OffMask = 12'h020;
   localparam logic [11:0] OffIntcfg = 12'h100;
 
@@ -233,6 +293,16 @@ module csh_dump_mgr
   logic write_mask_word;
   logic write_intcfg;
   intcfg_t intcfg_wdata;
+  logic [11:0] synccfg_offset;
+  logic synccfg_hit;
+  logic [31:0] synccfg_value;
+  logic [31:0] synccfg_written;
+  logic synccfg_legal;
+  logic [11:0] status_offset;
+  logic status_hit;
+  logic [ChanAddrW-1:0] status_chan;
+  logic [11:0] seccode_offset;
+  logic seccode_hit;
   reg_rsp_t rsp_d;
   reg_rsp_t rsp_q;
   reg_req_t req_q;
@@ -273,6 +343,54 @@ module csh_dump_mgr
   assign intcfg_legal = intcfg_written[4:0] >= 5'd1 && intcfg_written[4:0] <= 5'(MAX_PERIODS) &&
       intcfg_written[12:8] < intcfg_written[4:0];
 
+  // synchronization settings, status flags and secondary codes
+  assign synccfg_offset = offset - OffSyncCfg;
+  assign synccfg_hit = offset >= OffSyncCfg && offset < OffSyncCfg + 12'(4 * NumChannels);
+  assign sync_cfg_addr = ChanAddrW'(synccfg_offset[11:2]);
+  assign synccfg_value = {
+    sync_cfg_rdata.thresh,
+    sync_cfg_rdata.bits,
+    sync_cfg_rdata.loss,
+    1'b0,
+    sync_cfg_rdata.len_m1,
+    sync_cfg_rdata.confirm,
+    1'b0,
+    sync_cfg_rdata.data,
+    sync_cfg_rdata.mode
+  };
+  assign synccfg_written = (synccfg_value & ~write_mask) | (req_q.wdata & write_mask);
+
+  always_comb begin
+    sync_cfg_wdata.mode = sync_mode_e'(synccfg_written[1:0]);
+    sync_cfg_wdata.data = synccfg_written[2];
+    sync_cfg_wdata.confirm = synccfg_written[7:4];
+    sync_cfg_wdata.len_m1 = synccfg_written[14:8];
+    sync_cfg_wdata.loss = synccfg_written[19:16];
+    sync_cfg_wdata.bits = synccfg_written[25:20];
+    sync_cfg_wdata.thresh = synccfg_written[31:26];
+    unique case (synccfg_written[1:0])
+      2'd0: synccfg_legal = 1'b1;
+      2'd1:
+      synccfg_legal = synccfg_written[14:8] != '0 && synccfg_written[7:4] != '0 &&
+          synccfg_written[19:16] != '0;
+      2'd2:
+      synccfg_legal = synccfg_written[14:8] != '0 &&
+          synccfg_written[14:8] < 7'(MAX_BIT_PERIODS) && synccfg_written[19:16] != '0 &&
+          synccfg_written[25:20] != '0 && synccfg_written[31:26] != '0;
+      default: synccfg_legal = 1'b0;
+    endcase
+  end
+
+  assign status_offset = offset - OffSyncStatus;
+  assign status_hit = offset >= OffSyncStatus && offset < OffSyncStatus + 12'(4 * NumChannels);
+  assign status_chan = ChanAddrW'(status_offset[11:2]);
+
+  assign seccode_offset = offset - OffSecCode;
+  assign seccode_hit = offset >= OffSecCode && offset < OffSecCode + 12'(16 * NumChannels);
+  assign sync_code_addr = ChanAddrW'(seccode_offset[11:4]);
+  assign sync_code_word = seccode_offset[3:2];
+  assign sync_code_wdata = req_q.wdata;
+
   always_comb begin
     intcfg_wdata.enable = intcfg_written[16];
     intcfg_wdata.periods_m1 = intcfg_written[4:0] - 1'b1;
@@ -284,6 +402,8 @@ module csh_dump_mgr
     write_ctrl = 1'b0;
     write_mask_word = 1'b0;
     write_intcfg = 1'b0;
+    sync_cfg_we = 1'b0;
+    sync_code_we = 1'b0;
     if (access) begin
       rsp_d.ready = 1'b1;
       if (offset[1:0] != 2'b00) begin
@@ -295,6 +415,20 @@ module csh_dump_mgr
         end else begin
           rsp_d.rdata = intcfg_value;
         end
+      end else if (synccfg_hit) begin
+        if (req_q.write) begin
+          rsp_d.err = !synccfg_legal;
+          sync_cfg_we = synccfg_legal;
+        end else begin
+          rsp_d.rdata = synccfg_value;
+        end
+      end else if (status_hit) begin
+        rsp_d.err   = req_q.write;
+        rsp_d.rdata = req_q.write ? '0 : {30'b0, pol_padded[status_chan], synced_padded[status_chan]};
+      end else if (seccode_hit) begin
+        // the codes are write-only, their read port belongs to the synchronization pipeline
+        rsp_d.err = !req_q.write || req_q.wstrb != 4'hF;
+        sync_code_we = req_q.write && req_q.wstrb == 4'hF;
       end else if (mask_hit) begin
         write_mask_word = req_q.write;
         rsp_d.rdata = req_q.write ? '0 : mask_word;
@@ -323,6 +457,14 @@ module csh_dump_mgr
           OffReplaced: begin
             rsp_d.err   = req_q.write;
             rsp_d.rdata = req_q.write ? '0 : replaced_q;
+          end
+          OffGained: begin
+            rsp_d.err   = req_q.write;
+            rsp_d.rdata = req_q.write ? '0 : gained_q;
+          end
+          OffLost: begin
+            rsp_d.err   = req_q.write;
+            rsp_d.rdata = req_q.write ? '0 : lost_q;
           end
           default: rsp_d.err = 1'b1;
         endcase
@@ -376,12 +518,22 @@ module csh_dump_mgr
       drops_q <= '0;
       posts_q <= '0;
       replaced_q <= '0;
+      gained_q <= '0;
+      lost_q <= '0;
     end else if (clear_stats) begin
       forwarded_q <= '0;
       drops_q <= '0;
       posts_q <= '0;
       replaced_q <= '0;
+      gained_q <= '0;
+      lost_q <= '0;
     end else begin
+      if (sync_gained) begin
+        gained_q <= gained_q + 1'b1;
+      end
+      if (sync_lost) begin
+        lost_q <= lost_q + 1'b1;
+      end
       if (dump_valid_o && dump_ready_i) begin
         forwarded_q <= forwarded_q + 1'b1;
       end
@@ -400,6 +552,9 @@ module csh_dump_mgr
   logic unused;
   assign unused = ^{round_i, ctrl_written[30:1], intcfg_written[31:17], intcfg_written[15:13],
                     intcfg_written[7:5], intcfg_offset[1:0], intcfg_offset[11:ChanAddrW+2],
+                    synccfg_offset[1:0], synccfg_offset[11:ChanAddrW+2], synccfg_written[15],
+                    synccfg_written[3], status_offset[1:0], status_offset[11:ChanAddrW+2],
+                    seccode_offset[1:0], seccode_offset[11:ChanAddrW+4],
                     req_q.addr[REG_ADDR_W-1:12]};
 
   `CSH_ASSERT_STATIC(ChannelsFitWidth, NumChannels <= 2 ** CHAN_W)
@@ -415,5 +570,6 @@ module csh_dump_mgr
         clk_i, rst_ni)
   end
   `CSH_COVER(AllLanesBusy, &lane_dump_valid_i, clk_i, rst_ni)
+  `CSH_ASSERT(DumpSyncHeld, dump_valid_o && !dump_ready_i |=> $stable(dump_sync_o), clk_i, rst_ni)
 
 endmodule

@@ -84,6 +84,7 @@ module csh_lock_detect
     s19_new   = s19_start;
     if (result_i.tag.complete) begin
       s19_new.cn0 = s19_cn0;
+      s19_new.sync = result_i.tag.sync;
       s19_new.code_count = step_count(s19_start.code_count, lock_count_i, s19_code_pass);
       s19_new.freq_count =
           step_count(s19_start.freq_count, lock_count_i, result_i.freq_pass && s19_code_pass);
@@ -101,7 +102,7 @@ module csh_lock_detect
     record_o.gen = result_i.tag.gen;
     record_o.apply_index = result_i.tag.apply_index;
     record_o.cn0 = s19_new.cn0;
-    record_o.lock.sync = 1'b0;
+    record_o.lock.sync = s19_new.sync;
     record_o.lock.code_lock = s19_new.code_lock;
     record_o.lock.freq_lock = s19_new.freq_lock;
     record_o.lock.carr_lock = s19_new.carr_lock;
@@ -121,8 +122,8 @@ module csh_lock_detect
     end else begin
       s20_act_q <= result_valid_i && (result_i.tag.restart || result_i.tag.complete);
       irq_lock_change_o <= result_valid_i && (result_i.tag.restart || result_i.tag.complete) &&
-          {s19_new.code_lock, s19_new.freq_lock, s19_new.carr_lock} !=
-          {s19_old_q.code_lock, s19_old_q.freq_lock, s19_old_q.carr_lock};
+          {s19_new.sync, s19_new.code_lock, s19_new.freq_lock, s19_new.carr_lock} !=
+          {s19_old_q.sync, s19_old_q.code_lock, s19_old_q.freq_lock, s19_old_q.carr_lock};
     end
   end
 

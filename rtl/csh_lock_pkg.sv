@@ -41,6 +41,7 @@ package csh_lock_pkg;
     logic restart;
     logic skip;
     logic complete;
+    logic sync;
     logic [WindowLog2W-1:0] window_log2;
   } tag_t;
 
@@ -54,6 +55,7 @@ package csh_lock_pkg;
 
   typedef struct packed {
     logic [CN0_W-1:0]      cn0;
+    logic                  sync;
     logic                  code_lock;
     logic                  freq_lock;
     logic                  carr_lock;

@@ -31,6 +31,10 @@ module csh_lock_queue
   logic [NumChannels-1:0] waiting_q;
   logic issue;
   logic [ChanAddrW-1:0] order_head;
+  logic [2**ChanAddrW-1:0] waiting_padded;
+
+  // padded to the address range, so that a read of any channel number is defined
+  assign waiting_padded = (2 ** ChanAddrW)'(waiting_q);
 
   // The waiting bit is read a stage early, with the issue of this cycle applied. A record of the
   // same channel cannot be written meanwhile, because dumps of one channel are three cycles apart.
@@ -39,7 +43,7 @@ module csh_lock_queue
       s20_chan_order_q <= record_i.chan;
       s20_chan_waiting_q <= record_i.chan;
       s20_record_q <= record_i;
-      s20_waiting_q <= waiting_q[ChanAddrW'(record_i.chan)] &&
+      s20_waiting_q <= waiting_padded[ChanAddrW'(record_i.chan)] &&
           !(issue && order_head == ChanAddrW'(record_i.chan));
     end
   end

@@ -98,7 +98,7 @@ module csh_lock_regs
       end else if (status_hit) begin
         rsp_d.err = reg_req_i.write;
         rsp_d.rdata = reg_req_i.write ? '0 :
-            {12'b0, 1'b0, status_i.code_lock, status_i.freq_lock, status_i.carr_lock,
+            {12'b0, status_i.sync, status_i.code_lock, status_i.freq_lock, status_i.carr_lock,
              status_i.cn0};
       end else begin
         unique case (offset)
@@ -186,6 +186,25 @@ module csh_lock_regs
 
   assign reg_rsp_o = rsp_q;
 
+  // The events are registered before they enter the counters, because the update event also
+  // drives the queue and the window writes, and its load slowed the carry chains. The clear is
+  // registered as well, so an event in the cycle of a clear write still reads 0 afterwards.
+  logic update_event_q;
+  logic lost_event_q;
+  logic skipped_event_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      update_event_q  <= 1'b0;
+      lost_event_q    <= 1'b0;
+      skipped_event_q <= 1'b0;
+    end else begin
+      update_event_q  <= update_i;
+      lost_event_q    <= lost_i;
+      skipped_event_q <= skipped_i;
+    end
+  end
+
   // statistics
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -197,13 +216,13 @@ module csh_lock_regs
       skipped_q <= '0;
       lost_q <= '0;
     end else begin
-      if (update_i) begin
+      if (update_event_q) begin
         updates_q <= updates_q + 1'b1;
       end
-      if (lost_i) begin
+      if (lost_event_q) begin
         lost_q <= lost_q + 1'b1;
       end
-      if (skipped_i) begin
+      if (skipped_event_q) begin
         skipped_q <= skipped_q + 1'b1;
       end
     end

@@ -11,6 +11,7 @@ module csh_lock_window
     input  logic                        rst_ni,
     input  logic                        dump_valid_i,
     input  dump_t                       dump_i,
+    input  logic                        dump_sync_i,
     input  logic      [WindowLog2W-1:0] window_log2_i,
     output logic                        operands_valid_o,
     output operands_t                   operands_o,
@@ -50,6 +51,7 @@ module csh_lock_window
   logic [DUMP_LEN_W-1:0] s1_samples_q;
   dump_flags_t s1_flags_q;
   acc_pair_t s1_prompt_q;
+  logic s1_sync_q;
   logic [ShiftW-1:0] s1_shift_new_q;
   logic s1_known_q;
   logic [2**ChanAddrW-1:0] known_q;
@@ -67,6 +69,7 @@ module csh_lock_window
 
   always_ff @(posedge clk_i) begin
     if (dump_valid_i) begin
+      s1_sync_q <= dump_sync_i;
       s1_chan_q <= dump_i.chan;
       s1_gen_q <= dump_i.gen;
       s1_index_q <= dump_i.index;
@@ -151,6 +154,7 @@ module csh_lock_window
       s2_tag_q.restart <= s1_restart;
       s2_tag_q.skip <= s1_skip;
       s2_tag_q.complete <= 1'b0;
+      s2_tag_q.sync <= s1_sync_q;
       s2_tag_q.window_log2 <= s1_window_log2;
       s2_control_q <= s1_control;
       s2_shift_q <= s1_shift;

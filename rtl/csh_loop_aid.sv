@@ -12,15 +12,20 @@ module csh_loop_aid
 
   localparam int unsigned HalfW = NCO_W / 2;
 
-  // inputs registered, the scale once for each product and kept apart in synthesis
-  logic [NCO_W-1:0] freq_q;
-  (* keep *)logic [AID_W-1:0] scale_upper_q;
-  (* keep *)logic [AID_W-1:0] scale_lower_q;
+  // Inputs registered twice for each product, one copy per half of the other operand, and kept
+  // apart in synthesis. The frequency would otherwise be merged with the caller's own delay of it.
+  (* keep *)logic [1:0][HalfW-1:0] freq_high_q;
+  (* keep *)logic [1:0][HalfW-1:0] freq_low_q;
+  (* keep *)logic [1:0][AID_W-1:0] scale_upper_q;
+  (* keep *)logic [1:0][AID_W-1:0] scale_lower_q;
 
   always_ff @(posedge clk_i) begin
-    freq_q        <= freq_i;
-    scale_upper_q <= scale_i;
-    scale_lower_q <= scale_i;
+    for (int c = 0; c < 2; c++) begin
+      freq_high_q[c]   <= freq_i[NCO_W-1-:HalfW];
+      freq_low_q[c]    <= freq_i[HalfW-1:0];
+      scale_upper_q[c] <= scale_i;
+      scale_lower_q[c] <= scale_i;
+    end
   end
 
   // freq_high * scale and freq_low * scale, each over 32 bits
@@ -31,10 +36,11 @@ module csh_loop_aid
       .AW     (HalfW),
       .BW     (AID_W),
       .ASigned(1'b1),
-      .BSigned(1'b0)
+      .BSigned(1'b0),
+      .Copies (2)
   ) u_upper (
       .clk_i (clk_i),
-      .a_i   (freq_q[NCO_W-1-:HalfW]),
+      .a_i   (freq_high_q),
       .b_i   (scale_upper_q),
       .prod_o(upper_q)
   );
@@ -43,10 +49,11 @@ module csh_loop_aid
       .AW     (HalfW),
       .BW     (AID_W),
       .ASigned(1'b0),
-      .BSigned(1'b0)
+      .BSigned(1'b0),
+      .Copies (2)
   ) u_lower (
       .clk_i (clk_i),
-      .a_i   (freq_q[HalfW-1:0]),
+      .a_i   (freq_low_q),
       .b_i   (scale_lower_q),
       .prod_o(lower_q)
   );

@@ -50,24 +50,28 @@ module csh_loop_disc
 
   // fll operands, registered once for each product and kept apart in synthesis, because the
   // prompt also feeds its cordic and the delay to the loop filter
-  (* keep *)logic [SUM_W-1:0] prev_i_for_cross_q;
-  (* keep *)logic [SUM_W-1:0] prev_q_for_cross_q;
-  (* keep *)logic [SUM_W-1:0] prev_i_for_dot_q;
-  (* keep *)logic [SUM_W-1:0] prev_q_for_dot_q;
-  (* keep *)logic [SUM_W-1:0] cur_q_for_cross_q;
-  (* keep *)logic [SUM_W-1:0] cur_i_for_cross_q;
-  (* keep *)logic [SUM_W-1:0] cur_i_for_dot_q;
-  (* keep *)logic [SUM_W-1:0] cur_q_for_dot_q;
+  // Two copies for each product, one per half of the other operand, so that every bit loads a
+  // single partial product.
+  (* keep *)logic [1:0][SUM_W-1:0] prev_i_for_cross_q;
+  (* keep *)logic [1:0][SUM_W-1:0] prev_q_for_cross_q;
+  (* keep *)logic [1:0][SUM_W-1:0] prev_i_for_dot_q;
+  (* keep *)logic [1:0][SUM_W-1:0] prev_q_for_dot_q;
+  (* keep *)logic [1:0][SUM_W-1:0] cur_q_for_cross_q;
+  (* keep *)logic [1:0][SUM_W-1:0] cur_i_for_cross_q;
+  (* keep *)logic [1:0][SUM_W-1:0] cur_i_for_dot_q;
+  (* keep *)logic [1:0][SUM_W-1:0] cur_q_for_dot_q;
 
   always_ff @(posedge clk_i) begin
-    prev_i_for_cross_q <= prev_i.i;
-    prev_q_for_cross_q <= prev_i.q;
-    prev_i_for_dot_q   <= prev_i.i;
-    prev_q_for_dot_q   <= prev_i.q;
-    cur_q_for_cross_q  <= sums_i[TapP].q;
-    cur_i_for_cross_q  <= sums_i[TapP].i;
-    cur_i_for_dot_q    <= sums_i[TapP].i;
-    cur_q_for_dot_q    <= sums_i[TapP].q;
+    for (int c = 0; c < 2; c++) begin
+      prev_i_for_cross_q[c] <= prev_i.i;
+      prev_q_for_cross_q[c] <= prev_i.q;
+      prev_i_for_dot_q[c]   <= prev_i.i;
+      prev_q_for_dot_q[c]   <= prev_i.q;
+      cur_q_for_cross_q[c]  <= sums_i[TapP].q;
+      cur_i_for_cross_q[c]  <= sums_i[TapP].i;
+      cur_i_for_dot_q[c]    <= sums_i[TapP].i;
+      cur_q_for_dot_q[c]    <= sums_i[TapP].q;
+    end
   end
 
   // fll products of this and the previous prompt
@@ -81,7 +85,8 @@ module csh_loop_disc
       .AW     (SUM_W),
       .BW     (SUM_W),
       .ASigned(1'b1),
-      .BSigned(1'b1)
+      .BSigned(1'b1),
+      .Copies (2)
   ) u_prev_i_cur_q (
       .clk_i (clk_i),
       .a_i   (prev_i_for_cross_q),
@@ -93,7 +98,8 @@ module csh_loop_disc
       .AW     (SUM_W),
       .BW     (SUM_W),
       .ASigned(1'b1),
-      .BSigned(1'b1)
+      .BSigned(1'b1),
+      .Copies (2)
   ) u_prev_q_cur_i (
       .clk_i (clk_i),
       .a_i   (prev_q_for_cross_q),
@@ -105,7 +111,8 @@ module csh_loop_disc
       .AW     (SUM_W),
       .BW     (SUM_W),
       .ASigned(1'b1),
-      .BSigned(1'b1)
+      .BSigned(1'b1),
+      .Copies (2)
   ) u_prev_i_cur_i (
       .clk_i (clk_i),
       .a_i   (prev_i_for_dot_q),
@@ -117,7 +124,8 @@ module csh_loop_disc
       .AW     (SUM_W),
       .BW     (SUM_W),
       .ASigned(1'b1),
-      .BSigned(1'b1)
+      .BSigned(1'b1),
+      .Copies (2)
   ) u_prev_q_cur_q (
       .clk_i (clk_i),
       .a_i   (prev_q_for_dot_q),

@@ -106,13 +106,14 @@ module csh_loop_engine
   end
 
   always_ff @(posedge clk_i) begin
-    in_side_q[0].chan      <= dump_i.chan;
-    in_side_q[0].gen       <= dump_i.gen;
-    in_side_q[0].index     <= dump_i.index;
-    in_side_q[0].flags     <= dump_i.flags;
-    in_side_q[0].carr_freq <= dump_i.carr_freq;
-    in_side_q[0].code_freq <= dump_i.code_freq;
-    in_side_q[0].sums      <= '0;
+    in_side_q[0].chan       <= dump_i.chan;
+    in_side_q[0].gen        <= dump_i.gen;
+    in_side_q[0].index      <= dump_i.index;
+    in_side_q[0].flags      <= dump_i.flags;
+    in_side_q[0].period_low <= dump_i.period_count[PERIOD_LOW_W-1:0];
+    in_side_q[0].carr_freq  <= dump_i.carr_freq;
+    in_side_q[0].code_freq  <= dump_i.code_freq;
+    in_side_q[0].sums       <= '0;
     for (int i = 1; i < NORM_LAT; i++) begin
       in_side_q[i] <= in_side_q[i-1];
     end
@@ -369,17 +370,65 @@ module csh_loop_engine
     end
   end
 
-  sum16_t [ TAPS-1:0] sums_e0_q;
-  sum16_t             prev_e0_q;
-  logic               costas_e0_q;
-  logic   [NCO_W-1:0] code_freq_e0_q;
+  // period count of the channel's last dump, read at issue and written for every dump
+  loop_period_t period_read;
+  loop_period_t period_last_q;
+  loop_period_t period_wdata;
+
+  assign period_wdata.valid = enabled;
+  assign period_wdata.count = job_rdata.period_low;
+
+  csh_regfile #(
+      .Depth        (NumChannels),
+      .Width        ($bits(loop_period_t)),
+      .ReadPorts    (1),
+      .ResetContents(1'b1)
+  ) u_period (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (d0_valid),
+      .waddr_i(ChanAddrW'(job_rdata.chan)),
+      .wdata_i(period_wdata),
+      .raddr_i(ChanAddrW'(head_chan_q)),
+      .rdata_o(period_read)
+  );
 
   always_ff @(posedge clk_i) begin
-    head_e0_q      <= head_d0;
-    sums_e0_q      <= job_rdata.sums;
-    prev_e0_q      <= track_rdata.prev;
-    costas_e0_q    <= ctrl.costas;
-    code_freq_e0_q <= job_rdata.code_freq;
+    period_last_q <= period_read;
+  end
+
+  sum16_t [        TAPS-1:0] sums_e0_q;
+  sum16_t                    prev_e0_q;
+  logic                      costas_e0_q;
+  logic   [       NCO_W-1:0] code_freq_e0_q;
+  logic                      long_known_e0_q;
+  logic   [       SET_W-1:0] long_set_e0_q;
+  logic   [PERIOD_LOW_W-1:0] period_now_e0_q;
+  logic   [PERIOD_LOW_W-1:0] period_last_e0_q;
+
+  always_ff @(posedge clk_i) begin
+    head_e0_q        <= head_d0;
+    sums_e0_q        <= job_rdata.sums;
+    prev_e0_q        <= track_rdata.prev;
+    costas_e0_q      <= ctrl.costas;
+    code_freq_e0_q   <= job_rdata.code_freq;
+    long_known_e0_q  <= ctrl.long_en && period_last_q.valid && !job_rdata.flags.first;
+    long_set_e0_q    <= ctrl.long_set;
+    period_now_e0_q  <= job_rdata.period_low;
+    period_last_e0_q <= period_last_q.count;
+  end
+
+  // a dump over more than one code period takes the long-integration set
+  logic  [PERIOD_LOW_W-1:0] periods_covered;
+  logic                     long_dump;
+  head_t                    head_e0;
+
+  assign periods_covered = period_now_e0_q - period_last_e0_q;
+  assign long_dump       = long_known_e0_q && periods_covered > PERIOD_LOW_W'(1);
+
+  always_comb begin
+    head_e0     = head_e0_q;
+    head_e0.set = long_dump ? long_set_e0_q : head_e0_q.set;
   end
 
   // discriminators
@@ -459,7 +508,7 @@ module csh_loop_engine
       .Depth(DISC_LAT - 1)
   ) u_head_delay (
       .clk_i (clk_i),
-      .data_i(head_e0_q),
+      .data_i(head_e0),
       .data_o(head_late)
   );
 
@@ -687,7 +736,7 @@ module csh_loop_engine
 
   logic unused_fields;
   assign unused_fields = ^{round_i.slot, round_i.start, round_i.meas_epoch, dump_i.samples,
-                           dump_i.period_count, ctrl.rsvd, head_filter_q.set, bump_next[BUMP_W],
+                           dump_i.period_count[31:PERIOD_LOW_W], ctrl.rsvd, head_filter_q.set, bump_next[BUMP_W],
                            seed_sum[SeedW-1:32]};
 
   // queues and handshakes

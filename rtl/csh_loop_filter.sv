@@ -35,40 +35,46 @@ module csh_loop_filter
   localparam int unsigned CodeW = NCO_W + 3;
 
   // term selection and integrator seeds
-  logic                    run_carr;
-  logic                    run_code;
-  logic                    phase_on;
-  logic                    freq_on;
-  logic                    run_carr_q[AddsDone];
-  coef_set_t               coef_q;
-  logic signed [INT_W-1:0] acc_a_q;
-  logic signed [INT_W-1:0] acc_f_q;
-  logic signed [INT_W-1:0] acc_c_q;
+  logic                                      run_carr;
+  logic                                      run_code;
+  logic                                      phase_on;
+  logic                                      freq_on;
+  logic                                      run_carr_q   [AddsDone];
+  logic        [COEFS-1:0][COEF_SHIFT_W-1:0] coef_shift_q;
+  logic signed [INT_W-1:0]                   acc_a_q;
+  logic signed [INT_W-1:0]                   acc_f_q;
+  logic signed [INT_W-1:0]                   acc_c_q;
 
   assign run_carr = run_i && carr_mode_i != CarrOpen;
   assign run_code = run_i && code_en_i && !slew_i;
   assign phase_on = carr_mode_i == CarrPll || carr_mode_i == CarrFllPll;
   assign freq_on  = (carr_mode_i == CarrFllPll || carr_mode_i == CarrFll) && prev_valid_i;
 
-  // Each product takes its own copy of its error, kept apart in synthesis, because one register
-  // for all products of an error would load each bit with some 50 gates.
-  (* keep *) logic signed [ERR_W-1:0] err_q[COEFS];
+  // Each product takes two copies of its error and of its mantissa, one per half of the other
+  // operand, kept apart in synthesis, so that every bit loads a single partial product.
+  (* keep *) logic [1:0][ERR_W-1:0] err_q[COEFS];
+  (* keep *) logic [1:0][COEF_MANT_W-1:0] mant_q[COEFS];
 
   always_ff @(posedge clk_i) begin
     for (int j = 0; j < COEFS; j++) begin
-      if (j == CoefKf1 || j == CoefKf2) begin
-        err_q[j] <= run_carr && freq_on ? freq_err_i : '0;
-      end else if (j == CoefKc1 || j == CoefKc2) begin
-        err_q[j] <= run_code ? code_err_i : '0;
-      end else begin
-        err_q[j] <= run_carr && phase_on ? phase_err_i : '0;
+      for (int c = 0; c < 2; c++) begin
+        if (j == CoefKf1 || j == CoefKf2) begin
+          err_q[j][c] <= run_carr && freq_on ? freq_err_i : '0;
+        end else if (j == CoefKc1 || j == CoefKc2) begin
+          err_q[j][c] <= run_code ? code_err_i : '0;
+        end else begin
+          err_q[j][c] <= run_carr && phase_on ? phase_err_i : '0;
+        end
+        mant_q[j][c] <= coef_i[j].mant;
       end
     end
     run_carr_q[0] <= run_carr;
     for (int i = 1; i < AddsDone; i++) begin
       run_carr_q[i] <= run_carr_q[i-1];
     end
-    coef_q  <= coef_i;
+    for (int k = 0; k < COEFS; k++) begin
+      coef_shift_q[k] <= coef_i[k].shift;
+    end
     acc_a_q <= reseed_i ? '0 : acc_a_i;
     acc_f_q <= reseed_i ? {carr_freq_i, FracW'(0)} : acc_f_i;
     acc_c_q <= reseed_i ? {code_seed_i, FracW'(0)} : acc_c_i;
@@ -83,18 +89,19 @@ module csh_loop_filter
         .AW     (ERR_W),
         .BW     (COEF_MANT_W),
         .ASigned(1'b1),
-        .BSigned(1'b0)
+        .BSigned(1'b0),
+        .Copies (2)
     ) u_mul (
         .clk_i (clk_i),
         .a_i   (err_q[j]),
-        .b_i   (coef_q[j].mant),
+        .b_i   (mant_q[j]),
         .prod_o(prod[j])
     );
   end
 
   always_ff @(posedge clk_i) begin
     for (int j = 0; j < COEFS; j++) begin
-      shift_q[0][j] <= coef_q[j].shift;
+      shift_q[0][j] <= coef_shift_q[j];
     end
     for (int i = 1; i < MUL_LAT; i++) begin
       shift_q[i] <= shift_q[i-1];

@@ -60,8 +60,13 @@ package csh_loop_pkg;
     CoefKc2 = 6
   } coef_e;
 
+  // low bits of the period count kept per channel, enough for 20-period dumps
+  localparam int unsigned PERIOD_LOW_W = 8;
+
   // per-channel control register
   typedef struct packed {
+    logic                    long_en;
+    logic [SET_W-1:0]        long_set;
     logic [BUMP_COUNT_W-1:0] bump_count;
     logic                    rsvd;
     logic [SET_W-1:0]        set;
@@ -91,14 +96,21 @@ package csh_loop_pkg;
 
   // input queue entry, sums already normalized
   typedef struct packed {
-    chan_t             chan;
-    gen_t              gen;
-    index_t            index;
-    dump_flags_t       flags;
-    logic [NCO_W-1:0]  carr_freq;
-    logic [NCO_W-1:0]  code_freq;
-    sum16_t [TAPS-1:0] sums;
+    chan_t                   chan;
+    gen_t                    gen;
+    index_t                  index;
+    dump_flags_t             flags;
+    logic [PERIOD_LOW_W-1:0] period_low;
+    logic [NCO_W-1:0]        carr_freq;
+    logic [NCO_W-1:0]        code_freq;
+    sum16_t [TAPS-1:0]       sums;
   } loop_job_t;
+
+  // period count of a channel's last dump, valid when that dump found the channel enabled
+  typedef struct packed {
+    logic                    valid;
+    logic [PERIOD_LOW_W-1:0] count;
+  } loop_period_t;
 
   // per-channel loop state, read at issue
   typedef struct packed {

@@ -220,6 +220,8 @@ module csh_loop_regs
   logic      [COEFS*COEF_W-1:0] coef_rdata;
   coef_set_t                    coef_row;
   coef_set_t                    coef_row_new;
+  coef_t     [             7:0] coef_padded;
+  coef_t     [             7:0] coef_padded_new;
   logic      [            31:0] coef_old;
   logic      [            31:0] coef_merged;
 
@@ -227,12 +229,15 @@ module csh_loop_regs
   assign coef_re        = coef_host_read || dp_coef_re_i;
   assign coef_raddr     = coef_host_read ? host_coef_addr : dp_coef_addr_i;
   assign coef_row       = coef_set_t'(coef_rdata);
-  assign coef_old       = 32'(coef_row[coef_index]);
+  assign coef_padded    = {coef_t'(0), coef_row};
+  assign coef_old       = 32'(coef_padded[coef_index]);
   assign coef_merged    = merge(coef_old, reg_req_i.wdata, wmask);
 
+  // the unused eighth word pads the row, so that every coefficient index is defined
   always_comb begin
-    coef_row_new = coef_row;
-    coef_row_new[coef_index] = coef_t'(coef_merged[COEF_W-1:0]);
+    coef_padded_new = coef_padded;
+    coef_padded_new[coef_index] = coef_t'(coef_merged[COEF_W-1:0]);
+    coef_row_new = coef_padded_new[COEFS-1:0];
   end
 
   csh_ram_1r1w #(
@@ -251,7 +256,8 @@ module csh_loop_regs
   assign dp_coef_o = coef_row;
 
   logic unused_merge;
-  assign unused_merge = ^{dp_chan_i, ctrl_new[31:CTRL_W], aid_new[31:AID_W], coef_merged[31:COEF_W]};
+  assign unused_merge = ^{dp_chan_i, ctrl_new[31:CTRL_W], aid_new[31:AID_W], coef_merged[31:COEF_W],
+                          coef_padded_new[7]};
 
   // global registers
   logic               late_q;

@@ -11,7 +11,8 @@ after the write is answered, and a read returns the value last written.
 Offset            Name        Access  Fields
 ================  ==========  ======  ==================================================
 0x000             CTRL        RW      ``ENABLE`` [0], ``CARR_MODE`` [2:1], ``CODE_EN`` [3],
-                                      ``COSTAS`` [4], ``SET`` [6:5], ``BUMP_COUNT`` [15:8]
+                                      ``COSTAS`` [4], ``SET`` [6:5], ``BUMP_COUNT`` [15:8],
+                                      ``LONG_SET`` [17:16], ``LONG_EN`` [18]
 0x004             AID         RW      Aiding scale, code rate over carrier frequency times
                                       2^22 [15:0]
 0x008             NOM         RW      Nominal code rate word, chips per sample times 2^32
@@ -21,7 +22,9 @@ Offset            Name        Access  Fields
 ================  ==========  ======  ==================================================
 
 ``CTRL`` resets to 0. ``CARR_MODE`` is 0 for open, 1 for PLL, 2 for FLL-assisted
-PLL and 3 for FLL. The coefficients ``j`` are ``K1``, ``K2``, ``K3``, ``KF1``,
+PLL and 3 for FLL. ``SET`` is the coefficient set of dumps of one code period,
+and ``LONG_SET`` that of longer dumps while ``LONG_EN`` is set (the rule is in
+the loop engine chapter, Coefficients). The coefficients ``j`` are ``K1``, ``K2``, ``K3``, ``KF1``,
 ``KF2``, ``KC1`` and ``KC2`` in that order. Offset ``0x11C + 0x20*s`` is unused.
 ``AID``, ``NOM`` and the coefficients have no reset value.
 

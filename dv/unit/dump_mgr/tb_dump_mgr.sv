@@ -17,6 +17,7 @@ module tb_dump_mgr;
   logic        [NumLanes-1:0] lane_ready;
   logic                       dump_valid;
   dump_t                      dump;
+  logic                       dump_sync;
   logic                       dump_ready;
   logic                       prompt_valid;
   prompt_rec_t                prompt;
@@ -41,6 +42,7 @@ module tb_dump_mgr;
     .lane_dump_ready_o    (lane_ready),
     .dump_valid_o         (dump_valid),
     .dump_o               (dump),
+    .dump_sync_o          (dump_sync),
     .dump_ready_i         (dump_ready),
     .prompt_valid_o       (prompt_valid),
     .prompt_o             (prompt),
@@ -66,6 +68,7 @@ module tb_dump_mgr;
   // fake lanes: each presents the head of its own queue until it is taken
   dump_t       lane_queue[NumLanes][$];
   dump_t       forwarded[$];
+  bit          forwarded_sync[$];
   longint unsigned forwarded_cycle[$];
   prompt_rec_t prompts[$];
   update_t     updates[$];
@@ -80,6 +83,9 @@ module tb_dump_mgr;
   longint      last_forward[NumChannels];
   int unsigned spacing_checks = 0;
   int unsigned closest_spacing = 1000;
+
+  // generation of each channel's last forwarded dump
+  gen_t        last_gen[NumChannels];
 
   // per-channel logs for the comparison of two runs
   bit          log_channels = 1'b0;
@@ -97,6 +103,7 @@ module tb_dump_mgr;
       end
       if (dump_valid && dump_ready) begin
         forwarded.push_back(dump);
+        forwarded_sync.push_back(dump_sync);
         forwarded_cycle.push_back(cycle);
         if (dump.chan < NumChannels) begin
           spacing_checks++;
@@ -107,6 +114,7 @@ module tb_dump_mgr;
                 "channel %0d forwarded %0d cycles after its previous dump", dump.chan,
                 cycle - last_forward[dump.chan]));
           last_forward[dump.chan] = cycle;
+          last_gen[dump.chan] = dump.gen;
           if (log_channels) chan_dumps[dump.chan].push_back(dump);
         end
       end
@@ -364,6 +372,13 @@ module tb_dump_mgr;
     for (int c = 0; c < NumChannels; c++) mask[c] = bits[c];
   endtask
 
+  function automatic logic [31:0] synccfg(int unsigned mode, bit data, int unsigned confirm,
+                                          int unsigned len_m1, int unsigned loss,
+                                          int unsigned bits, int unsigned thresh);
+    return (32'(thresh) << 26) | (32'(bits) << 20) | (32'(loss) << 16) | (32'(len_m1) << 8) |
+        (32'(confirm) << 4) | (32'(data) << 2) | 32'(mode);
+  endfunction
+
   task automatic register_checks();
     logic [31:0] value;
     reg_read('h000, value);
@@ -394,8 +409,43 @@ module tb_dump_mgr;
     reg_write('h00C, 0, 1'b1);
     reg_write('h010, 0, 1'b1);
     reg_write('h014, 0, 1'b1);
-    reg_read('h018, value, 1'b1);
+    reg_read('h018, value);
+    check(value == 0, $sformatf("SYNC_GAINED reset %0d", value));
+    reg_read('h01C, value);
+    check(value == 0, $sformatf("SYNC_LOST reset %0d", value));
+    reg_write('h018, 0, 1'b1);
+    reg_write('h01C, 0, 1'b1);
+    reg_read('h030, value, 1'b1);
     reg_read('h02C, value, 1'b1);
+    // synchronization settings: legal and refused writes, status and write-only codes
+    reg_read('h300, value);
+    check(value == 0, $sformatf("SYNCCFG[0] reset 0x%08x", value));
+    reg_write('h300, synccfg(3, 0, 1, 19, 1, 1, 1), 1'b1);
+    reg_write('h300, synccfg(1, 0, 1, 0, 1, 0, 0), 1'b1);
+    reg_write('h300, synccfg(1, 0, 0, 3, 1, 0, 0), 1'b1);
+    reg_write('h300, synccfg(1, 0, 1, 19, 0, 0, 0), 1'b1);
+    reg_write('h300, synccfg(2, 0, 0, 20, 4, 8, 3), 1'b1);
+    reg_write('h300, synccfg(2, 0, 0, 19, 4, 0, 3), 1'b1);
+    reg_write('h300, synccfg(2, 0, 0, 19, 4, 8, 0), 1'b1);
+    reg_write('h300, synccfg(2, 0, 0, 19, 4, 8, 3));
+    reg_read('h300, value);
+    check(value == synccfg(2, 0, 0, 19, 4, 8, 3), $sformatf("SYNCCFG[0] reads 0x%08x", value));
+    reg_write('h300, synccfg(1, 1, 2, 127, 15, 63, 63) | 32'h0000_8008);
+    reg_read('h300, value);
+    check(value == synccfg(1, 1, 2, 127, 15, 63, 63), $sformatf("SYNCCFG[0] reads 0x%08x", value));
+    reg_write('h300, 0);
+    reg_read('h300 + 4 * NumChannels, value, 1'b1);
+    reg_read('h500, value);
+    check(value == 0, $sformatf("SYNC_STATUS[0] reset 0x%08x", value));
+    reg_write('h500, 0, 1'b1);
+    reg_write('h800, 32'h1234_5678);
+    reg_read('h800, value, 1'b1);
+    begin
+      bit err;
+      reg_access(1'b1, 'h804, 32'h1, 4'h1, value, err);
+      check(err, "a SECCODE write with partial strobes is refused");
+    end
+    reg_write('h800 + 16 * NumChannels, 0, 1'b1);
     reg_read('h001, value, 1'b1);
     reg_read('h100 + 4 * NumChannels, value, 1'b1);
   endtask
@@ -717,7 +767,8 @@ module tb_dump_mgr;
       dump_t d;
       d = random_dump(n * SLOTS, 0);
       d.flags = '0;
-      d.gen = chan_state[n * SLOTS].gen + 8'd50 + 8'(n);
+      // a generation other than that of the channel's last dump, so its state is unknown
+      d.gen = last_gen[n * SLOTS] + 8'd50 + 8'(n);
       d.samples = DUMP_LEN_W'(lengths[n]);
       configure(n * SLOTS, 7, 2, 1'b1, 0);
       lane_queue[n].push_back(d);
@@ -747,6 +798,7 @@ module tb_dump_mgr;
     update_t want[$];
     int unsigned first_chan;
     bit seen[NumChannels];
+    gen_t second_gen[NumChannels];
     upd_ready_percent = 0;
     for (int c = 0; c < NumChannels; c++) configure(c, 4, 1, 1'b1, 0);
     reg_read('h010, posts_before);
@@ -757,7 +809,8 @@ module tb_dump_mgr;
       dump_t d;
       d = random_dump(c, 0);
       d.flags = '0;
-      d.gen = chan_state[c].gen + 8'd100;
+      // earlier tests leave random generations behind, so step from the last one seen
+      d.gen = last_gen[c] + 8'd100;
       d.samples = DUMP_LEN_W'(1000);
       lane_queue[c / SLOTS].push_back(d);
     end
@@ -788,12 +841,13 @@ module tb_dump_mgr;
     // four-period ones from the next dumps, whose period count is one before the phase
     upd_ready_percent = 0;
     forwarded.delete();
+    foreach (second_gen[c]) second_gen[c] = last_gen[c] + 8'd10;
     for (int round_number = 0; round_number < 2; round_number++) begin
       for (int c = 0; c < NumChannels; c++) begin
         dump_t d;
         d = random_dump(c, 0);
         d.flags = '0;
-        d.gen = chan_state[c].gen + 8'd110;
+        d.gen = second_gen[c];
         d.samples = DUMP_LEN_W'(2000);
         d.index = index_t'(longint'(c) * 100_000 + round_number * 2000);
         d.period_count = 32'd399 + round_number;
@@ -1055,6 +1109,542 @@ module tb_dump_mgr;
     burst_test(1'b0);
   endtask
 
+  // synchronization: a lane and signal model, and the model of the synchronization chapter
+  typedef struct {
+    bit              on;
+    int unsigned     mode;
+    bit              data;
+    int unsigned     confirm;
+    int unsigned     len;
+    int unsigned     loss;
+    int unsigned     bits;
+    int unsigned     thresh;
+    bit [127:0]      code;
+    int unsigned     periods;
+    int              t;
+    int              j;
+    bit              pol;
+    bit              data_sign;
+    int unsigned     p;
+    gen_t            gen;
+    longint unsigned base;
+    int unsigned     period;
+    int unsigned     lane_periods;
+    int unsigned     in_int;
+    longint          acc;
+    bit              first_due;
+    bit              pend;
+    longint unsigned pend_apply;
+    gen_t            pend_gen;
+    bit              pend_len_vld;
+    int unsigned     pend_len;
+    bit              pend_sec_vld;
+    int unsigned     pend_sec;
+    bit              commit_due;
+    int unsigned     aligned_starts;
+    int unsigned     misaligned_starts;
+  } sig_t;
+
+  typedef struct {
+    bit          row;
+    bit          restart;
+    gen_t        gen;
+    int unsigned prev_p;
+    bit          known;
+    int unsigned g_next;
+    bit          align_pending;
+    int unsigned align_index;
+    bit          synced;
+    bit          pol;
+    int unsigned pos_next;
+    int unsigned count;
+    bit          prev_valid;
+    bit          prev_sign;
+    int unsigned rounds;
+    bit [127:0]  pmask;
+    bit [127:0]  nmask;
+    int unsigned hist[20];
+  } sync_m;
+
+  sig_t        sig[NumChannels];
+  sync_m       sm[NumChannels];
+  bit          sm_flag[NumChannels];
+  int unsigned model_gained = 0;
+  int unsigned model_lost = 0;
+
+  function automatic bit [127:0] full_mask(int unsigned len);
+    bit [127:0] m;
+    m = '0;
+    for (int i = 0; i < int'(len); i++) m[i] = 1'b1;
+    return m;
+  endfunction
+
+  // returns the sync result of one dump and updates the model state
+  function automatic void model_sync(dump_t d, output bit on, output bit synced, output bit cycle_end,
+                                     output bit sec_post, output int unsigned sec_index);
+    int c;
+    sync_m st;
+    sync_m nx;
+    sig_t cf;
+    bit gen_change, restart, in_sync, usable, periods_known, gidx_known, align, sign, raw, rel;
+    int unsigned n, gidx, len, pos_closed;
+    c = d.chan;
+    st = sm[c];
+    cf = sig[c];
+    len = cf.len;
+    on = cf.mode != 0;
+    sec_post = 0;
+    sec_index = 0;
+    sign = d.acc[TapP].i[31];
+    gen_change = st.row && st.gen != d.gen;
+    restart = !st.row || st.restart || d.flags.first || gen_change;
+    in_sync = on && !restart && st.synced;
+    periods_known = d.flags.first || st.row;
+    n = d.flags.first ? 1 : (d.period_count - st.prev_p) % 256;
+    gidx_known = d.flags.first || gen_change || (st.row && !st.restart && st.known);
+    gidx = (d.flags.first || gen_change) ? 0 : st.g_next;
+    align = st.row && !st.restart && !d.flags.first && !gen_change && st.align_pending;
+    usable = periods_known && n == 1 && !d.flags.invalid && !d.flags.truncated;
+    raw = sign ^ (cf.mode == 1 && cf.code[gidx]);
+    rel = raw ^ (cf.mode == 1 && cf.code[st.pos_next]);
+    nx = '{default: 0};
+    nx.row = 1;
+    nx.gen = d.gen;
+    nx.prev_p = d.period_count % 256;
+    nx.known = gidx_known && periods_known && n <= 20;
+    if (len == 0) len = 1;
+    if (align) nx.g_next = (st.align_index + (n == 0 ? 0 : n - 1)) % len;
+    else nx.g_next = (gidx + n) % len;
+    nx.prev_sign = sign;
+    nx.prev_valid = usable;
+    if (in_sync) begin
+      bit checked;
+      bit mismatch;
+      checked = periods_known && !d.flags.invalid && !d.flags.truncated && !align;
+      nx.synced = 1;
+      nx.pol = st.pol;
+      nx.count = st.count;
+      mismatch = 0;
+      if (checked) begin
+        if ((cf.mode == 2 || cf.data) && st.pos_next == 0) nx.pol = rel;
+        else mismatch = rel != st.pol;
+        if (mismatch) nx.count = st.count + 1;
+        else if (st.count != 0) nx.count = st.count - 1;
+      end
+      nx.pos_next = (st.pos_next + n) % len;
+      if (checked && mismatch && nx.count >= cf.loss) begin
+        model_lost++;
+        nx.synced = 0;
+        nx.pol = 0;
+        nx.count = 0;
+        nx.pos_next = 0;
+        if (cf.mode == 1) begin
+          nx.pmask = full_mask(len);
+          nx.nmask = full_mask(len);
+        end
+      end
+    end else if (on && cf.mode == 1) begin
+      bit [127:0] pb, nb, pk, nk, pr, nr, alive;
+      int unsigned alive_count, where;
+      bit pw, nw;
+      pb = restart ? full_mask(len) : st.pmask;
+      nb = restart ? full_mask(len) : st.nmask;
+      if (usable && gidx_known) begin
+        for (int i = 0; i < 128; i++) begin
+          pk[i] = pb[i] && i < int'(len) && cf.code[i] == raw;
+          nk[i] = nb[i] && i < int'(len) && cf.code[i] != raw;
+        end
+        pw = pk[len-1];
+        nw = nk[len-1];
+        pr = '0;
+        nr = '0;
+        for (int i = 1; i < int'(len); i++) begin
+          pr[i] = pk[i-1];
+          nr[i] = nk[i-1];
+        end
+        pr[0] = pw || (cf.data && nw);
+        nr[0] = nw || (cf.data && pw);
+      end else begin
+        pr = full_mask(len);
+        nr = full_mask(len);
+      end
+      alive = pr | nr;
+      alive_count = 0;
+      where = 0;
+      for (int i = 127; i >= 0; i--) begin
+        if (alive[i]) begin
+          alive_count++;
+          where = i;
+        end
+      end
+      if (alive_count == 0) begin
+        nx.pmask = full_mask(len);
+        nx.nmask = full_mask(len);
+        nx.count = 0;
+      end else begin
+        nx.pmask = pr;
+        nx.nmask = nr;
+        nx.count = 0;
+        if (alive_count == 1 && usable && gidx_known) begin
+          nx.count = restart ? 1 : (st.count == 15 ? 15 : st.count + 1);
+        end
+      end
+      if (nx.count != 0 && nx.count >= cf.confirm && nx.known) begin
+        model_gained++;
+        nx.synced = 1;
+        nx.pol = !pr[where];
+        nx.count = 0;
+        nx.pos_next = where;
+        nx.align_pending = 1;
+        nx.align_index = where == len - 1 ? 0 : where + 1;
+        sec_post = 1;
+        sec_index = nx.align_index;
+        nx.pmask = '0;
+        nx.nmask = '0;
+      end
+    end else if (on && cf.mode == 2) begin
+      bit bit_restart;
+      bit round_done;
+      int unsigned rounds;
+      bit_restart = restart || !usable;
+      for (int k = 0; k < 20; k++) nx.hist[k] = bit_restart ? 0 : st.hist[k];
+      rounds = bit_restart ? 0 : st.rounds;
+      round_done = 0;
+      if (!bit_restart) begin
+        if (st.prev_valid && sign != st.prev_sign && st.pos_next < 20 && st.hist[st.pos_next] != 63)
+          nx.hist[st.pos_next] = st.hist[st.pos_next] + 1;
+        round_done = st.pos_next == len - 1;
+        if (round_done) rounds = st.rounds + 1;
+      end
+      nx.rounds = rounds;
+      nx.pos_next = bit_restart ? 0 : (round_done ? 0 : st.pos_next + 1);
+      if (round_done && rounds == cf.bits) begin
+        int unsigned peak, peak_bin;
+        bit margin;
+        peak = 0;
+        peak_bin = 0;
+        for (int k = 0; k < int'(len); k++) if (nx.hist[k] > peak) begin
+          peak = nx.hist[k];
+          peak_bin = k;
+        end
+        margin = peak >= cf.thresh;
+        for (int k = 0; k < int'(len); k++) if (k != peak_bin && 2 * nx.hist[k] > peak) margin = 0;
+        for (int k = 0; k < 20; k++) nx.hist[k] = 0;
+        nx.rounds = 0;
+        if (margin) begin
+          model_gained++;
+          nx.synced = 1;
+          nx.pol = sign;
+          nx.count = 0;
+          nx.pos_next = peak_bin == 0 ? 0 : len - peak_bin;
+        end
+      end
+    end
+    synced = nx.synced;
+    cycle_end = nx.synced && nx.pos_next == cf.len - 1;
+    sm[c] = nx;
+    sm_flag[c] = nx.synced;
+  endfunction
+
+  // the posting rule with synchronization on
+  function automatic void model_post_sync(dump_t d);
+    int c;
+    posted_m cur;
+    bit on, synced, cycle_end, sec_post;
+    int unsigned sec_index, target, post_periods;
+    c = d.chan;
+    model_sync(d, on, synced, cycle_end, sec_post, sec_index);
+    cur = posted[c];
+    if (d.flags.first) cur = '{known: 1'b1, gen: d.gen, periods: 1, phase: 0};
+    else if (cur.gen != d.gen) cur.known = 1'b0;
+    cur.gen = d.gen;
+    post_periods = 0;
+    target = synced ? sig[c].periods : 1;
+    if (on && chan_state[c].cfg_enable && !(cur.known && cur.periods == target && cur.phase == 0)) begin
+      if (cur.known && cur.periods == 1) begin
+        if (cycle_end) post_periods = target;
+      end else begin
+        post_periods = 1;
+      end
+    end
+    if (!on) begin
+      int unsigned n, ph;
+      n = chan_state[c].cfg_periods;
+      ph = chan_state[c].cfg_phase;
+      if (chan_state[c].cfg_enable && !(cur.known && cur.periods == n && cur.phase == ph)) begin
+        if (n == 1 || !(cur.known && cur.periods == 1)) post_periods = 1;
+        else if (d.period_count % n == (ph + n - 1) % n) post_periods = n;
+      end
+    end
+    if (post_periods != 0 || sec_post) begin
+      update_t u;
+      int unsigned lead;
+      u = '0;
+      lead = d.samples / 2;
+      if (lead == 0) lead = 1;
+      if (lead > T_APPLY) lead = T_APPLY;
+      u.chan = d.chan;
+      u.gen = d.gen;
+      u.apply_index = d.index + lead;
+      u.intctl_vld = post_periods != 0;
+      u.int_periods = PERIODS_W'(post_periods);
+      u.sec_vld = sec_post;
+      u.sec_index = SEC_IDX_W'(sec_index);
+      expected_updates.push_back(u);
+      model_posts++;
+      if (post_periods != 0) begin
+        cur.known = 1'b1;
+        cur.periods = post_periods;
+        cur.phase = (on || post_periods == 1) ? 0 : chan_state[c].cfg_phase;
+      end
+    end
+    posted[c] = cur;
+  endfunction
+
+  task automatic sync_configure(int c, int unsigned mode, bit data, int unsigned confirm,
+                                int unsigned len, int unsigned loss, int unsigned bits,
+                                int unsigned thresh, bit [127:0] code, int unsigned periods);
+    reg_write('h300 + 4 * c, synccfg(mode, data, confirm, len - 1, loss, bits, thresh));
+    for (int w = 0; w < 4; w++) reg_write('h800 + 16 * c + 4 * w, code[32*w+:32]);
+    reg_write('h100 + 4 * c, (1 << 16) | periods);
+    sig[c].mode = mode;
+    sig[c].data = data;
+    sig[c].confirm = confirm;
+    sig[c].len = len;
+    sig[c].loss = loss;
+    sig[c].bits = bits;
+    sig[c].thresh = thresh;
+    sig[c].code = code;
+    sig[c].periods = periods;
+    chan_state[c].cfg_periods = periods;
+    chan_state[c].cfg_phase = 0;
+    chan_state[c].cfg_enable = 1'b1;
+    sm[c].restart = 1'b1;
+  endtask
+
+  // one code period of every active channel
+  task automatic sync_step();
+    forwarded.delete();
+    forwarded_sync.delete();
+    for (int c = 0; c < NumChannels; c++) begin
+      sig_t s;
+      longint unsigned epoch;
+      bit close, truncated, sec_set;
+      int v;
+      int unsigned sec_value;
+      s = sig[c];
+      if (!s.on) continue;
+      // the period that ends now, as the generator wipes it
+      v = s.pol ? -1 : 1;
+      if (s.data_sign) v = -v;
+      if (s.mode == 1) begin
+        if (s.code[s.t]) v = -v;
+        if (s.code[s.j]) v = -v;
+      end
+      s.acc += v * 1000;
+      s.in_int++;
+      s.p++;
+      epoch = s.base + longint'(s.p) * s.period;
+      close = 1'b0;
+      truncated = 1'b0;
+      sec_set = 1'b0;
+      sec_value = 0;
+      if (s.commit_due) begin
+        s.commit_due = 1'b0;
+        s.gen++;
+        close = 1'b1;
+        truncated = s.in_int < s.lane_periods;
+        sec_set = 1'b1;
+        sec_value = 0;
+        s.pend = 1'b0;
+      end else if (s.pend && epoch >= s.pend_apply) begin
+        s.pend = 1'b0;
+        if (s.pend_len_vld) begin
+          close = 1'b1;
+          truncated = s.in_int < s.lane_periods;
+          s.lane_periods = s.pend_len;
+        end
+        if (s.pend_sec_vld && s.pend_gen == s.gen) begin
+          sec_set = 1'b1;
+          sec_value = s.pend_sec;
+        end
+      end
+      if (s.in_int >= s.lane_periods) close = 1'b1;
+      // advance the signal and the generator to the period that starts now
+      s.t = (s.t + 1) % s.len;
+      s.j = sec_set ? sec_value : (s.j + 1) % s.len;
+      if (s.t == 0 && (s.mode == 2 || s.data)) s.data_sign = $urandom_range(1);
+      if (close) begin
+        dump_t d;
+        d = random_dump(c, 0);
+        d.gen = s.gen;
+        d.index = epoch;
+        d.period_count = s.p;
+        d.samples = DUMP_LEN_W'(s.in_int * s.period);
+        d.flags = '0;
+        d.flags.first = s.first_due;
+        d.flags.truncated = truncated;
+        d.acc[TapP].i = 32'(s.acc);
+        // every long dump of a synced channel ends where a multiple of its length of the cycle ends
+        if (!truncated && s.in_int > 1 && s.mode != 0) begin
+          if (s.t % s.in_int == 0) s.aligned_starts++;
+          else s.misaligned_starts++;
+        end
+        s.first_due = 1'b0;
+        s.in_int = 0;
+        s.acc = 0;
+        lane_queue[c / SLOTS].push_back(d);
+      end
+      sig[c] = s;
+    end
+    wait_lanes_empty();
+    foreach (forwarded[n]) begin
+      check(forwarded_sync[n] == sm_flag[forwarded[n].chan], $sformatf(
+            "channel %0d forwarded with sync %0d, model %0d", forwarded[n].chan, forwarded_sync[n],
+            sm_flag[forwarded[n].chan]));
+      model_post_sync(forwarded[n]);
+    end
+    idle(30);
+    wait_updates_drained();
+    while (updates.size() != 0) begin
+      update_t u;
+      update_t want;
+      int c;
+      u = updates.pop_front();
+      c = u.chan;
+      if (expected_updates.size() == 0) begin
+        check(1'b0, $sformatf("unexpected update for channel %0d", c));
+        continue;
+      end
+      want = expected_updates.pop_front();
+      check(u === want, $sformatf(
+            "sync update ch %0d: len %0d/%0d sec %0d/%0d apply %0d, model ch %0d len %0d/%0d sec %0d/%0d apply %0d",
+            c, u.intctl_vld, u.int_periods, u.sec_vld, u.sec_index, u.apply_index, want.chan,
+            want.intctl_vld, want.int_periods, want.sec_vld, want.sec_index, want.apply_index));
+      sig[c].pend = 1'b1;
+      sig[c].pend_apply = u.apply_index;
+      sig[c].pend_gen = u.gen;
+      sig[c].pend_len_vld = u.intctl_vld;
+      sig[c].pend_len = u.int_periods;
+      sig[c].pend_sec_vld = u.sec_vld;
+      sig[c].pend_sec = u.sec_index;
+    end
+    check(expected_updates.size() == 0, $sformatf("%0d sync updates missing", expected_updates.size()));
+    expected_updates.delete();
+  endtask
+
+  function automatic void sig_start(int c, int unsigned t0, bit pol, int unsigned period);
+    sig[c] = '{default: 0};
+    sig[c].on = 1'b1;
+    sig[c].t = t0;
+    sig[c].pol = pol;
+    sig[c].period = period;
+    sig[c].base = longint'($urandom) << 3;
+    sig[c].lane_periods = 1;
+    sig[c].gen = $urandom;
+    sig[c].first_due = 1'b1;
+    sm[c] = '{default: 0};
+    sm_flag[c] = 1'b0;
+    posted[c] = '{default: 0};
+    chan_state[c] = '{default: 0};
+  endfunction
+
+  task automatic sync_test();
+    bit [127:0] code20;
+    bit [127:0] code10;
+    bit [127:0] code128a;
+    bit [127:0] code128b;
+    logic [31:0] value;
+    int unsigned synced_at[NumChannels];
+    string code20_text;
+    string code10_text;
+    code20_text = "00000100110101001110";
+    code10_text = "0000110101";
+    rst_n = 1'b0;
+    idle(5);
+    rst_n = 1'b1;
+    idle(3);
+    for (int l = 0; l < NumLanes; l++) lane_queue[l].delete();
+    updates.delete();
+    expected_updates.delete();
+    model_posts = 0;
+    for (int c = 0; c < NumChannels; c++) begin
+      sig[c] = '{default: 0};
+      sm[c] = '{default: 0};
+      sm_flag[c] = 1'b0;
+      last_forward[c] = -1000;
+    end
+    // the 20-bit code 00000100110101001110, first bit applied to period 0
+    code20 = '0;
+    for (int i = 0; i < 20; i++) code20[i] = code20_text[i] == "1";
+    code10 = '0;
+    for (int i = 0; i < 10; i++) code10[i] = code10_text[i] == "1";
+    code128a = {$urandom, $urandom, $urandom, $urandom};
+    code128b = {$urandom, $urandom, $urandom, $urandom};
+    // 20-bit code, mid-sequence, inverted
+    sig_start(0, 13, 1'b1, 600);
+    sync_configure(0, 1, 0, 2, 20, 3, 0, 0, code20, 4);
+    // 10-bit code carrying data bits
+    sig_start(14, 4, 1'b0, 520);
+    sync_configure(14, 1, 1, 2, 10, 3, 0, 0, code10, 10);
+    // 128-bit codes, both polarities
+    sig_start(28, 77, 1'b0, 700);
+    sync_configure(28, 1, 0, 2, 128, 3, 0, 0, code128a, 16);
+    sig_start(29, 5, 1'b1, 650);
+    sync_configure(29, 1, 0, 3, 128, 3, 0, 0, code128b, 8);
+    // bit sync on 50 bit/s data with 1 ms periods, then 20 ms integrations
+    sig_start(42, 0, 1'b0, 540);
+    sig[42].t = 11;
+    sync_configure(42, 2, 0, 0, 20, 3, 10, 3, '0, 20);
+    // sync off: today's behaviour with INTCFG alone
+    sig_start(56, 0, 1'b0, 560);
+    sig[56].len = 1;
+    reg_write('h100 + 4 * 56, (1 << 16) | (2 << 8) | 5);
+    chan_state[56].cfg_periods = 5;
+    chan_state[56].cfg_phase = 2;
+    chan_state[56].cfg_enable = 1'b1;
+    // 20-bit code with a commit in the middle of the search
+    sig_start(70, 2, 1'b0, 610);
+    sync_configure(70, 1, 0, 2, 20, 2, 0, 0, code20, 5);
+    for (int c = 0; c < NumChannels; c++) synced_at[c] = 0;
+
+    for (int step = 0; step < 420; step++) begin
+      if (step == 6) sig[70].commit_due = 1'b1;
+      // a half-cycle slip inverts the prompts of the 20-bit channel: sync is lost and found again
+      if (step == 200) sig[0].pol = !sig[0].pol;
+      sync_step();
+      for (int c = 0; c < NumChannels; c++) begin
+        if (sig[c].on && sm_flag[c] && synced_at[c] == 0) synced_at[c] = step;
+      end
+    end
+
+    // the lane runs the configured lengths with the generator on the received secondary code
+    foreach (sig[c]) begin
+      if (!sig[c].on || sig[c].mode == 0) continue;
+      check(sm_flag[c], $sformatf("channel %0d not synced at the end", c));
+      check(sig[c].lane_periods == sig[c].periods, $sformatf("channel %0d runs %0d periods, configured %0d",
+                                                            c, sig[c].lane_periods, sig[c].periods));
+      if (sig[c].mode == 1) begin
+        check(sig[c].j == sig[c].t, $sformatf("channel %0d: generator index %0d, signal %0d", c,
+                                             sig[c].j, sig[c].t));
+      end
+      check(sig[c].aligned_starts > 5 && sig[c].misaligned_starts == 0, $sformatf(
+            "channel %0d: %0d aligned and %0d misaligned long dumps", c, sig[c].aligned_starts,
+            sig[c].misaligned_starts));
+      $display("sync: channel %0d synced at period %0d, %0d aligned long dumps", c, synced_at[c],
+               sig[c].aligned_starts);
+    end
+    check(sig[56].lane_periods == 5, "the channel without sync runs INTCFG's length");
+    check(model_lost >= 1, $sformatf("%0d losses of sync in the model", model_lost));
+    reg_read('h018, value);
+    check(value == model_gained, $sformatf("SYNC_GAINED %0d, model %0d", value, model_gained));
+    reg_read('h01C, value);
+    check(value == model_lost, $sformatf("SYNC_LOST %0d, model %0d", value, model_lost));
+    reg_read('h500, value);
+    check(value == {30'b0, sm[0].pol, sm[0].synced}, $sformatf("SYNC_STATUS[0] 0x%08x", value));
+    $display("synchronization: %0d gained, %0d lost, %0d records", model_gained, model_lost, model_posts);
+  endtask
+
   function automatic void mask_all();
     for (int c = 0; c < NumChannels; c++) mask[c] = 1'b1;
   endfunction
@@ -1111,6 +1701,9 @@ module tb_dump_mgr;
 
     // one channel's configuration leaves every other channel's records and dumps unchanged
     isolation_test();
+
+    // secondary-code and bit synchronization
+    sync_test();
     $display("channel spacing: %0d forwarded dumps checked, closest %0d cycles", spacing_checks,
              closest_spacing);
 

@@ -16,6 +16,7 @@ module tb_lock_cn0;
   reg_rsp_t reg_rsp;
   logic     dump_valid;
   dump_t    dump;
+  logic     dump_sync;
   logic     dump_ready;
   logic     upd_valid;
   update_t  upd;
@@ -34,6 +35,7 @@ module tb_lock_cn0;
     .reg_rsp_o         (reg_rsp),
     .dump_valid_i      (dump_valid),
     .dump_i            (dump),
+    .dump_sync_i       (dump_sync),
     .dump_ready_o      (dump_ready),
     .upd_valid_o       (upd_valid),
     .upd_o             (upd),
@@ -95,6 +97,7 @@ module tb_lock_cn0;
     int unsigned cn0;
     int unsigned count[3];
     bit          flag[3];
+    bit          sync;
   } report_m;
 
   typedef struct {
@@ -150,7 +153,8 @@ module tb_lock_cn0;
     return held == 0 ? 0 : held - 1;
   endfunction
 
-  function automatic void model_dump(dump_t d);
+  // the dump manager's sync flag rides with each dump and is reported by the window it completes
+  function automatic void model_dump(dump_t d, bit sync);
     int c;
     bit restart;
     bit skip;
@@ -161,11 +165,11 @@ module tb_lock_cn0;
     restart = d.flags.first || d.flags.reseed || !known[c];
     skip = d.flags.truncated || d.flags.invalid;
     complete = 1'b0;
-    old_lock = {1'b0, rep[c].flag[2], rep[c].flag[1], rep[c].flag[0]};
+    old_lock = {rep[c].sync, rep[c].flag[2], rep[c].flag[1], rep[c].flag[0]};
     known[c] = 1'b1;
     if (restart) begin
       win[c] = '{default: 0};
-      rep[c] = '{cn0: 0, count: '{0, 0, 0}, flag: '{0, 0, 0}};
+      rep[c] = '{cn0: 0, count: '{0, 0, 0}, flag: '{0, 0, 0}, sync: 0};
     end
     if (skip) begin
       model_skipped++;
@@ -219,6 +223,7 @@ module tb_lock_cn0;
         pass[1] = pass[2] && win[c].fd > 0 &&
             256 * (win[c].fc < 0 ? -win[c].fc : win[c].fc) <= longint'(reg_freq_thresh) * win[c].fd;
         rep[c].cn0 = cn0;
+        rep[c].sync = sync;
         for (int f = 0; f < 3; f++) begin
           rep[c].count[f] = step_count(rep[c].count[f], reg_lock_count, pass[f]);
           if (rep[c].count[f] == reg_lock_count) rep[c].flag[f] = 1'b1;
@@ -238,7 +243,7 @@ module tb_lock_cn0;
       rec.gen = d.gen;
       rec.apply_index = (d.index + T_APPLY) & 48'hffff_ffff_ffff;
       rec.cn0 = rep[c].cn0;
-      rec.lock = {1'b0, rep[c].flag[2], rep[c].flag[1], rep[c].flag[0]};
+      rec.lock = {rep[c].sync, rep[c].flag[2], rep[c].flag[1], rep[c].flag[0]};
       rec.change = rec.lock != old_lock;
       model_updates++;
       if (rec.change) model_changes++;
@@ -354,7 +359,12 @@ module tb_lock_cn0;
         @(negedge clk);
       end
     end
-    model_dump(d);
+    begin
+      bit sync;
+      sync = $urandom_range(3) == 0;
+      model_dump(d, sync);
+      dump_sync = sync;
+    end
     dump = d;
     dump_valid = 1'b1;
     @(negedge clk);
@@ -389,11 +399,34 @@ module tb_lock_cn0;
   real         phase[NumChannels];
   int          data_sign[NumChannels];
 
-  function automatic real gauss();
+  // The noise comes from a generator of the testbench's own (xorshift64*), one per channel,
+  // because the lock-flag checks depend on each channel's noise and $urandom gives other
+  // numbers in each simulator, and in another order when the channels are shuffled.
+  longint unsigned noise_state[NumChannels];
+
+  // each statistical check starts every channel's noise afresh
+  function automatic void restart_noise();
+    for (int c = 0; c < NumChannels; c++) noise_state[c] = 64'h9E37_79B9_7F4A_7C15 * longint'(c + 1);
+  endfunction
+
+  initial restart_noise();
+
+  function automatic real uniform_noise(int c);
+    longint unsigned x;
+    x = noise_state[c];
+    x ^= x >> 12;
+    x ^= x << 25;
+    x ^= x >> 27;
+    noise_state[c] = x;
+    x = x * 64'h2545_F491_4F6C_DD1D;
+    return (real'(x >> 11) + 0.5) / 9007199254740992.0;
+  endfunction
+
+  function automatic real gauss(int c);
     real u1;
     real u2;
-    u1 = (real'($urandom_range(1_000_000)) + 1.0) / 1_000_001.0;
-    u2 = real'($urandom_range(1_000_000)) / 1_000_001.0;
+    u1 = uniform_noise(c);
+    u2 = uniform_noise(c);
     return $sqrt(-2.0 * $ln(u1)) * $cos(2.0 * 3.14159265358979 * u2);
   endfunction
 
@@ -421,8 +454,8 @@ module tb_lock_cn0;
     d.samples = DUMP_LEN_W'(samples);
     d.flags = flags;
     d.period_count = $urandom;
-    d.acc[TapP].i = clamp32(sign * amp * $cos(phi) + sigma * gauss());
-    d.acc[TapP].q = clamp32(sign * amp * $sin(phi) + sigma * gauss());
+    d.acc[TapP].i = clamp32(sign * amp * $cos(phi) + sigma * gauss(c));
+    d.acc[TapP].q = clamp32(sign * amp * $sin(phi) + sigma * gauss(c));
     for (int t = 0; t < TAPS; t++) begin
       if (t != TapP) begin
         d.acc[t].i = $urandom;
@@ -474,7 +507,7 @@ module tb_lock_cn0;
           d.acc[TapP].q = $urandom_range(1) ? 0 : ($urandom_range(3) - 2);
         end else begin
           d = make_dump(c, samples, 20.0 + 40.0 * real'($urandom_range(1000)) / 1000.0,
-                        0.6 * gauss(), $urandom_range(1) ? 1 : -1, flags);
+                        0.6 * gauss(c), $urandom_range(1) ? 1 : -1, flags);
         end
         drive(d);
         if ($urandom_range(9) == 0) idle($urandom_range(1, 3));
@@ -522,7 +555,7 @@ module tb_lock_cn0;
     logic [31:0] value;
     for (int c = 0; c < NumChannels; c++) begin
       reg_read('h100 + 4 * c, value);
-      check(value == {12'b0, 1'b0, rep[c].flag[2], rep[c].flag[1], rep[c].flag[0], 16'(rep[c].cn0)},
+      check(value == {12'b0, rep[c].sync, rep[c].flag[2], rep[c].flag[1], rep[c].flag[0], 16'(rep[c].cn0)},
             $sformatf("LOCK_STATUS[%0d] 0x%08x, model cn0 %0d", c, value, rep[c].cn0));
     end
     reg_read('h010, value);
@@ -576,7 +609,8 @@ module tb_lock_cn0;
     int unsigned bad;
     bad = 0;
     for (int c = 0; c < NumChannels; c++) begin
-      if (lock_now[c] != want) bad++;
+      // the sync flag only follows the flags that rode with the dumps, as the model has it
+      if (lock_now[c] != {rep[c].sync, want[2:0]}) bad++;
     end
     check(bad == 0, $sformatf("%s: %0d channels without lock flags %b", what, bad, want));
     $display("lock flags, %s: %0d of %0d channels show %b", what, NumChannels - bad, NumChannels,
@@ -605,7 +639,7 @@ module tb_lock_cn0;
     foreach (known[c]) begin
       known[c] = 1'b0;
       win[c] = '{default: 0};
-      rep[c] = '{cn0: 0, count: '{0, 0, 0}, flag: '{0, 0, 0}};
+      rep[c] = '{cn0: 0, count: '{0, 0, 0}, flag: '{0, 0, 0}, sync: 0};
       lock_now[c] = '0;
     end
     model_updates = 0;
@@ -643,6 +677,7 @@ module tb_lock_cn0;
     sum = 0.0;
     sum_sq = 0.0;
     n = 0;
+    restart_noise();
     restart_all();
     drain();
     for (int c = 0; c < NumChannels; c++) cn0_log[c].delete();
@@ -802,6 +837,7 @@ module tb_lock_cn0;
     reg_req = '0;
     dump_valid = 1'b0;
     dump = '0;
+    dump_sync = 1'b0;
     upd_ready = 1'b1;
     rst_n = 1'b0;
     idle(5);
@@ -841,6 +877,7 @@ module tb_lock_cn0;
     ready_percent = 100;
     set_window(4, 3);
     set_thresholds('h1C00, 64, 64);
+    restart_noise();
     restart_all();
     steady(4, -1.0, 0.0, 40920);
     drain();

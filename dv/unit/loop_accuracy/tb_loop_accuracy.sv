@@ -79,6 +79,11 @@ module tb_loop_accuracy;
   // seeded gaussian source, xorshift64* and box-muller
   longint unsigned rng_state[NumChannels];
 
+  // %+ is not a standard format flag, so the sign is written here
+  function automatic string signed_db(real value);
+    return $sformatf("%s%0.2f", value < 0.0 ? "" : "+", value);
+  endfunction
+
   function automatic real uniform(int c);
     longint unsigned x;
     x = rng_state[c];
@@ -556,10 +561,10 @@ module tb_loop_accuracy;
       check(updates_got[c] == Epochs, $sformatf("channel %0d got one update per dump", c));
       pll_run[c] = sample_std(phase_err[c]) * 2.0 * Pi;
       dll_run[c] = sample_std(code_err[c]);
-      $display("RUN channel %0d at %0.1f dB-Hz: pll %0.4f rad (formula %0.4f at Bn %0.2f Hz, %+0.2f dB), dll %0.5f chip (formula %0.5f at Bn %0.2f Hz, %+0.2f dB), slips %0d, switches %0d, slews %0d",
+      $display("RUN channel %0d at %0.1f dB-Hz: pll %0.4f rad (formula %0.4f at Bn %0.2f Hz, %s dB), dll %0.5f chip (formula %0.5f at Bn %0.2f Hz, %s dB), slips %0d, switches %0d, slews %0d",
                c, sc[c].cn0_db, pll_run[c], pll_formula[c], pll_bn_real[c][0],
-               db(pll_run[c] / pll_formula[c]), dll_run[c], dll_formula[c], dll_bn_real[c][0],
-               db(dll_run[c] / dll_formula[c]), cycle_slips[c], switches[c], slews[c]);
+               signed_db(db(pll_run[c] / pll_formula[c])), dll_run[c], dll_formula[c],
+               dll_bn_real[c][0], signed_db(db(dll_run[c] / dll_formula[c])), cycle_slips[c], switches[c], slews[c]);
     end
     for (int g = 0; g < 2; g++) begin
       real pll_power;
@@ -581,8 +586,8 @@ module tb_loop_accuracy;
       end
       pll_ratio = 10.0 * $log10(pll_power);
       dll_ratio = 10.0 * $log10(dll_power);
-      $display("RESULT %0d dB-Hz: pll jitter %+0.2f dB and dll jitter %+0.2f dB from the formulas (6 runs of %0d updates pooled), %0d of 6 runs within 1 dB on both",
-               g == 0 ? 35 : 45, pll_ratio, dll_ratio, Measure, in_range);
+      $display("RESULT %0d dB-Hz: pll jitter %s dB and dll jitter %s dB from the formulas (6 runs of %0d updates pooled), %0d of 6 runs within 1 dB on both",
+               g == 0 ? 35 : 45, signed_db(pll_ratio), signed_db(dll_ratio), Measure, in_range);
       check(pll_ratio <= 1.0 && pll_ratio >= -1.0, $sformatf("pll jitter in_range 1 dB at %0d dB-Hz",
                                                              g == 0 ? 35 : 45));
       check(dll_ratio <= 1.0 && dll_ratio >= -1.0, $sformatf("dll jitter in_range 1 dB at %0d dB-Hz",

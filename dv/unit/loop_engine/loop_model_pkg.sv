@@ -9,6 +9,8 @@ package loop_model_pkg;
     bit          code_en;
     bit          costas;
     int unsigned set;
+    bit          long_en;
+    int unsigned long_set;
     int unsigned bump_count;
     longint      aid;
     longint      nominal;
@@ -25,6 +27,8 @@ package loop_model_pkg;
     longint prev_q;
     bit     prev_valid;
     longint bump;
+    bit     period_valid;
+    int unsigned period_low;
   } chan_state_m;
 
   typedef struct {
@@ -160,12 +164,14 @@ package loop_model_pkg;
     chan_cfg_m   cfg[];
     chan_state_m st[];
     disc_m       last_disc;
+    int unsigned last_set;
 
     function new(int unsigned channels);
       num_channels = channels;
       cfg = new[channels];
       st  = new[channels];
       foreach (st[c]) st[c].seeded = 0;
+      foreach (st[c]) st[c].period_valid = 0;
       foreach (cfg[c]) cfg[c].enable = 0;
     endfunction
 
@@ -199,10 +205,19 @@ package loop_model_pkg;
       bit jump;
       bit jump_neg;
       int unsigned set;
+      bit long_dump;
 
       c = d.chan;
       k = cfg[c];
       u = '0;
+
+      // coefficient set: the long-integration set for a dump of more than one code period
+      long_dump = k.long_en && !d.flags.first && st[c].period_valid &&
+          ((d.period_count - st[c].period_low) % 256) > 1;
+      last_set = long_dump ? k.long_set : k.set;
+      st[c].period_valid = k.enable;
+      st[c].period_low = d.period_count % 256;
+
       if (!k.enable) begin
         st[c].seeded = 0;
         return 0;
@@ -261,7 +276,7 @@ package loop_model_pkg;
       foreach (mags[t]) last_disc.mag[t] = mags[t];
 
       // carrier loop
-      set = k.set;
+      set = last_set;
       carr_run = k.carr_mode != 0;
       phase_on = k.carr_mode == 1 || k.carr_mode == 2;
       freq_on = k.carr_mode == 2 || k.carr_mode == 3;

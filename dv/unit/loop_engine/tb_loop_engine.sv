@@ -121,15 +121,17 @@ module tb_loop_engine;
         reg_write(chan_addr(c, 'h100 + 'h20 * s + 4 * j), {11'd0, 5'(k.shift[s][j]), 16'(k.mant[s][j])});
       end
     end
-    ctrl = {16'd0, 8'(k.bump_count), 1'b0, 2'(k.set), k.costas, k.code_en, 2'(k.carr_mode), k.enable};
+    ctrl = ctrl_of(k);
     reg_write(chan_addr(c, 'h000), ctrl);
   endtask
 
+  function automatic logic [31:0] ctrl_of(chan_cfg_m k);
+    return {13'd0, k.long_en, 2'(k.long_set), 8'(k.bump_count), 1'b0, 2'(k.set), k.costas,
+            k.code_en, 2'(k.carr_mode), k.enable};
+  endfunction
+
   task automatic set_ctrl(int unsigned c);
-    chan_cfg_m k;
-    k = model.cfg[c];
-    reg_write(chan_addr(c, 'h000), {16'd0, 8'(k.bump_count), 1'b0, 2'(k.set), k.costas, k.code_en,
-                                    2'(k.carr_mode), k.enable});
+    reg_write(chan_addr(c, 'h000), ctrl_of(model.cfg[c]));
   endtask
 
   function automatic chan_cfg_m random_cfg();
@@ -139,6 +141,8 @@ module tb_loop_engine;
     k.code_en = $urandom_range(3) != 0;
     k.costas = $urandom_range(1);
     k.set = $urandom_range(3);
+    k.long_en = $urandom_range(1);
+    k.long_set = $urandom_range(3);
     k.bump_count = $urandom_range(3) == 0 ? 0 : $urandom_range(1, 6);
     k.aid = $urandom_range(65535);
     k.nominal = $urandom();
@@ -240,6 +244,17 @@ module tb_loop_engine;
 
   // dumps
   longint unsigned gen_of[NumChannels];
+  logic [31:0]     period_of[NumChannels];
+
+  // period count of a channel's next dump: mostly one period on, at times up to 20 or a jump
+  function automatic logic [31:0] next_period(int unsigned c);
+    int unsigned pick;
+    pick = $urandom_range(9);
+    if (pick < 5) period_of[c] += 1;
+    else if (pick < 9) period_of[c] += $urandom_range(2, 20);
+    else period_of[c] = $urandom();
+    return period_of[c];
+  endfunction
 
   function automatic logic [31:0] random_sum(int unsigned scale);
     longint v;
@@ -256,6 +271,7 @@ module tb_loop_engine;
     d.gen = gen_t'(gen_of[c]);
     d.index = round.index;
     d.samples = 20'd40920;
+    d.period_count = next_period(c);
     d.carr_freq = $urandom_range(3) == 0 ? $urandom() : 32'($signed($urandom_range(2000000)) - 1000000);
     d.code_freq = $urandom_range(3) == 0 ? $urandom() : 32'd107374182 + $urandom_range(2000);
     d.flags.truncated = $urandom_range(99) < flag_percent;
@@ -283,6 +299,8 @@ module tb_loop_engine;
     d.chan = chan_t'(c);
     d.gen = gen_t'(gen_of[c]);
     d.index = round.index;
+    period_of[c] += 1;
+    d.period_count = period_of[c];
     d.carr_freq = 32'd1000;
     d.code_freq = 32'd107374182;
     for (int t = 0; t < TAPS; t++) begin
@@ -307,10 +325,10 @@ module tb_loop_engine;
     check(data == 0, "control register resets to 0");
     reg_write(chan_addr(5, 'h000), 32'hffff_ffff);
     reg_read(chan_addr(5, 'h000), data);
-    check(data == 32'h0000_ff7f, $sformatf("control keeps only its fields, read %h", data));
+    check(data == 32'h0007_ff7f, $sformatf("control keeps only its fields, read %h", data));
     reg_access(1'b1, chan_addr(5, 'h000), 32'h0000_0000, 4'h1, data, err);
     reg_read(chan_addr(5, 'h000), data);
-    check(data == 32'h0000_ff00, $sformatf("byte strobes respected, read %h", data));
+    check(data == 32'h0007_ff00, $sformatf("byte strobes respected, read %h", data));
     reg_write(chan_addr(5, 'h000), 32'h0);
     reg_write(chan_addr(7, 'h160 + 8), 32'hdead_beef);
     reg_read(chan_addr(7, 'h160 + 8), data);
@@ -396,6 +414,145 @@ module tb_loop_engine;
     end
   endtask
 
+  // The long-integration set takes over at the first dump of more than one period and gives way
+  // at the first one-period dump after a loss of sync or a commit; integrators carry over.
+  task automatic test_long_set();
+    chan_cfg_m k;
+    dump_t d;
+    int unsigned want[$];
+    int unsigned seen[$];
+    int unsigned step;
+    k = random_cfg();
+    k.enable = 1;
+    k.carr_mode = 2;
+    k.code_en = 1;
+    k.costas = 0;
+    k.bump_count = 0;
+    for (int s = 0; s < 4; s++) begin
+      k.mant[s] = '{15000 + 3000 * s, 22000 + 500 * s, 21000 - 900 * s, 31000 - 700 * s,
+                    19000 + 600 * s, 48000 - 2000 * s, 29000 + 800 * s};
+      k.shift[s] = '{4 + s, 10, 15 - s, 8, 12, 7 + s, 14};
+    end
+    k.set = 1;
+    k.long_en = 1;
+    k.long_set = 3;
+    configure(11, k);
+    step = 0;
+
+    // one-period dumps, then four-period dumps from the alignment on
+    for (int n = 0; n < 24; n++) begin
+      int unsigned periods;
+      periods = n < 8 ? 1 : 4;
+      d = shaped_dump(11, 0.04 * $sin(step * 0.4), 0.03 * step, 20000.0, 1'b0);
+      period_of[11] += periods - 1;
+      d.period_count = period_of[11];
+      d.flags.reseed = n == 0;
+      send(d);
+      seen.push_back(model.last_set);
+      want.push_back(n < 8 ? 1 : 3);
+      step++;
+    end
+
+    // loss of sync: the long integration is cut after one period, then one-period dumps
+    d = shaped_dump(11, 0.02, 0.03 * step, 20000.0, 1'b0);
+    d.flags.truncated = 1'b1;
+    send(d);
+    seen.push_back(model.last_set);
+    want.push_back(1);
+    for (int n = 0; n < 6; n++) begin
+      step++;
+      send(shaped_dump(11, 0.04 * $sin(step * 0.4), 0.03 * step, 20000.0, 1'b0));
+      seen.push_back(model.last_set);
+      want.push_back(1);
+    end
+
+    // synced again, then a commit: a truncated dump, a long dump of the new generation that
+    // re-seeds, and one-period dumps
+    for (int n = 0; n < 5; n++) begin
+      step++;
+      d = shaped_dump(11, 0.04 * $sin(step * 0.4), 0.03 * step, 20000.0, 1'b0);
+      period_of[11] += 4;
+      d.period_count = period_of[11];
+      send(d);
+      seen.push_back(model.last_set);
+      want.push_back(3);
+    end
+    gen_of[11]++;
+    d = shaped_dump(11, 0.01, 0.03 * step, 20000.0, 1'b0);
+    d.flags.truncated = 1'b1;
+    d.flags.reseed = 1'b1;
+    send(d);
+    seen.push_back(model.last_set);
+    want.push_back(1);
+    step++;
+    d = shaped_dump(11, 0.02, 0.03 * step, 20000.0, 1'b0);
+    period_of[11] += 3;
+    d.period_count = period_of[11];
+    d.flags.reseed = 1'b1;
+    send(d);
+    seen.push_back(model.last_set);
+    want.push_back(3);
+    for (int n = 0; n < 4; n++) begin
+      step++;
+      send(shaped_dump(11, 0.04 * $sin(step * 0.4), 0.03 * step, 20000.0, 1'b0));
+      seen.push_back(model.last_set);
+      want.push_back(1);
+    end
+
+    // a start of tracking is one period whatever the count before it
+    step++;
+    d = shaped_dump(11, 0.02, 0.03 * step, 20000.0, 1'b0);
+    period_of[11] = 32'd1;
+    d.period_count = period_of[11];
+    d.flags.first = 1'b1;
+    d.flags.reseed = 1'b1;
+    send(d);
+    seen.push_back(model.last_set);
+    want.push_back(1);
+
+    // a dump of a disabled channel leaves the count unknown, so the next dump is short
+    drain();
+    model.cfg[11].enable = 0;
+    set_ctrl(11);
+    send(shaped_dump(11, 0.0, 0.0, 20000.0, 1'b0));
+    seen.push_back(model.last_set);
+    want.push_back(1);
+    drain();
+    model.cfg[11].enable = 1;
+    set_ctrl(11);
+    d = shaped_dump(11, 0.02, 0.03 * step, 20000.0, 1'b0);
+    period_of[11] += 5;
+    d.period_count = period_of[11];
+    send(d);
+    seen.push_back(model.last_set);
+    want.push_back(1);
+    step++;
+    d = shaped_dump(11, 0.02, 0.03 * step, 20000.0, 1'b0);
+    period_of[11] += 5;
+    d.period_count = period_of[11];
+    send(d);
+    seen.push_back(model.last_set);
+    want.push_back(3);
+
+    // with the switch off every dump takes SET
+    drain();
+    model.cfg[11].long_en = 0;
+    set_ctrl(11);
+    d = shaped_dump(11, 0.02, 0.03 * step, 20000.0, 1'b0);
+    period_of[11] += 5;
+    d.period_count = period_of[11];
+    send(d);
+    seen.push_back(model.last_set);
+    want.push_back(1);
+    drain();
+
+    check(seen.size() == want.size(), "one set per dump");
+    foreach (want[n]) begin
+      check(seen[n] == want[n], $sformatf("dump %0d of the long-set case took set %0d, expected %0d",
+                                          n, seen[n], want[n]));
+    end
+  endtask
+
   // a truncated dump keeps the reseed for the next full dump
   task automatic test_reseed();
     dump_t d;
@@ -427,8 +584,12 @@ module tb_loop_engine;
     k.bump_count = 4;
     configure(30, k);
     jumps_before = model_jumps;
+    // the counter keeps its value from the random traffic before, so the first dump re-seeds it
     for (int n = 0; n < 12; n++) begin
-      send(shaped_dump(30, 0.5, 0.0, 30000.0, 1'b1));
+      dump_t d;
+      d = shaped_dump(30, 0.5, 0.0, 30000.0, 1'b1);
+      d.flags.reseed = n == 0;
+      send(d);
     end
     for (int n = 0; n < 12; n++) begin
       send(shaped_dump(30, -0.5, 0.0, 30000.0, 1'b1));
@@ -523,6 +684,7 @@ module tb_loop_engine;
     updates_seen = 0;
     worst_slack = 1 << 30;
     foreach (gen_of[c]) gen_of[c] = $urandom_range(255);
+    foreach (period_of[c]) period_of[c] = $urandom();
     model = new(NumChannels);
     repeat (5) @(posedge clk);
     check(!dump_ready, "no dump taken in reset");
@@ -541,6 +703,7 @@ module tb_loop_engine;
     random_batches(6, 0);
 
     test_set_switch();
+    test_long_set();
     test_reseed();
     test_bump_jump();
 
