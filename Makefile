@@ -41,7 +41,7 @@ ci:
 	if [ -f $(MUTANT_TABLE) ]; then $(MAKE) --no-print-directory mutants || mutants=FAILED; \
 	else mutants="not run, no $(MUTANT_TABLE) yet"; fi; \
 	echo "ci: lint $$lint, test $$test, elab $$elab, mutants $$mutants"; \
-	$(PYTHON) scripts/test_summary.py --closing-only $(TESTS); \
+	$(PYTHON) scripts/test_summary.py --closing-only --simulators "$(SIMULATORS)" $(TESTS); \
 	[ $$lint$$test$$elab = passedpassedpassed ] && case "$$mutants" in FAILED) exit 1;; esac
 
 lint:
@@ -50,15 +50,25 @@ lint:
 elab:
 	@ELAB="$(ELAB)" $(PYTHON) scripts/rtl_check.py elab
 
+# make test runs every test in the simulator and in Verilator, make test-<name> in the
+# simulator alone; SIMULATOR=verilator (or the simulator's name) chooses one for either
+SIMULATORS := $(if $(SIMULATOR),$(SIMULATOR),$(SIM) verilator)
+ONE_SIMULATOR := $(if $(SIMULATOR),$(SIMULATOR),$(SIM))
+result_files = $(foreach s,$(2),$(addprefix build/test/,$(addsuffix $(if $(filter verilator,$(s)),/verilator)/result,$(1))))
+
 # results are rebuilt on every call, so a test always runs against the current tree
 build/test/%/result: FORCE
-	@$(PYTHON) scripts/run_test.py $(call test_dir,$*)
+	@$(PYTHON) scripts/run_test.py $(call test_dir,$*) $(SIM)
 
-test: $(addprefix build/test/,$(addsuffix /result,$(TESTS)))
-	@$(PYTHON) scripts/test_summary.py $(TESTS)
+build/test/%/verilator/result: FORCE
+	@$(PYTHON) scripts/run_test.py $(call test_dir,$*) verilator
 
-$(addprefix test-,$(TESTS)): test-%: build/test/%/result
-	@$(PYTHON) scripts/test_summary.py $*
+test: $(call result_files,$(TESTS),$(SIMULATORS))
+	@$(PYTHON) scripts/test_summary.py --simulators "$(SIMULATORS)" $(TESTS)
+
+$(addprefix test-,$(TESTS)): test-%: FORCE
+	@$(MAKE) --no-print-directory $(call result_files,$*,$(ONE_SIMULATOR))
+	@$(PYTHON) scripts/test_summary.py --simulators "$(ONE_SIMULATOR)" $*
 
 list-tests:
 	@for t in $(TESTS); do echo $$t; done
@@ -66,9 +76,9 @@ list-tests:
 mutants:
 	@$(PYTHON) scripts/mutants.py run --table $(MUTANT_TABLE)
 
-# every test built and run under Verilator for line and branch coverage, summary in build/coverage
-coverage:
-	@$(PYTHON) scripts/coverage.py $(TEST_DIRS)
+# every test run under Verilator, then their line and branch coverage merged, summary in build/coverage
+coverage: $(call result_files,$(TESTS),verilator)
+	@$(PYTHON) scripts/coverage.py $(TESTS)
 
 # every top is built even after a failure; the summary fails on any failed run or missed clock
 synth:
@@ -87,6 +97,6 @@ build/venv/.done: scripts/requirements.txt
 	touch $@
 
 clean:
-	rm -rf build/test build/lint build/elab build/mutants build/syn
+	rm -rf build/test build/lint build/elab build/mutants build/syn build/coverage
 
 FORCE:

@@ -117,50 +117,21 @@ def mutations(line, text):
 
 def read_table(path):
     rows = []
-    if path.is_file():
-        for raw in path.read_text().splitlines():
-            if not raw or raw.startswith("#") or raw.startswith("id\t"):
-                continue
+    for raw in path.read_text().splitlines() if path.is_file() else []:
+        if raw and not raw.startswith(("#", "id\t")):
             fields = raw.split("\t")
             rows.append(dict(zip(COLUMNS, fields + [""] * (len(COLUMNS) - len(fields)))))
     return rows
 
 
-def escape(text):
-    return text.replace("\\", "\\\\").replace("\t", "\\t")
-
-
-def unescape(text):
-    return text.replace("\\t", "\t").replace("\\\\", "\\")
-
-
 def test_for(rtl_file):
-    """The unit test whose file list names this file, preferring the unit's own name."""
+    """The unit test whose file list names this file, preferring the unit's own name, then a prim_ test."""
     stem = Path(rtl_file).stem.removeprefix("csh_")
-    found = []
-    for flist in sorted((ROOT / "dv/unit").glob("*/files.f")):
-        if re.search(rf"^\s*{re.escape(rtl_file)}\s*$", flist.read_text(), re.M):
-            found.append(flist.parent.name)
-    for name in found:
-        if stem.startswith(name) or name.startswith(stem):
-            return name
-    # a primitive is caught first by its own prim_ test
-    for name in found:
-        if rtl_file.startswith("rtl/prim/") and name.startswith("prim_"):
-            return name
-    return found[0] if found else ""
-
-
-def random_source(seed, folder):
-    """A fixed byte stream for shuf, from the seed alone."""
-    folder.mkdir(parents=True, exist_ok=True)
-    path = folder / f"random_source_{seed}"
-    block, data = str(seed).encode(), bytearray()
-    while len(data) < 1 << 20:
-        block = hashlib.sha256(block).digest()
-        data += block
-    path.write_bytes(bytes(data))
-    return path
+    found = [f.parent.name for f in sorted((ROOT / "dv/unit").glob("*/files.f"))
+             if re.search(rf"^\s*{re.escape(rtl_file)}\s*$", f.read_text(), re.M)]
+    ranked = [n for n in found if stem.startswith(n) or n.startswith(stem)]
+    ranked += [n for n in found if rtl_file.startswith("rtl/prim/") and n.startswith("prim_")]
+    return (ranked + found + [""])[0]
 
 
 def draw(args):
@@ -175,28 +146,28 @@ def draw(args):
         in_assert = False
         for number, line in enumerate(text.splitlines(keepends=True), 1):
             if "`CSH_" in line or "assert" in line or in_assert:
-                in_assert = line.rstrip().endswith(",") or line.rstrip().endswith("(")
-                continue
-            if SKIP_RE.match(line) or (name, str(number)) in taken:
-                continue
-            if mutations(line, text):
+                in_assert = line.rstrip().endswith((",", "("))
+            elif not SKIP_RE.match(line) and (name, str(number)) not in taken and mutations(line, text):
                 candidates.append(f"{name}:{number}")
     if not candidates:
         sys.exit("mutants: no candidate lines")
-    source = random_source(args.seed, ROOT / "build/mutants")
+    # shuf reads a fixed byte stream made from the seed alone
+    source = ROOT / "build/mutants" / f"random_source_{args.seed}"
+    source.parent.mkdir(parents=True, exist_ok=True)
+    block, data = str(args.seed).encode(), bytearray()
+    while len(data) < 1 << 20:
+        block = hashlib.sha256(block).digest()
+        data += block
+    source.write_bytes(bytes(data))
     picked = subprocess.run(["shuf", f"--random-source={source}"], input="\n".join(candidates) + "\n",
                             capture_output=True, text=True, check=True).stdout.split()
 
-    if args.kind == "both":
-        quota = {"control": args.count - args.count // 2, "data": args.count // 2}
-    else:
-        quota = {"control": 0, "data": 0}
-        quota[args.kind] = args.count
+    quota = {"control": args.count - args.count // 2, "data": args.count // 2}
+    if args.kind != "both":
+        quota = {"control": 0, "data": 0, args.kind: args.count}
     next_id = max([int(r["id"][1:]) for r in rows if r["id"][1:].isdigit()] + [0]) + 1
     new_rows = []
     for item in picked:
-        if sum(quota.values()) == 0:
-            break
         name, number = item.rsplit(":", 1)
         text = (ROOT / name).read_text()
         line = text.splitlines(keepends=True)[int(number) - 1]
@@ -204,67 +175,22 @@ def draw(args):
         if quota[kind] == 0:
             continue
         options = mutations(line, text)
-        index = int(hashlib.sha256(item.encode()).hexdigest(), 16) % len(options)
-        operator, new = options[index]
+        operator, new = options[int(hashlib.sha256(item.encode()).hexdigest(), 16) % len(options)]
         quota[kind] -= 1
-        new_rows.append({"id": f"M{next_id:03d}", "file": name, "line": number, "old": line.rstrip("\n"),
-                         "new": new.rstrip("\n"), "operator": operator, "unit": Path(name).stem,
-                         "test": test_for(name), "kind": kind, "waiver": ""})
+        new_rows.append([f"M{next_id:03d}", name, number, line.rstrip("\n"), new.rstrip("\n"), operator,
+                         Path(name).stem, test_for(name), kind, ""])
         next_id += 1
     if not table.is_file():
         table.write_text(HEADER + "\t".join(COLUMNS) + "\n")
     with table.open("a") as handle:
         for row in new_rows:
-            handle.write("\t".join(escape(row[c]) for c in COLUMNS) + "\n")
-    print(f"mutants: {len(new_rows)} rows added to {args.table}"
-          + (f", {sum(quota.values())} short of the count" if sum(quota.values()) else ""))
-
-
-def drawn_text(row):
-    """The row's file as it stood in the commit that added the row, or None without that history."""
-    try:
-        commit = subprocess.run(["git", "log", "--reverse", "--format=%H", "-S", row["id"] + "\t", "--",
-                                 "dv/mutants.tsv"], cwd=ROOT, capture_output=True, text=True, check=True)
-        first = commit.stdout.split()
-        if not first:
-            return None
-        shown = subprocess.run(["git", "show", f"{first[0]}:{row['file']}"], cwd=ROOT, capture_output=True,
-                               text=True, check=True)
-        return shown.stdout.splitlines()
-    except (OSError, subprocess.CalledProcessError):
-        return None
-
-
-def locate(row, old):
-    """Line number of the row's old text: the drawn line, or, after edits above it moved it, the line
-    holding exactly that text whose neighbours best match those of the drawn line; None when the text
-    is no longer in the file."""
-    source = ROOT / row["file"]
-    if not source.is_file():
-        return None
-    lines = source.read_text().splitlines()
-    drawn = int(row["line"])
-    if 0 < drawn <= len(lines) and lines[drawn - 1] == old:
-        return drawn
-    found = [n for n, line in enumerate(lines, 1) if line == old]
-    if len(found) < 2:
-        return found[0] if found else None
-    before = drawn_text(row) or []
-
-    def context(text, number):
-        return [text[i - 1] if 0 < i <= len(text) else None for i in range(number - 6, number + 7) if i != number]
-
-    drawn_context = context(before, drawn) if drawn <= len(before) and before[drawn - 1] == old else []
-
-    def score(number):
-        here = context(lines, number)
-        return sum(a == b and a is not None for a, b in zip(here, drawn_context))
-
-    return max(found, key=lambda n: (score(n), -abs(n - drawn), -n))
+            handle.write("\t".join(f.replace("\\", "\\\\").replace("\t", "\\t") for f in row) + "\n")
+    short = sum(quota.values())
+    print(f"mutants: {len(new_rows)} rows added to {args.table}" + (f", {short} short of the count" if short else ""))
 
 
 def run_test(test, rtl, out):
-    """One run of a unit test against the given rtl/ folder; returns (verdict, reason)."""
+    """One run of a test against the given rtl/ folder; returns (verdict, reason)."""
     test_dir = next((d / test for d in (ROOT / "dv/unit", ROOT / "dv/top") if (d / test).is_dir()), None)
     if test_dir is None:
         return ("FAIL", f"no test folder for {test}")
@@ -279,131 +205,100 @@ def run_test(test, rtl, out):
     return (verdict, reason)
 
 
-def rtl_lists(row, test, folder):
-    """gold.f and gate.f in the mutant's folder: the rtl/ files of the test's file list with the macro
-    models, read from rtl/ and from the changed copy. The proof scripts read these."""
-    test_dir = next(d / test for d in (ROOT / "dv/unit", ROOT / "dv/top") if (d / test).is_dir())
-    names, seen, todo = [], set(), [test_dir / "files.f"]
-    while todo:
-        flist = todo.pop(0)
-        for raw in flist.read_text().splitlines():
-            line = raw.split("//")[0].split("#")[0].strip()
-            if line.startswith("-f "):
-                todo.append(ROOT / line[3:].strip())
-            elif line.startswith("rtl/") and line not in seen:
-                seen.add(line)
-                names.append(line[4:])
-    models = sorted(str(m.relative_to(ROOT / "rtl")) for m in (ROOT / "rtl/prim/models").glob("*.sv"))
-    for side, base in (("gold", ROOT / "rtl"), ("gate", folder / "rtl")):
-        body = [f"-I{base}"] + [str(base / name) for name in models + names]
-        (folder / f"{side}.f").write_text("\n".join(body) + "\n")
-
-
-def prove(row):
-    """Run the row's equivalence proof, formal/mutants/<id>.eqy, if there is one; (proved, reason)."""
+def prove(row, folder, test):
+    """The row's equivalence proof, formal/mutants/<id>.eqy, if there is one; (proved, reason). The proof
+    reads gold.f and gate.f, the rtl/ files of the test's list from rtl/ and from the changed copy."""
     script = ROOT / "formal/mutants" / f"{row['id']}.eqy"
     if not script.is_file():
         return (False, "")
-    work = ROOT / "build/mutants" / row["id"] / "eqy"
-    if work.exists():
-        shutil.rmtree(work)
-    env = dict(os.environ, TMPDIR="/tmp")
+    flist = next(d / test / "files.f" for d in (ROOT / "dv/unit", ROOT / "dv/top") if (d / test).is_dir())
+    names = [line[4:] for line in dict.fromkeys(l.split("//")[0].strip() for l in flist.read_text().splitlines())
+             if line.startswith("rtl/")]
+    models = sorted(str(m.relative_to(ROOT / "rtl")) for m in (ROOT / "rtl/prim/models").glob("*.sv"))
+    for side, base in (("gold", ROOT / "rtl"), ("gate", folder / "rtl")):
+        (folder / f"{side}.f").write_text("\n".join([f"-I{base}"] + [str(base / n) for n in models + names]) + "\n")
+    work = folder / "eqy"
+    shutil.rmtree(work, ignore_errors=True)
     limit = int(os.environ.get("MUTANT_PROOF_LIMIT", "300"))
-    proc = subprocess.Popen(["eqy", "-j", str(PROOF_JOBS), "-d", str(work.relative_to(ROOT)),
-                             str(script.relative_to(ROOT))], cwd=ROOT, env=env, text=True,
-                            stdout=subprocess.PIPE, stderr=subprocess.STDOUT, start_new_session=True)
+    proc = subprocess.Popen(["eqy", "-j", "4", "-d", str(work.relative_to(ROOT)), str(script.relative_to(ROOT))],
+                            cwd=ROOT, env=dict(os.environ, TMPDIR="/tmp"), text=True, stdout=subprocess.PIPE,
+                            stderr=subprocess.STDOUT, start_new_session=True)
     try:
         output, _ = proc.communicate(timeout=limit)
     except subprocess.TimeoutExpired:
         os.killpg(proc.pid, signal.SIGKILL)
         proc.communicate()
         return (False, f"proof formal/mutants/{script.name} ran past {limit} s, undecided")
-    done = subprocess.CompletedProcess(proc.args, proc.returncode, output, "")
-    (ROOT / "build/mutants" / row["id"] / "eqy.log").write_text(done.stdout + done.stderr)
-    verdict = next((name for name in ("PASS", "FAIL", "UNKNOWN", "ERROR", "TIMEOUT") if (work / name).exists()), "")
-    if done.returncode == 0 and verdict == "PASS" and "DONE (PASS" in done.stdout:
+    (folder / "eqy.log").write_text(output)
+    verdict = next((v for v in ("PASS", "FAIL", "UNKNOWN", "ERROR", "TIMEOUT") if (work / v).exists()), "")
+    if proc.returncode == 0 and verdict == "PASS" and "DONE (PASS" in output:
         return (True, f"equivalence proved by formal/mutants/{script.name}")
-    return (False, f"proof formal/mutants/{script.name} did not pass ({verdict or 'exit ' + str(done.returncode)})")
+    return (False, f"proof formal/mutants/{script.name} did not pass ({verdict or 'exit ' + str(proc.returncode)})")
 
 
 def judge(row, baseline):
     """Outcome of one row: (outcome, reason); only killed, proved equivalent and waived pass."""
     test = row["test"]
-    old, new = unescape(row["old"]), unescape(row["new"])
+    old = row["old"].replace("\\t", "\t").replace("\\\\", "\\")
+    new = row["new"].replace("\\t", "\t").replace("\\\\", "\\")
     if not test:
         return ("not run", "no unit test is named")
-    number = locate(row, old)
-    if number is None:
+    source = ROOT / row["file"]
+    lines = source.read_text().splitlines() if source.is_file() else []
+    # a line moved by edits above it is the nearest line that still holds exactly the old text
+    found = [n for n, line in enumerate(lines, 1) if line == old]
+    if not found:
         return ("line gone", "the line is no longer in the design; the row leaves the table")
+    number = min(found, key=lambda n: (abs(n - int(row["line"])), n))
     moved = "" if number == int(row["line"]) else f" (line moved to {number})"
     if baseline[test][0] != "PASS":
         return ("not run", f"{test} does not pass on the unchanged design: {baseline[test][1]}")
     folder = ROOT / "build/mutants" / row["id"]
-    if folder.exists():
-        shutil.rmtree(folder)
+    shutil.rmtree(folder, ignore_errors=True)
     shutil.copytree(ROOT / "rtl", folder / "rtl")
     target = folder / row["file"]
     text = target.read_text().splitlines(keepends=True)
     text[number - 1] = new + "\n"
     target.write_text("".join(text))
-    rtl_lists(row, test, folder)
     verdict, reason = run_test(test, folder / "rtl", folder / "test")
-    outcome, why = settle(row, test, verdict, reason)
-    return (outcome, why + moved)
-
-
-def settle(row, test, verdict, reason):
-    if verdict == "PASS":
-        proved, why = prove(row)
-        if proved:
-            return ("proved equivalent", why)
-        if row["waiver"]:
-            return ("waived", row["waiver"] + (f"; {why}" if why else ""))
-        return ("survived", f"{test} passed" + (f"; {why}" if why else ""))
-    if reason.startswith("build error"):
-        return ("does not build", reason + "; the row leaves the table")
-    if reason.startswith("wall-clock") or reason.startswith("test runner"):
-        return ("not run", reason)
-    return ("killed", reason)
-
-
-PASSING = ("killed", "proved equivalent", "waived")
-PROOF_JOBS = 4
+    if verdict != "PASS":
+        if reason.startswith("build error"):
+            return ("does not build", reason + "; the row leaves the table" + moved)
+        if reason.startswith(("wall-clock", "test runner")):
+            return ("not run", reason + moved)
+        return ("killed", reason + moved)
+    proved, why = prove(row, folder, test)
+    if proved:
+        return ("proved equivalent", why + moved)
+    if row["waiver"]:
+        return ("waived", row["waiver"] + (f"; {why}" if why else "") + moved)
+    return ("survived", f"{test} passed" + (f"; {why}" if why else "") + moved)
 
 
 def run(args):
     table = ROOT / args.table
     if not table.is_file():
         sys.exit(f"mutants: no table {args.table}")
-    rows = read_table(table)
-    if args.only:
-        rows = [r for r in rows if r["id"] in args.only]
+    rows = [r for r in read_table(table) if not args.only or r["id"] in args.only]
     out = ROOT / "build/mutants"
     out.mkdir(parents=True, exist_ok=True)
     jobs = args.jobs or os.cpu_count() or 1
     start = time.time()
-
     # every named test first runs on the unchanged design
     tests = sorted({r["test"] for r in rows if r["test"]})
     with ThreadPoolExecutor(max_workers=jobs) as pool:
-        found = pool.map(lambda t: run_test(t, ROOT / "rtl", out / "baseline"), tests)
-        baseline = dict(zip(tests, found))
-    with ThreadPoolExecutor(max_workers=jobs) as pool:
+        baseline = dict(zip(tests, pool.map(lambda t: run_test(t, ROOT / "rtl", out / "baseline"), tests)))
         outcomes = list(pool.map(lambda r: judge(r, baseline), rows))
-
     counts = {}
-    lines = []
     for row, (outcome, reason) in zip(rows, outcomes):
         counts[outcome] = counts.get(outcome, 0) + 1
-        lines.append(f"{row['id']}\t{outcome}\t{reason}")
         print(f"{row['id']} {row['file']}:{row['line']} {row['operator']} ({row['test']}): {outcome}, {reason}")
-    (out / "results.tsv").write_text("\n".join(lines) + "\n")
-    passed = sum(counts.get(k, 0) for k in PASSING)
-    failed = len(rows) - passed
+    (out / "results.tsv").write_text("".join(f"{r['id']}\t{o}\t{w}\n" for r, (o, w) in zip(rows, outcomes)))
+    passed = sum(counts.get(k, 0) for k in ("killed", "proved equivalent", "waived"))
     print("mutants: " + ", ".join(f"{v} {k}" for k, v in sorted(counts.items()))
           + f", wall time {time.time() - start:.0f} s on {jobs} jobs")
-    print(f"{passed} passed, {failed} failed")
-    sys.exit(1 if failed else 0)
+    print(f"{passed} passed, {len(rows) - passed} failed")
+    sys.exit(1 if passed < len(rows) else 0)
 
 
 def main():

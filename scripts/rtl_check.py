@@ -1,8 +1,10 @@
 #!/usr/bin/env python3
 """Lint (Verilator and slang) or elaborate (the synthesis command given as ELAB) both builds.
 
-While units are still missing, the top cannot be built, so every module that
-exists is checked alone and the top is reported as not checked.
+Each build's top, csh_gnss with its file list, is checked whole, and so are the
+RAM wrappers at settings that take their macro branches. A module that the top
+instantiates and no listed file defines, a listed file that is missing and a
+source under rtl/ that no list names each fail the run.
 """
 import os
 import re
@@ -21,9 +23,6 @@ EXTRA = [
     ("csh_ram_sp", {"Depth": "1000", "Width": "100"}),
     ("csh_ram_1r1w", {"Depth": "256", "Width": "100"}),
 ]
-
-# the clock gate holds the one intended latch and is a black box to synthesis
-ELAB_SKIP = {"csh_clock_gate"}
 
 
 def read_list(path):
@@ -131,7 +130,7 @@ def main():
     sources = sorted(str(p.relative_to(ROOT)) for p in (ROOT / "rtl").rglob("*.sv"))
     sources = [s for s in sources if s not in models]
     everywhere = modules_in(sources)
-    failures, skipped, listed = [], [], set()
+    failures, listed = [], set()
 
     for build, (flist, large) in BUILDS.items():
         files = read_list(flist)
@@ -150,37 +149,28 @@ def main():
         unlisted = [m for m in missing if m in everywhere]
         for m in unlisted:
             failures.append(f"{build}: {m} is written ({everywhere[m]}) but not in {flist}")
-        if not missing:
-            problems = check(TOP, files, params, bout, models)
-            failures += [f"{build}: {TOP}: {p}" for p in problems]
-            print(f"{mode} {build} build: {TOP} {'FAILED' if problems else 'clean'}")
+        missing = [m for m in missing if m not in everywhere]
+        if unlisted:
             continue
-
-        unwritten = [m for m in missing if m not in everywhere]
-        if unwritten:
-            skipped.append(f"{TOP} ({build} build), modules not written yet: {', '.join(unwritten)}")
-        defined = modules_in(files)
-        alone = [f for f in files if f != defined.get(TOP)]
-        configs = [(m, {}) for m in sorted(defined) if m != TOP] + EXTRA
-        for module, extra in configs:
-            if mode == "elab" and module in ELAB_SKIP:
-                continue
-            problems = check(module, alone, extra, bout, models)
-            if any(re.search(r"unknown module|Cannot find|SV-06|not found", p) for p in problems):
-                skipped.append(f"{tag_of(module, extra)} ({build} build), instantiates a module not written yet")
-                continue
+        if missing:
+            failures.append(f"{build}: {TOP} instantiates modules that no listed file defines: "
+                            f"{', '.join(missing)}")
+            continue
+        problems = check(TOP, files, params, bout, models)
+        failures += [f"{build}: {TOP}: {p}" for p in problems]
+        print(f"{mode} {build} build: {TOP} {'FAILED' if problems else 'clean'}")
+        for module, extra in EXTRA:
+            problems = check(module, files, extra, bout, models)
             failures += [f"{build}: {tag_of(module, extra)}: {p}" for p in problems]
-            print(f"{mode} {build} build: {tag_of(module, extra)} alone {'FAILED' if problems else 'clean'}")
+            print(f"{mode} {build} build: {tag_of(module, extra)} {'FAILED' if problems else 'clean'}")
 
     # a source that no list names would never be checked
     for name in sorted(set(sources) - listed):
         failures.append(f"{name} is in no file list")
 
-    for line in skipped:
-        print(f"NOT CHECKED: {line}")
     for line in failures:
         print(f"{mode.upper()} FAILED: {line}")
-    print(f"{mode}: {len(failures)} failed, {len(skipped)} not checked")
+    print(f"{mode}: {len(failures)} failed")
     sys.exit(1 if failures else 0)
 
 

@@ -1,14 +1,20 @@
 #!/usr/bin/env python3
 """Run one testbench in its own build folder and record PASS or FAIL.
 
-usage: run_test.py DIR   (DIR is dv/unit/<name> or dv/top/<name>)
+usage: run_test.py DIR [SIMULATOR]   (DIR is dv/unit/<name> or dv/top/<name>; SIMULATOR is
+                                      verilator, or by default the simulator of tools/tools.mk)
 
-The simulator command comes from the environment (SIM_TEMPLATE and its parts,
-set by tools/tools.mk through make). A test passes when the simulator exits 0,
-the log holds "TEST PASSED" and no line matches SIM_ERROR_RE.
+The simulator's command comes from the environment (SIM_TEMPLATE and its parts, set
+by tools/tools.mk through make) and writes build/test/<name>/. Verilator builds the
+testbench with assertions and line and branch coverage in build/test/<name>/verilator/
+and writes its coverage data there. Both start the design under test from a random
+state drawn from the test's seed (Verilator randomizes every variable that has no
+initial value, testbench included). A test passes when the simulator exits 0, the
+log holds "TEST PASSED" and no line reports an error.
 """
 import os
 import re
+import shlex
 import subprocess
 import sys
 import time
@@ -19,7 +25,20 @@ ROOT = Path(__file__).resolve().parent.parent
 RTL_ROOT = Path(os.environ.get("RTL_ROOT", ROOT / "rtl")).resolve()
 TEST_OUT = Path(os.environ.get("TEST_OUT", ROOT / "build/test")).resolve()
 DEFAULT_SEED = 1
-WALL_LIMIT_S = int(os.environ.get("TEST_WALL_LIMIT", "600"))
+WALL_LIMIT_S = int(os.environ.get("TEST_WALL_LIMIT", "1800"))
+
+VERILATOR = os.environ.get("VERILATOR", "verilator")
+# only the code that runs every cycle is optimized, because the start-up code is large and runs once
+VERILATOR_BUILD = ["--binary", "--timing", "--assert", "--coverage-line", "--coverage-user",
+                   "--x-initial", "unique", "--x-assign", "unique", "--timescale", "1ns/1ps",
+                   "-Wno-fatal", "-Wno-lint", "-Wno-style", "-j", os.environ.get("VERILATOR_JOBS", "2"),
+                   "-MAKEFLAGS", "OPT_FAST=-O1", "-MAKEFLAGS", "OPT_SLOW=-O0", "-MAKEFLAGS", "OPT_GLOBAL=-O1"]
+VERILATOR_ERROR_RE = r"^%(Error|Fatal)\b|^\[\d+\] %(Error|Fatal)|^ERROR\b|^FATAL\b"
+
+
+def source(item):
+    """A path of a file list: rtl/ lines follow RTL_ROOT, the rest are taken from the repository."""
+    return RTL_ROOT / item[4:] if item.startswith("rtl/") or item == "rtl" else ROOT / item
 
 
 def expand(path, seen):
@@ -33,13 +52,15 @@ def expand(path, seen):
         if not line:
             continue
         if line.startswith("-f "):
-            out += expand(ROOT / line[3:].strip(), seen)
-        elif line.startswith(("+incdir+", "-I")):
-            out.append(line)
+            out += expand(source(line[3:].strip()), seen)
+        elif line.startswith("+incdir+"):
+            out.append(f"+incdir+{source(line[8:])}")
+        elif line.startswith("-I"):
+            out.append(f"+incdir+{source(line[2:].strip())}")
         elif line.startswith(("-", "+")):
             sys.exit(f"{path}: only files, -f lists and include folders may stand in a file list: {line}")
         else:
-            full = RTL_ROOT / line[4:] if line.startswith("rtl/") else ROOT / line
+            full = source(line)
             if not full.is_file():
                 raise FileNotFoundError(f"{path.relative_to(ROOT)} names a missing file: {line}")
             out.append(str(full))
@@ -55,15 +76,31 @@ def dut_modules(test_dir, tb):
     return [match.group(1)] if match else []
 
 
+def first_match(text, pattern):
+    return next((l.strip() for l in text.splitlines() if re.search(pattern, l)), "")
+
+
+def run(cmd, cwd, log, shell=False):
+    """Exit code of one command with its output in log, or None after the wall-clock limit."""
+    try:
+        with open(log, "w") as handle:
+            return subprocess.run(cmd, shell=shell, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT,
+                                  timeout=WALL_LIMIT_S).returncode
+    except subprocess.TimeoutExpired:
+        return None
+
+
 def main():
     test_dir = (ROOT / sys.argv[1]).resolve()
+    simulator = sys.argv[2] if len(sys.argv) > 2 else "simulator"
     name = test_dir.name
-    out = TEST_OUT / name
+    out = TEST_OUT / name / ("verilator" if simulator == "verilator" else "")
     out.mkdir(parents=True, exist_ok=True)
     result = out / "result"
     log = out / "sim.log"
-    if result.exists():
-        result.unlink()
+    for stale in (result, log, out / "coverage.dat"):
+        if stale.exists():
+            stale.unlink()
 
     def finish(verdict, reason):
         result.write_text(f"{verdict} {reason}\n")
@@ -80,9 +117,6 @@ def main():
     if str(tb) not in files:
         files.append(str(tb))
     models = sorted((RTL_ROOT / "prim/models").glob("*.sv"))
-    abs_list = out / "files.f"
-    lines = files + [os.environ["SIM_LIBRARY_FILE"].format(file=m) for m in models]
-    abs_list.write_text("\n".join(lines) + "\n")
 
     seed_file = test_dir / "seed"
     seed = int(seed_file.read_text().split()[0]) if seed_file.is_file() else DEFAULT_SEED
@@ -97,25 +131,43 @@ def main():
             finish("FAIL", f"generator {gen.name} exited {done.returncode}")
 
     duts = dut_modules(test_dir, tb)
-    random_init = ""
-    if duts:
-        random_init = os.environ["SIM_RANDOM_INIT"].format(seed=seed)
-        random_init += "".join(" " + os.environ["SIM_RANDOM_MODULE"].format(module=m) for m in duts)
-    cmd = os.environ["SIM_TEMPLATE"].format(incdir=RTL_ROOT, files=abs_list, top=f"tb_{name}",
-                                            seed=seed, random_init=random_init)
-    (out / "command").write_text(cmd + "\n")
+    top = f"tb_{name}"
+    abs_list = out / "files.f"
     start = time.time()
-    try:
-        with open(log, "w") as handle:
-            code = subprocess.run(cmd, shell=True, cwd=out, stdout=handle, stderr=subprocess.STDOUT,
-                                  timeout=WALL_LIMIT_S).returncode
-    except subprocess.TimeoutExpired:
+    if simulator != "verilator":
+        lines = files + [os.environ["SIM_LIBRARY_FILE"].format(file=m) for m in models]
+        abs_list.write_text("\n".join(lines) + "\n")
+        random_init = ""
+        if duts:
+            random_init = os.environ["SIM_RANDOM_INIT"].format(seed=seed)
+            random_init += "".join(" " + os.environ["SIM_RANDOM_MODULE"].format(module=m) for m in duts)
+        cmd = os.environ["SIM_TEMPLATE"].format(incdir=RTL_ROOT, files=abs_list, top=top,
+                                                seed=seed, random_init=random_init)
+        (out / "command").write_text(cmd + "\n")
+        code = run(cmd, out, log, shell=True)
+        error_re, build_re = os.environ["SIM_ERROR_RE"], os.environ["SIM_BUILD_ERROR_RE"]
+    else:
+        abs_list.write_text("\n".join(files + [f"-v {m}" for m in models]) + "\n")
+        build = [VERILATOR] + VERILATOR_BUILD + [f"-I{RTL_ROOT}", "--top-module", top, "-Mdir", "obj",
+                                                "-f", str(abs_list)]
+        sim = [str(out / "obj" / f"V{top}"), f"+verilator+seed+{seed}", "+verilator+rand+reset+2",
+               "+verilator+error+limit+100", f"+verilator+coverage+file+{out / 'coverage.dat'}"]
+        (out / "command").write_text(shlex.join(build) + "\n" + shlex.join(sim) + "\n")
+        code = run(build, out, out / "build.log")
+        if code is None:
+            finish("FAIL", f"Verilator build over the wall-clock limit of {WALL_LIMIT_S} s")
+        if code != 0:
+            text = (out / "build.log").read_text(errors="replace")
+            finish("FAIL", f"build error: {first_match(text, r'%Error') or f'exit {code}'}")
+        code = run(sim, out, log)
+        error_re, build_re = VERILATOR_ERROR_RE, r"^%Error"
+    if code is None:
         finish("FAIL", f"wall-clock limit of {WALL_LIMIT_S} s")
     took = time.time() - start
     text = log.read_text(errors="replace")
-    errors = [l for l in text.splitlines() if re.search(os.environ["SIM_ERROR_RE"], l)]
+    errors = [l for l in text.splitlines() if re.search(error_re, l)]
     passed_line = re.search(r"^TEST PASSED\s*$", text, re.M)
-    build_errors = [l for l in text.splitlines() if re.search(os.environ["SIM_BUILD_ERROR_RE"], l)]
+    build_errors = [l for l in text.splitlines() if re.search(build_re, l)]
     if code != 0 and build_errors and not errors:
         finish("FAIL", f"build error: {build_errors[0]}")
     if code != 0:
@@ -124,7 +176,9 @@ def main():
         finish("FAIL", errors[0])
     if not passed_line:
         finish("FAIL", "no TEST PASSED line")
-    note = "" if duts else ", no random start state"
+    if simulator == "verilator" and not (out / "coverage.dat").is_file():
+        finish("FAIL", "no coverage data written")
+    note = "" if duts or simulator == "verilator" else ", no random start state"
     finish("PASS", f"seed {seed}, {took:.1f} s{note}")
 
 

@@ -1,8 +1,12 @@
 #!/usr/bin/env python3
-"""Print one line per test and the closing count; known failures do not fail the run.
+"""Print one line per test and simulator and the closing count; known failures do not fail the run.
 
-usage: test_summary.py NAME...
+usage: test_summary.py [--closing-only] [--simulators "SIM verilator"] NAME...
+
+A line of dv/known_failures.txt names a test, or a test in one simulator as
+NAME/verilator or NAME/ and the simulator's name, then the reason.
 """
+import argparse
 import sys
 from pathlib import Path
 
@@ -22,29 +26,35 @@ def known_failures():
 
 
 def main():
-    closing_only = "--closing-only" in sys.argv
-    names = [a for a in sys.argv[1:] if a != "--closing-only"]
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--closing-only", action="store_true")
+    parser.add_argument("--simulators", default="simulator verilator")
+    parser.add_argument("names", nargs="*")
+    args = parser.parse_args()
     known = known_failures()
     passed = failed = known_failed = 0
     lines = []
-    for name in names:
-        result = ROOT / "build/test" / name / "result"
-        verdict, reason = "FAIL", "no result written"
-        if result.is_file():
-            verdict, _, reason = result.read_text().strip().partition(" ")
-        if verdict == "PASS":
-            passed += 1
-            extra = "  (listed as a known failure, remove it from dv/known_failures.txt)" if name in known else ""
-            lines.append(f"PASS        {name}: {reason}{extra}")
-        elif name in known:
-            known_failed += 1
-            lines.append(f"KNOWN FAIL  {name}: {reason} [known issue: {known[name]}]")
-        else:
-            failed += 1
-            lines.append(f"FAIL        {name}: {reason}  (log: build/test/{name}/sim.log)")
+    for name in args.names:
+        for simulator in args.simulators.split():
+            folder = ROOT / "build/test" / name / ("verilator" if simulator == "verilator" else "")
+            label = f"{name} [{simulator}]"
+            reason_known = known.get(f"{name}/{simulator}", known.get(name))
+            verdict, reason = "FAIL", "no result written"
+            if (folder / "result").is_file():
+                verdict, _, reason = (folder / "result").read_text().strip().partition(" ")
+            if verdict == "PASS":
+                passed += 1
+                extra = "  (listed as a known failure, remove it from dv/known_failures.txt)" if reason_known else ""
+                lines.append(f"PASS        {label}: {reason}{extra}")
+            elif reason_known:
+                known_failed += 1
+                lines.append(f"KNOWN FAIL  {label}: {reason} [known issue: {reason_known}]")
+            else:
+                failed += 1
+                lines.append(f"FAIL        {label}: {reason}  (log: {(folder / 'sim.log').relative_to(ROOT)})")
     if known_failed:
         lines.append(f"{known_failed} known failures, listed in dv/known_failures.txt, do not fail the run")
-    if not closing_only:
+    if not args.closing_only:
         print("\n".join(lines))
     print(f"{passed} passed, {failed} failed")
     sys.exit(1 if failed else 0)
