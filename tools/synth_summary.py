@@ -6,7 +6,8 @@ usage: synth_summary.py BUILD_DIR TOP [TOP...]
 Reads the reports that tools/synth.tcl writes under BUILD_DIR/<top>/ and writes
 BUILD_DIR/summary.txt and BUILD_DIR/paths.txt. A missing report, a line of a
 report that is not understood or a failed run stops the summary with exit 1, and
-so does a design with a failing data endpoint, after both files are written.
+so does a design with a failing data endpoint or a read that can pass the end of
+an array, after both files are written.
 """
 import re
 import sys
@@ -213,6 +214,12 @@ def main():
             problems.append(str(error))
             rows.append((top, "failed", "", "", "", "", "", "", "", "", ""))
             continue
+        # SV-276: a read that can pass the end of an array, which a netlist resolves to any value
+        past_end = [line for line in (folder / "synth.log").read_text(errors="replace").splitlines()
+                    if "[SV-276]" in line]
+        if past_end:
+            problems.append(f"{folder}/synth.log: {len(past_end)} reads can pass the end of an array, "
+                            f"first: {past_end[0]}")
         if timing["data_failing"] and not top_cases:
             problems.append(f"{folder}/paths.txt: {int(timing['data_failing'])} failing endpoints but no path")
         if timing["data_worst_slack"] < 0 or estimate < 0:
