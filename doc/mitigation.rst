@@ -334,10 +334,14 @@ pulse across the swap sample and notch 0 keeping its adapted K, a late swap, a
 12 dB level step in blank and then hybrid mode with the AGC loop on (the first
 window after the step locks out and the floor recovers from 11.9 to about 50
 within two windows), register reads of every counter, refused writes while
-armed, and a core reset in mid traffic.
+armed, and a core reset in mid traffic. A second core reset falls in the round
+of a swap decision, and two swaps into hybrid mode follow in the first 160
+rounds after it, with notch 0 enabled and adapting and every LOAD bit set. The
+second of them lands on a sample on which notch 0 steps, so a second load of
+notch 0 in the round after the decision would change K_LIVE0.
 
 ``make test-mitigation_cascade`` runs the same stimulus and checks with three
-more swaps after the reset. The first enables and loads all four notches in
+more swaps after the first reset. The first enables and loads all four notches in
 notch mode. The second loads new values of K into all four while they are
 running, so a stale K on the first item of the swap sample changes the output.
 The third does the same with adaptation on, at a sample on which every notch

@@ -5,7 +5,7 @@ usage: gen_cases.py ROOT SEED, run in the test's build folder. Writes
 stimulus.txt (valid, I, Q of every round), ops.txt (register and port
 operations, one round each) and expected.txt (presented sample, AGC word and
 lockout flag of every round). The mitigation_cascade test calls main() with the
-cascade case, which adds three swaps that load all four notches after the reset.
+cascade case, which adds three swaps that load all four notches after the first reset.
 """
 import sys
 from pathlib import Path
@@ -19,6 +19,10 @@ import mit_model as mm  # noqa: E402
 FS = 40.92e6
 SIGMA = 8.0
 BASE = 0x03000
+FIRST_RESET = 30000
+SECOND_RESET = 35100
+# indices of the two swaps after the second reset, counted from the reset
+RESET_SWAPS = (60, 155)
 
 
 def k_word(g_word, freq):
@@ -68,6 +72,10 @@ def build(seed, case):
     tone = (n >= 6000) & (n < 14000)
     x[tone] += 5 * noise_amp * np.exp(2j * np.pi * (3.1e6 * n[tone] / FS + 0.3))
     x[n >= 24000] *= 10 ** (12 / 20)
+
+    # pulses across the swaps after the second reset, so that notch 0 filters them
+    for index in RESET_SWAPS:
+        pulse(x, SECOND_RESET + 1 + index - mm.LATENCY, noise_amp * 6, beacons[1], 0.0)
 
     xi = np.clip(np.round(x.real), -128, 127).astype(int)
     xq = np.clip(np.round(x.imag), -128, 127).astype(int)
@@ -149,7 +157,7 @@ def build(seed, case):
     rd(28100, 0x00)
 
     # reset in mid traffic, then blank mode again from a fresh start
-    op(30000, "reset")
+    op(FIRST_RESET, "reset")
     op(30001, "requant", 5, 9, 14)
     op(30002, "agc", 1, 10, 13, 64, 512)
     wr(30003, 0x40, 0x0001)
@@ -161,7 +169,49 @@ def build(seed, case):
         cascade_ops(wr, rd, g500, beacons)
     rd(35000, 0x1C)
     rd(35001, 0x20)
+    reset_ops(op, wr, rd, g500, beacons)
     return total, valid, xi, xq, ops
+
+
+def reset_ops(op, wr, rd, g500, beacons):
+    """A reset in the round of a swap decision, then two hybrid swaps soon after it."""
+    # round indices restart at 0 in the round after a reset
+    decided = SECOND_RESET - (FIRST_RESET + 1) + 2
+    wr(35010, 0x40, 0xF_F_F_4_2)
+    for j, f in enumerate((3.0e6, *beacons)):
+        wr(35011 + 2 * j, 0x44 + 8 * j, k_word(g500, f))
+        wr(35012 + 2 * j, 0x48 + 8 * j, g500)
+    wr(35020, 0x08, decided)
+    wr(35021, 0x04, 1)
+    op(SECOND_RESET, "reset")
+
+    # the first swap after it: hybrid mode, notch 0 adapting and every LOAD bit set. FULL is
+    # above any component, so the pulses are notched rather than blanked.
+    start = SECOND_RESET + 1
+    first, second = RESET_SWAPS
+    op(start, "requant", 5, 9, 14)
+    op(start + 1, "agc", 1, 10, 13, 64, 512)
+    wr(start + 2, 0x10, 0x08_FF_40)
+    wr(start + 3, 0x40, 0xF_1_1_3_3)
+    wr(start + 4, 0x44, 0x8412)
+    wr(start + 5, 0x48, 32272)
+    wr(start + 6, 0x08, first)
+    wr(start + 7, 0x04, 1)
+    rd(start + first - 3, 0x00)
+    rd(start + first + 2, 0x30)
+    rd(start + first + 3, 0x00)
+
+    # the same bank with a new K: notch 0 now runs enabled, so it steps on the swap sample
+    # and a second load in the next round would lose that step
+    wr(start + first + 10, 0x40, 0xF_1_1_3_3)
+    wr(start + first + 11, 0x44, 0x8300)
+    wr(start + first + 12, 0x48, 32272)
+    wr(start + first + 13, 0x08, second)
+    wr(start + first + 14, 0x04, 1)
+    rd(start + second + 2, 0x30)
+    rd(start + second + 3, 0x00)
+    rd(start + second + 4, 0x24)
+    rd(start + second + 5, 0x30)
 
 
 def cascade_ops(wr, rd, g500, beacons):
@@ -212,7 +262,7 @@ def run_model(total, valid, xi, xq, ops):
     for r in range(total):
         out, word, lockout, swapped = model.round(bool(valid[r]), int(xi[r]), int(xq[r]))
         if swapped:
-            swap_steps.append([a - b for a, b in zip(model.k_after[0], model.k_before[0])])
+            swap_steps.append((r, [a - b for a, b in zip(model.k_after[0], model.k_before[0])]))
         if 8000 <= r + 2 < 14000 - mm.LATENCY:
             error = abs(model.live.k[0] - ideal)
             if converged is None and error <= 128:
@@ -279,8 +329,14 @@ def main(case="base"):
     check_against_scipy(seed)
     total, valid, xi, xq, ops = build(seed, case)
     lines, model, swap_steps = run_model(total, valid, xi, xq, ops)
-    if case == "cascade" and not all(swap_steps[-1]):
-        sys.exit(f"a notch does not step on the last swap sample: {swap_steps[-1]}")
+    steps = dict(swap_steps)
+    if case == "cascade":
+        last = [step for r, step in swap_steps if r < SECOND_RESET][-1]
+        if not all(last):
+            sys.exit(f"a notch does not step on the last cascade swap sample: {last}")
+    reset_swap = steps.get(SECOND_RESET + 1 + RESET_SWAPS[1] - 2)
+    if reset_swap is None or reset_swap[0] == 0:
+        sys.exit(f"notch 0 does not step on the last swap sample: {swap_steps}")
     with open("stimulus.txt", "w") as f:
         for r in range(total):
             f.write(f"{valid[r]} {xi[r] & 0xFF:02x} {xq[r] & 0xFF:02x}\n")
