@@ -20,9 +20,10 @@ reach: depth 18
 smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL -D CSH_NO_SVA -I . csh_pkg.sv csh_corr_lane_pkg.sv csh_regfile.sv csh_lane_carrier_table.sv csh_lane_ctrl.sv csh_lane_update.sv csh_lane_nco.sv csh_lane_corr.sv csh_lane_meas.sv csh_lane_dump_fifo.sv csh_code_gen.sv csh_lane_decide.sv csh_corr_lane.sv corr_lane_props.sv --top csh_corr_lane -G NumBands=2
+read_slang -D FORMAL -D CSH_NO_SVA -I . csh_pkg.sv csh_corr_lane_pkg.sv csh_regfile.sv csh_lane_carrier_table.sv csh_lane_ctrl.sv csh_lane_update.sv csh_lane_nco.sv csh_lane_corr.sv csh_lane_meas.sv csh_lane_dump_fifo.sv fakeram_blackbox.sv csh_ram_sp_macro.sv csh_ram_sp.sv csh_lane_code_ram.sv csh_code_gen.sv csh_lane_decide.sv csh_corr_lane.sv corr_lane_props.sv --top csh_corr_lane -G NumBands=2
 prep -top csh_corr_lane
-cutpoint w:u_nco.*_o w:u_update.*_o w:u_corr.*_o w:u_meas.*_o w:u_dump_fifo.*_o w:u_code_gen.*_o
+cutpoint w:u_nco.*_o w:u_update.*_o w:u_corr.*_o w:u_meas.*_o w:u_dump_fifo.*_o w:u_code_gen.*_o w:u_code_ram.*_o
+cutpoint -blackbox
 delete -port csh_corr_lane/o:*
 opt_clean
 slot: chformal -assert -remove c:* c:*.slot_* %d c:*.inv_* %d
@@ -44,6 +45,10 @@ reach: chformal -assert -remove
 ../rtl/csh_lane_corr.sv
 ../rtl/csh_lane_meas.sv
 ../rtl/csh_lane_dump_fifo.sv
+fakeram_blackbox.sv
+../rtl/prim/csh_ram_sp_macro.sv
+../rtl/prim/csh_ram_sp.sv
+../rtl/csh_lane_code_ram.sv
 ../rtl/csh_code_gen.sv
 ../rtl/csh_lane_decide.sv
 ../rtl/csh_corr_lane.sv

@@ -2,6 +2,7 @@
 
 module csh_code_gen
   import csh_pkg::*;
+  import csh_corr_lane_pkg::*;
 (
     input  logic         clk_i,
     input  logic         rst_ni,
@@ -10,7 +11,13 @@ module csh_code_gen
     input  logic         req_valid_i,
     input  codegen_req_t req_i,
     output logic         rsp_valid_o,
-    output codegen_rsp_t rsp_o
+    output codegen_rsp_t rsp_o,
+
+    // code RAM, read in stage 1 for the slot of stage 1, data in stage 2
+    output logic        ram_rd_o,
+    output slot_t       ram_slot_o,
+    output code_word_t  ram_word_o,
+    input  code_chips_t ram_rdata_i
 );
 
   localparam int unsigned BANKS = 2;
@@ -45,6 +52,7 @@ module csh_code_gen
   } lfsr_pair_t;
 
   typedef struct packed {
+    code_src_e            src;
     logic [CHIP_W-1:0]    len_m1;
     logic                 seg_en;
     logic [CHIP_W-1:0]    seg_chip;
@@ -78,6 +86,8 @@ module csh_code_gen
     logic                           advance;
     logic                           start;
     logic                           seed;
+    logic                           memory;
+    logic [CODE_BIT_W-1:0]          ahead_bit;
     logic [TAP_FRAC_W-1:0]          frac;
     chip_t [2:0]                    chips;
     lfsr_pair_t                     regs;
@@ -87,6 +97,7 @@ module csh_code_gen
     logic [SEC_IDX_W-1:0]           sec_index;
     logic                           ahead_sec;
     logic                           prompt_sec;
+    logic                           prompt_flip;
     logic                           boc;
     logic [TAPS-1:0][TAP_OFF_W-1:0] tap_off;
   } stage2_t;
@@ -176,25 +187,26 @@ module csh_code_gen
   // configuration banks
 
   logic      [CFG_ADDR_W-1:0]                 cfg_waddr;
+  logic      [CFG_ADDR_W-1:0]                 cfg_req_raddr;
   logic      [     BANKS-1:0][CFG_ADDR_W-1:0] cfg_raddr;
   seq_cfg_t                                   wr_seq;
   tap_cfg_t                                   wr_tap;
-  logic                                       unused_wr_src;
 
-  lfsr_cfg_t [     BANKS-1:0]                 cfg_a_rdata;
-  lfsr_cfg_t [     BANKS-1:0]                 cfg_b_rdata;
-  seq_cfg_t  [     BANKS-1:0]                 cfg_seq_rdata;
-  logic      [     BANKS-1:0][     SEC_W-1:0] cfg_sec_rdata;
+  lfsr_cfg_t                                  cfg_a_rdata;
+  lfsr_cfg_t                                  cfg_b_rdata;
+  seq_cfg_t                                   cfg_seq_rdata;
+  logic      [     SEC_W-1:0]                 cfg_sec_rdata;
   tap_cfg_t  [     BANKS-1:0]                 cfg_tap_rdata;
 
-  // memory codes are not built, so the source field is not stored
-  assign unused_wr_src = wr_i.cfg.src;
-
   assign cfg_waddr = {wr_i.slot, wr_i.bank};
-  // both banks of the slot are read in the request cycle, because the bank is known late
+  // The code fields are read for the request's bank, which the lane forms from flops early in
+  // the cycle. The tap offsets follow the bank of chip n, known only from the window, so both
+  // banks of them are read.
+  assign cfg_req_raddr = {req_i.slot, req_i.bank};
   assign cfg_raddr[0] = {req_i.slot, 1'b0};
   assign cfg_raddr[1] = {req_i.slot, 1'b1};
 
+  assign wr_seq.src = wr_i.cfg.src;
   assign wr_seq.len_m1 = wr_i.cfg.len_m1;
   assign wr_seq.seg_en = wr_i.cfg.seg_en;
   assign wr_seq.seg_chip = wr_i.cfg.seg_chip;
@@ -206,56 +218,56 @@ module csh_code_gen
   csh_regfile #(
       .Depth    (CFG_DEPTH),
       .Width    ($bits(lfsr_cfg_t)),
-      .ReadPorts(BANKS)
+      .ReadPorts(1)
   ) u_cfg_lfsr_a (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .we_i   (wr_valid_i),
       .waddr_i(cfg_waddr),
       .wdata_i(wr_i.cfg.lfsr[0]),
-      .raddr_i(cfg_raddr),
+      .raddr_i(cfg_req_raddr),
       .rdata_o(cfg_a_rdata)
   );
 
   csh_regfile #(
       .Depth    (CFG_DEPTH),
       .Width    ($bits(lfsr_cfg_t)),
-      .ReadPorts(BANKS)
+      .ReadPorts(1)
   ) u_cfg_lfsr_b (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .we_i   (wr_valid_i),
       .waddr_i(cfg_waddr),
       .wdata_i(wr_i.cfg.lfsr[1]),
-      .raddr_i(cfg_raddr),
+      .raddr_i(cfg_req_raddr),
       .rdata_o(cfg_b_rdata)
   );
 
   csh_regfile #(
       .Depth    (CFG_DEPTH),
       .Width    ($bits(seq_cfg_t)),
-      .ReadPorts(BANKS)
+      .ReadPorts(1)
   ) u_cfg_seq (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .we_i   (wr_valid_i),
       .waddr_i(cfg_waddr),
       .wdata_i(wr_seq),
-      .raddr_i(cfg_raddr),
+      .raddr_i(cfg_req_raddr),
       .rdata_o(cfg_seq_rdata)
   );
 
   csh_regfile #(
       .Depth    (CFG_DEPTH),
       .Width    (SEC_W),
-      .ReadPorts(BANKS)
+      .ReadPorts(1)
   ) u_cfg_sec (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .we_i   (wr_valid_i),
       .waddr_i(cfg_waddr),
       .wdata_i(wr_i.cfg.sec_code),
-      .raddr_i(cfg_raddr),
+      .raddr_i(cfg_req_raddr),
       .rdata_o(cfg_sec_rdata)
   );
 
@@ -313,18 +325,18 @@ module csh_code_gen
       .rdata_o(regs_rdata)
   );
 
-  // read data registered with the request, then the bank of the request picked in stage 1
-  lfsr_cfg_t  [BANKS-1:0]            s1_cfg_a_q;
-  lfsr_cfg_t  [BANKS-1:0]            s1_cfg_b_q;
-  seq_cfg_t   [BANKS-1:0]            s1_cfg_seq_q;
-  logic       [BANKS-1:0][SEC_W-1:0] s1_cfg_sec_q;
-  tap_cfg_t   [BANKS-1:0]            cfg_tap;
-  window_t                           window_q;
-  lfsr_pair_t                        regs_q;
-  lfsr_cfg_t                         cfg_a;
-  lfsr_cfg_t                         cfg_b;
-  seq_cfg_t                          cfg_seq;
-  logic       [SEC_W-1:0]            cfg_sec;
+  // read data registered with the request
+  lfsr_cfg_t              s1_cfg_a_q;
+  lfsr_cfg_t              s1_cfg_b_q;
+  seq_cfg_t               s1_cfg_seq_q;
+  logic       [SEC_W-1:0] s1_cfg_sec_q;
+  tap_cfg_t   [BANKS-1:0] cfg_tap;
+  window_t                window_q;
+  lfsr_pair_t             regs_q;
+  lfsr_cfg_t              cfg_a;
+  lfsr_cfg_t              cfg_b;
+  seq_cfg_t               cfg_seq;
+  logic       [SEC_W-1:0] cfg_sec;
 
   always_ff @(posedge clk_i) begin
     if (req_valid_i) begin
@@ -338,10 +350,10 @@ module csh_code_gen
     end
   end
 
-  assign cfg_a   = s1_cfg_a_q[s1_req_q.bank];
-  assign cfg_b   = s1_cfg_b_q[s1_req_q.bank];
-  assign cfg_seq = s1_cfg_seq_q[s1_req_q.bank];
-  assign cfg_sec = s1_cfg_sec_q[s1_req_q.bank];
+  assign cfg_a   = s1_cfg_a_q;
+  assign cfg_b   = s1_cfg_b_q;
+  assign cfg_seq = s1_cfg_seq_q;
+  assign cfg_sec = s1_cfg_sec_q;
 
   // stage 1: chip index, period and tap offsets of the next chip
 
@@ -356,11 +368,28 @@ module csh_code_gen
 
   assign s1_seed = s1_req_q.start | s1_req_q.reseed;
 
+  // a seed restarts the secondary index, so it wins over an alignment of the same epoch
+  logic                 s1_align;
+  logic [SEC_IDX_W-1:0] s1_align_sec;
+
+  assign s1_align = s1_req_q.align && !s1_seed;
+  assign s1_align_sec = s1_req_q.sec_index > cfg_seq.sec_len_m1 ? '0 : s1_req_q.sec_index;
+
   // a seed generates chip 1 after chip 0, an advance the chip after the lane's prompt of r+1
   assign s1_prompt = s1_seed ? '0 : s1_req_q.chip;
   assign s1_ahead = (s1_prompt == cfg_seq.len_m1) ? '0 : s1_prompt + 1'b1;
   assign s1_load0 = s1_ahead == '0;
-  assign s1_base_sec = s1_seed ? '0 : window_q.sec_index;
+  assign s1_base_sec = s1_seed ? '0 : s1_align ? s1_align_sec : window_q.sec_index;
+
+  // A memory code reads the word of the next chip in the slot's own RAM cycle. A seed reads word
+  // 0, which holds chips 0 and 1. Bit 13 of the chip index is not part of the address, so a
+  // longer code repeats the page.
+  logic s1_memory;
+
+  assign s1_memory  = cfg_seq.src == CodeMemory;
+  assign ram_rd_o   = s1_valid_q && s1_memory && (s1_req_q.advance || s1_seed);
+  assign ram_slot_o = s1_req_q.slot;
+  assign ram_word_o = s1_ahead[CODE_BIT_W+:CODE_WORD_W];
 
   // the secondary bits of both possible indices are looked up while the chip index settles
   logic [SEC_IDX_W-1:0] s1_next_sec;
@@ -377,6 +406,8 @@ module csh_code_gen
     s2_d.advance = s1_req_q.advance;
     s2_d.start = s1_req_q.start;
     s2_d.seed = s1_seed;
+    s2_d.memory = s1_memory;
+    s2_d.ahead_bit = s1_ahead[CODE_BIT_W-1:0];
     s2_d.frac = s1_req_q.frac;
     s2_d.chips = window_q.chips;
     s2_d.regs = regs_q;
@@ -397,6 +428,9 @@ module csh_code_gen
     s2_d.sec_index = s1_load0 ? s1_next_sec : s1_base_sec;
     s2_d.ahead_sec = cfg_seq.sec_en & (s1_load0 ? cfg_sec[s1_next_sec] : cfg_sec[s1_base_sec]);
     s2_d.prompt_sec = cfg_seq.sec_en & cfg_sec[0];
+    // chip 0 was generated a chip early under the old index, so its secondary bit is swapped
+    s2_d.prompt_flip = cfg_seq.sec_en & s1_align
+        & (cfg_sec[window_q.sec_index] ^ cfg_sec[s1_align_sec]);
     s2_d.boc = s1_tap.boc;
     for (int k = 0; k < TAPS; k++) begin
       s2_d.tap_off[k] = clamp_offset(s1_tap.tap_off[k]);
@@ -430,19 +464,26 @@ module csh_code_gen
   assign s2_init.b = s2_q.lfsr[1].init0;
 
   // a seed steps from chip 0, whose registers are init0
-  assign s2_base = s2_q.seed ? s2_init : s2_q.regs;
+  assign s2_base   = s2_q.seed ? s2_init : s2_q.regs;
   assign s2_next_a = lfsr_next(s2_q.lfsr[0], s2_q.load0, s2_q.load1, s2_base.a);
   assign s2_next_b = lfsr_next(s2_q.lfsr[1], s2_q.load0, s2_q.load1, s2_base.b);
 
+  // chip values from the registers or from the word read in stage 1
+  logic s2_seed_chip;
+  logic s2_ahead_chip;
+
+  assign s2_seed_chip = s2_q.memory ? ram_rdata_i[0] :
+      ^(s2_init.a & s2_q.lfsr[0].out_mask) ^ ^(s2_init.b & s2_q.lfsr[1].out_mask);
+  assign s2_ahead_chip = s2_q.memory ? ram_rdata_i[s2_q.ahead_bit] : s2_next_a.out ^ s2_next_b.out;
+
   assign s2_seed_prompt.known = 1'b1;
   assign s2_seed_prompt.bank = s2_q.bank;
-  assign s2_seed_prompt.value = ^(s2_init.a & s2_q.lfsr[0].out_mask) ^
-      ^(s2_init.b & s2_q.lfsr[1].out_mask) ^ s2_q.prompt_sec;
+  assign s2_seed_prompt.value = s2_seed_chip ^ s2_q.prompt_sec;
 
   // an advance keeps a never seeded slot unknown
   assign s2_new_ahead.known = s2_q.seed | s2_q.chips[ChipAhead].known;
   assign s2_new_ahead.bank = s2_q.bank;
-  assign s2_new_ahead.value = s2_next_a.out ^ s2_next_b.out ^ s2_q.ahead_sec;
+  assign s2_new_ahead.value = s2_ahead_chip ^ s2_q.ahead_sec;
 
   always_comb begin
     window_d.chips = s2_q.chips;
@@ -458,6 +499,7 @@ module csh_code_gen
     end else begin
       window_d.chips[ChipBehind] = s2_q.chips[ChipPrompt];
       window_d.chips[ChipPrompt] = s2_q.chips[ChipAhead];
+      window_d.chips[ChipPrompt].value = s2_q.chips[ChipAhead].value ^ s2_q.prompt_flip;
     end
     window_d.chips[ChipAhead] = s2_new_ahead;
   end
@@ -581,6 +623,7 @@ module csh_code_gen
               req_valid_i && (req_i.start || req_i.reseed) |-> req_i.advance && req_i.epoch, clk_i,
               rst_ni)
   `CSH_ASSERT(EpochOnAdvance, req_valid_i && req_i.epoch |-> req_i.advance, clk_i, rst_ni)
+  `CSH_ASSERT(AlignAtEpoch, req_valid_i && req_i.align |-> req_i.epoch, clk_i, rst_ni)
   `CSH_ASSERT(EpochAtChipZero, req_valid_i && req_i.advance |-> req_i.epoch == (req_i.chip == '0),
               clk_i, rst_ni)
 
@@ -602,6 +645,7 @@ module csh_code_gen
 
   `CSH_COVER(CoverStart, s2_valid_q && s2_q.start, clk_i, rst_ni)
   `CSH_COVER(CoverReseed, s2_valid_q && s2_q.seed && !s2_q.start, clk_i, rst_ni)
+  `CSH_COVER(CoverAlignFlip, s2_valid_q && s2_q.prompt_flip, clk_i, rst_ni)
   `CSH_COVER(
       CoverSegmentAtWrap,
       s1_valid_q && s1_req_q.advance && cfg_seq.seg_en && s1_ahead == cfg_seq.seg_chip && s1_ahead == cfg_seq.len_m1,

@@ -34,7 +34,11 @@ module csh_corr_lane
     input  logic        meas_hold_i,
     input  logic        meas_rd_en_i,
     input  slot_t       meas_rd_slot_i,
-    output meas_entry_t meas_rd_data_o
+    output meas_entry_t meas_rd_data_o,
+
+    // code RAM window
+    input  reg_req_t code_ram_req_i,
+    output reg_rsp_t code_ram_rsp_o
 );
 
   localparam chan_t LaneBase = chan_t'(LaneIndex * SLOTS);
@@ -123,6 +127,32 @@ module csh_corr_lane
   code_state_t       head_code;
   misc_state_t [1:0] misc_rd;
   slot_t       [1:0] misc_raddr;
+  carr_state_t       wb_carr;
+  code_state_t       wb_code;
+  logic              wb_commit;
+
+  // NCO write-back, four stages before the rest, because only the frequency words of a commit
+  // depend on the decisions and those are known once the epoch is
+  assign wb_commit = pipe_q[NCO_WB_STAGE].ctl.arm && pipe_q[NCO_WB_STAGE].running
+      && pipe_q[NCO_WB_STAGE].nco.wrap;
+
+  always_comb begin
+    wb_carr = '{
+        carr_cycles: pipe_q[NCO_WB_STAGE].nco.carr_cycles,
+        carr_frac: pipe_q[NCO_WB_STAGE].nco.carr_frac,
+        carr_freq: pipe_q[NCO_WB_STAGE].carr_freq,
+        code_freq: pipe_q[NCO_WB_STAGE].code_freq
+    };
+    if (wb_commit && pipe_q[NCO_WB_STAGE].standby.load_freq) begin
+      wb_carr.carr_freq = pipe_q[NCO_WB_STAGE].standby.carr_freq;
+      wb_carr.code_freq = pipe_q[NCO_WB_STAGE].standby.code_freq;
+    end
+    wb_code = '{
+        chip: pipe_q[NCO_WB_STAGE].nco.chip,
+        code_frac: pipe_q[NCO_WB_STAGE].nco.code_frac,
+        slew_rem: pipe_q[NCO_WB_STAGE].nco.slew_rem
+    };
+  end
 
   assign misc_raddr[0] = head_slot_q;
   assign misc_raddr[1] = pipe_q[MiscReadStage].slot;
@@ -134,9 +164,9 @@ module csh_corr_lane
   ) u_carr_state (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .we_i   (pipe_q[LANE_WB].valid),
-      .waddr_i(pipe_q[LANE_WB].slot),
-      .wdata_i(pipe_q[LANE_WB].wb_carr),
+      .we_i   (pipe_q[NCO_WB_STAGE].valid),
+      .waddr_i(pipe_q[NCO_WB_STAGE].slot),
+      .wdata_i(wb_carr),
       .raddr_i(head_slot_q),
       .rdata_o(head_carr)
   );
@@ -148,9 +178,9 @@ module csh_corr_lane
   ) u_code_state (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .we_i   (pipe_q[LANE_WB].valid),
-      .waddr_i(pipe_q[LANE_WB].slot),
-      .wdata_i(pipe_q[LANE_WB].wb_code),
+      .we_i   (pipe_q[NCO_WB_STAGE].valid),
+      .waddr_i(pipe_q[NCO_WB_STAGE].slot),
+      .wdata_i(wb_code),
       .raddr_i(head_slot_q),
       .rdata_o(head_code)
   );
@@ -210,11 +240,17 @@ module csh_corr_lane
           epoch: nco_wrap,
           start: req_start,
           reseed: req_commit,
+          align: pipe_q[REQ_STAGE].sec_align && nco_wrap,
+          sec_index: pipe_q[REQ_STAGE].upd.intctl.sec_index,
           chip: nco_chip,
           frac: pipe_q[REQ_STAGE].code.code_frac[NCO_W-1-:TAP_FRAC_W]
       };
 
-  logic codegen_rsp_valid;
+  logic        codegen_rsp_valid;
+  logic        code_ram_rd;
+  slot_t       code_ram_rd_slot;
+  code_word_t  code_ram_rd_word;
+  code_chips_t code_ram_rd_data;
 
   csh_code_gen u_code_gen (
       .clk_i      (clk_i),
@@ -224,7 +260,46 @@ module csh_corr_lane
       .req_valid_i(pipe_q[REQ_STAGE].valid),
       .req_i      (codegen_req),
       .rsp_valid_o(codegen_rsp_valid),
-      .rsp_o      (codegen_rsp)
+      .rsp_o      (codegen_rsp),
+      .ram_rd_o   (code_ram_rd),
+      .ram_slot_o (code_ram_rd_slot),
+      .ram_word_o (code_ram_rd_word),
+      .ram_rdata_i(code_ram_rd_data)
+  );
+
+  // code RAM
+  // Each slot owns the RAM in the cycle in which the generator's stage 1 holds it, so the slot
+  // count of that cycle runs CODE_RAM_STAGE behind the head slot.
+  localparam slot_t RamSlotReset = slot_t'(SLOTS - CODE_RAM_STAGE);
+
+  slot_t             ram_slot_q;
+  logic  [SLOTS-1:0] slot_idle;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ram_slot_q <= RamSlotReset;
+    end else begin
+      ram_slot_q <= ram_slot_q == slot_t'(SLOTS - 1) ? '0 : ram_slot_q + slot_t'(1);
+    end
+  end
+
+  for (genvar s = 0; s < SLOTS; s++) begin : g_idle
+    assign slot_idle[s] = slot_status_o[s].state == ChIdle;
+  end
+
+  csh_lane_code_ram #(
+      .LaneIndex(LaneIndex)
+  ) u_code_ram (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .cycle_slot_i(ram_slot_q),
+      .slot_idle_i (slot_idle),
+      .rd_en_i     (code_ram_rd),
+      .rd_slot_i   (code_ram_rd_slot),
+      .rd_word_i   (code_ram_rd_word),
+      .rd_data_o   (code_ram_rd_data),
+      .reg_req_i   (code_ram_req_i),
+      .reg_rsp_o   (code_ram_rsp_o)
   );
 
   // band of a pass
@@ -323,12 +398,11 @@ module csh_corr_lane
     pipe_d[0].misc = misc_rd[0];
   end
 
-  // stage 1: start index difference and the low half of the next index
+  // stage 1: start index difference
   always_comb begin
     pipe_d[1] = pipe_q[1];
     pipe_d[1].start_reached = !index_before(pipe_q[1].index, pipe_q[1].standby.start_index);
     pipe_d[1].start_passed = pipe_q[1].index != pipe_q[1].standby.start_index;
-    pipe_d[1].next_index_lo = {1'b0, pipe_q[1].index[INDEX_HALF_W-1:0]} + (INDEX_HALF_W + 1)'(1);
   end
 
   // stage 2: start decision and the pass's mode
@@ -343,10 +417,6 @@ module csh_corr_lane
 
   always_comb begin
     pipe_d[2] = pipe_q[2];
-    pipe_d[2].next_index = {
-      pipe_q[2].index[INDEX_W-1:INDEX_HALF_W] + INDEX_HALF_W'(pipe_q[2].next_index_lo[INDEX_HALF_W]),
-      pipe_q[2].next_index_lo[INDEX_HALF_W-1:0]
-    };
     pipe_d[2].start = s2_idle && pipe_q[2].ctl.arm && !pipe_q[2].ctl.dnow && s2_start_due;
     pipe_d[2].start_run = pipe_d[2].start && !pipe_q[2].standby.disable_ch;
     pipe_d[2].late_start = pipe_d[2].start && s2_start_late;
@@ -364,6 +434,9 @@ module csh_corr_lane
   always_comb begin
     pipe_d[3] = pipe_q[3];
     pipe_d[3].upd = upd_outcome;
+    // an alignment holds only under the generation that sent it, before this pass's commit
+    pipe_d[3].sec_align = upd_outcome.intctl_ready && upd_outcome.intctl.sec_vld
+        && upd_outcome.intctl.meta.gen == pipe_q[3].ctl.gen;
     pipe_d[3].carr_freq = pipe_q[3].carr.carr_freq;
     pipe_d[3].code_freq = pipe_q[3].carr.code_freq;
     if (pipe_q[3].start_run) begin
@@ -396,9 +469,11 @@ module csh_corr_lane
     pipe_d[MiscReadStage].misc = misc_rd[1];
   end
 
-  // stage 9: counter increments
+  // stage 9: counter increments and the low half of the next index
   always_comb begin
     pipe_d[IncStage] = pipe_q[IncStage];
+    pipe_d[IncStage].next_index_lo = {1'b0, pipe_q[IncStage].index[INDEX_HALF_W-1:0]}
+        + (INDEX_HALF_W + 1)'(1);
     pipe_d[IncStage].period_count_inc = pipe_q[IncStage].misc.period_count + 32'd1;
     pipe_d[IncStage].samples_inc = pipe_q[IncStage].misc.samples + DUMP_LEN_W'(1);
     pipe_d[IncStage].periods_inc = pipe_q[IncStage].misc.periods + PERIODS_W'(1);
@@ -534,6 +609,9 @@ module csh_corr_lane
     `CSH_ASSERT_NEVER(HeadSlotInFlight, pipe_q[s].valid && pipe_q[s].slot == round_i.slot, clk_i,
                       rst_ni)
   end
+  `CSH_ASSERT(RamSlotFollowsPass,
+              pipe_q[CODE_RAM_STAGE].valid |-> ram_slot_q == pipe_q[CODE_RAM_STAGE].slot, clk_i,
+              rst_ni)
   `CSH_ASSERT(
       CodegenResponseSlot,
       pipe_q[RSP_STAGE].valid |-> codegen_rsp_valid && codegen_rsp.slot == pipe_q[RSP_STAGE].slot,

@@ -7,7 +7,24 @@ package csh_corr_lane_pkg;
 
   // the code generator request carries the code advance of the pass, known in stage 6
   localparam int unsigned REQ_STAGE = 6;
+
+  // the NCO state is written back as soon as the advance is known, a stage after the request
+  localparam int unsigned NCO_WB_STAGE = REQ_STAGE + 1;
   localparam int unsigned RSP_STAGE = REQ_STAGE + CODEGEN_LAT;
+
+  // code RAM, one page of 8,192 chips per slot in words of 32 chips, chip 32k+i in bit i of word k
+  localparam int unsigned CODE_MEM_CHIPS = 8192;
+  localparam int unsigned CODE_WORD_CHIPS = 32;
+  localparam int unsigned CODE_WORDS = CODE_MEM_CHIPS / CODE_WORD_CHIPS;
+  localparam int unsigned CODE_BIT_W = $clog2(CODE_WORD_CHIPS);
+  localparam int unsigned CODE_WORD_W = $clog2(CODE_WORDS);
+  localparam int unsigned CODE_RAM_ADDR_W = SLOT_W + CODE_WORD_W;
+
+  // the code RAM cycle of a slot is the cycle in which the generator's stage 1 holds it
+  localparam int unsigned CODE_RAM_STAGE = REQ_STAGE + 1;
+
+  typedef logic [CODE_WORD_W-1:0] code_word_t;
+  typedef logic [CODE_WORD_CHIPS-1:0] code_chips_t;
 
   // carrier and code slew records
   localparam int unsigned SLEW_W = 32;
@@ -132,7 +149,6 @@ package csh_corr_lane_pkg;
     logic [31:0]           period_count;
     gen_t                  reseed_gen;
     logic                  reseed;
-    logic [SEC_IDX_W-1:0]  sec_index;
     logic [CN0_W-1:0]      cn0;
     lock_t                 lock;
     logic [31:0]           blanked;
@@ -230,7 +246,6 @@ package csh_corr_lane_pkg;
     logic                  start_reached;
     logic                  start_passed;
     logic [INDEX_HALF_W:0] next_index_lo;
-    index_t                next_index;
     logic                  start;
     logic                  start_run;
     logic                  late_start;
@@ -241,6 +256,7 @@ package csh_corr_lane_pkg;
     logic [NCO_W-1:0]      carr_freq;
     logic [NCO_W-1:0]      code_freq;
     upd_outcome_t          upd;
+    logic                  sec_align;
     nco_out_t              nco;
     logic [31:0]           period_count_inc;
     logic [DUMP_LEN_W-1:0] samples_inc;
@@ -256,8 +272,6 @@ package csh_corr_lane_pkg;
     logic                  wb_flip;
     logic                  wb_arm_clear;
     logic                  wb_dnow_clear;
-    carr_state_t           wb_carr;
-    code_state_t           wb_code;
     misc_state_t           wb_misc;
     logic                  acc_keep;
     logic                  dump;

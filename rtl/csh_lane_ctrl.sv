@@ -36,13 +36,23 @@ module csh_lane_ctrl
   slot_ctl_t [SLOTS-1:0] ctl_q;
   slot_ctl_t [SLOTS-1:0] ctl_d;
 
+  // reads go through copies padded to every slot code, so that no read passes the end
+  localparam int unsigned SlotCodes = 1 << SLOT_W;
+  localparam int unsigned PaddedW = SlotCodes * $bits(slot_ctl_t);
+
+  slot_ctl_t [SlotCodes-1:0] ctl_read;
+  slot_ctl_t [SlotCodes-1:0] ctl_next_read;
+
+  assign ctl_read = PaddedW'(ctl_q);
+  assign ctl_next_read = PaddedW'(ctl_d);
+
   // commit window
   // A slot may take a commit only between its write-back and its next head read,
   // so no pass of the slot is in flight while its standby bank or arm bit changes.
-  logic      [ SLOT_W:0] commit_distance;
-  logic                  commit_slot_free;
-  logic                  commit_take;
-  logic                  commit_bank;
+  logic [SLOT_W:0] commit_distance;
+  logic            commit_slot_free;
+  logic            commit_take;
+  logic            commit_bank;
 
   always_comb begin
     if (head_slot_i >= commit_i.slot) begin
@@ -66,7 +76,7 @@ module csh_lane_ctrl
   assign commit_slot_free = commit_distance > (SLOT_W + 1)'(LANE_WB);
   assign commit_take = open_q && commit_valid_i && commit_slot_free;
   assign commit_ready_o = commit_take;
-  assign commit_bank = ~ctl_q[commit_i.slot].bank;
+  assign commit_bank = ~ctl_read[commit_i.slot].bank;
 
   // bank files, written only by commits
   lane_bank_t commit_bank_data;
@@ -114,11 +124,11 @@ module csh_lane_ctrl
     if (!rst_ni) begin
       head_bank_q <= 1'b0;
     end else begin
-      head_bank_q <= ctl_d[next_slot].bank;
+      head_bank_q <= ctl_next_read[next_slot].bank;
     end
   end
 
-  assign head_ctl_o = ctl_q[head_slot_i];
+  assign head_ctl_o = ctl_read[head_slot_i];
   assign head_active_band_o = head_bank[head_bank_q].band;
   assign head_active_len_m1_o = head_bank[head_bank_q].len_m1;
   assign head_standby_o = head_bank[~head_bank_q];
@@ -135,7 +145,7 @@ module csh_lane_ctrl
       ctl_d[wb_slot_i].state = wb_state_i;
       ctl_d[wb_slot_i].gen   = wb_gen_i;
       if (wb_flip_i) begin
-        ctl_d[wb_slot_i].bank = ~ctl_q[wb_slot_i].bank;
+        ctl_d[wb_slot_i].bank = ~ctl_read[wb_slot_i].bank;
       end
       if (wb_arm_clear_i) begin
         ctl_d[wb_slot_i].arm = 1'b0;
@@ -148,7 +158,7 @@ module csh_lane_ctrl
     if (commit_take) begin
       if (commit_i.cmd == CmdCommit) begin
         ctl_d[commit_i.slot].arm = 1'b1;
-        if (ctl_q[commit_i.slot].state == ChIdle) begin
+        if (ctl_read[commit_i.slot].state == ChIdle) begin
           ctl_d[commit_i.slot].state = ChArmed;
         end
       end else begin

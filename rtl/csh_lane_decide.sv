@@ -27,6 +27,7 @@ module csh_lane_decide
   logic         dec_blank;
   meas_events_t dec_events;
   logic         intctl_take;
+  index_t       dec_next_index;
 
   assign dec = pass_i;
   assign dec_ran = dec.running || dec.start_run;
@@ -39,6 +40,12 @@ module csh_lane_decide
   assign dec_now_dump = dec.ctl.state == ChTracking && dec.ctl.dnow;
   assign dec_truncated = dec_now_dump || !dec_natural;
   assign dec_blank = dec_ran && dec.sample_valid && dec.sample_blanked;
+
+  // high half of the next index, after the low half of stage 9
+  assign dec_next_index = {
+    dec.index[INDEX_W-1:INDEX_HALF_W] + INDEX_HALF_W'(dec.next_index_lo[INDEX_HALF_W]),
+    dec.next_index_lo[INDEX_HALF_W-1:0]
+  };
 
   assign dec_events = '{
           late_start: dec.late_start,
@@ -86,29 +93,13 @@ module csh_lane_decide
       end
     end
 
-    // NCO state
-    pass_o.wb_carr = '{
-        carr_cycles: dec.nco.carr_cycles,
-        carr_frac: dec.nco.carr_frac,
-        carr_freq: dec.carr_freq,
-        code_freq: dec.code_freq
-    };
-    if (dec_commit && dec.standby.load_freq) begin
-      pass_o.wb_carr.carr_freq = dec.standby.carr_freq;
-      pass_o.wb_carr.code_freq = dec.standby.code_freq;
-    end
-
-    pass_o.wb_code.chip = dec.nco.chip;
-    pass_o.wb_code.code_frac = dec.nco.code_frac;
-    pass_o.wb_code.slew_rem = dec.nco.slew_rem;
-
     // dump
     pass_o.dump = dec_epoch_dump || dec_now_dump;
     pass_o.acc_keep = dec.tracking && !pass_o.dump;
     pass_o.dump_head = '{
         chan: LaneBase + chan_t'(dec.slot),
         gen: dec.ctl.gen,
-        index: dec_now_dump ? dec.index : dec.next_index,
+        index: dec_now_dump ? dec.index : dec_next_index,
         samples: dec.tracking ? dec.samples_inc : dec.misc.samples,
         flags: '{
             reseed: dec.misc.reseed,
@@ -166,9 +157,6 @@ module csh_lane_decide
     end
     if (intctl_take && dec.upd.intctl.int_vld) begin
       pass_o.wb_misc.int_periods = dec.upd.intctl.int_periods;
-    end
-    if (intctl_take && dec.upd.intctl.sec_vld) begin
-      pass_o.wb_misc.sec_index = dec.upd.intctl.sec_index;
     end
     if (dec.upd.status_apply && dec.upd.status.cn0_vld) begin
       pass_o.wb_misc.cn0 = dec.upd.status.cn0;

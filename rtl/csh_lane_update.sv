@@ -89,6 +89,17 @@ module csh_lane_update
   tag_t [SLOTS-1:0][G-1:0] tag_q;
   tag_t [SLOTS-1:0][G-1:0] tag_d;
 
+  // reads by slot go through copies padded to every slot code, so that no read passes the end
+  localparam int unsigned SlotCodes = 1 << SLOT_W;
+
+  logic [SlotCodes-1:0][G-1:0] pending_read;
+  logic [SlotCodes-1:0][G-1:0] unseen_read;
+  tag_t [SlotCodes-1:0][G-1:0] tag_read;
+
+  assign pending_read = (SlotCodes * G)'(pending_q);
+  assign unseen_read = (SlotCodes * G)'(unseen_q);
+  assign tag_read = (SlotCodes * G * UPD_TAG_W)'(tag_q);
+
   // slot and bits of a pass in stages 1 and 2
   typedef struct packed {
     slot_t        slot;
@@ -171,14 +182,19 @@ module csh_lane_update
   for (genvar k = 0; k < SlewKinds; k++) begin : g_slew
     localparam int unsigned Group = k == SlewCode ? GrpCodeSl : GrpCarrSl;
 
-    logic       [SLEW_W-1:0] wr_slew;
-    logic       [ SLOTS-1:0] pending;
-    logic                    take;
-    logic                    take_rest;
-    slew_wait_t [ SLOTS-1:0] wait_q;
-    slew_wait_t [ SLOTS-1:0] wait_d;
-    upd_meta_t  [ SLOTS-1:0] first_meta_q;
-    upd_meta_t  [ SLOTS-1:0] first_meta_d;
+    logic       [   SLEW_W-1:0] wr_slew;
+    logic       [    SLOTS-1:0] pending;
+    logic                       take;
+    logic                       take_rest;
+    slew_wait_t [    SLOTS-1:0] wait_q;
+    slew_wait_t [    SLOTS-1:0] wait_d;
+    upd_meta_t  [    SLOTS-1:0] first_meta_q;
+    upd_meta_t  [    SLOTS-1:0] first_meta_d;
+    slew_wait_t [SlotCodes-1:0] wait_read;
+    upd_meta_t  [SlotCodes-1:0] first_meta_read;
+
+    assign wait_read = (SlotCodes * $bits(slew_wait_t))'(wait_q);
+    assign first_meta_read = (SlotCodes * $bits(upd_meta_t))'(first_meta_q);
 
     assign wr_slew = k == SlewCode ? upd_i.code_slew : upd_i.carr_slew;
 
@@ -188,7 +204,7 @@ module csh_lane_update
       end
     end
 
-    assign rd_slew[k] = wait_q[head_slot_i];
+    assign rd_slew[k] = wait_read[head_slot_i];
 
     // The take subtracts what the pass read at its head, leaving the records written since. Their
     // number is the step of the write tag since that read.
@@ -201,14 +217,14 @@ module csh_lane_update
     slew_wait_t  fresh;
 
     assign take = s2_clear[Group];
-    assign take_rest = tag_q[s2_q.slot][Group] != s2_q.tag[Group];
-    assign rest_writes = tag_q[s2_q.slot][Group] - s2_q.tag[Group];
+    assign take_rest = tag_read[s2_q.slot][Group] != s2_q.tag[Group];
+    assign rest_writes = tag_read[s2_q.slot][Group] - s2_q.tag[Group];
     assign rest_part = add3(
-        wait_q[s2_q.slot].partial, wait_q[s2_q.slot].carry, ~s2_slew_q[k].partial, 1'b1
+        wait_read[s2_q.slot].partial, wait_read[s2_q.slot].carry, ~s2_slew_q[k].partial, 1'b1
     );
     assign rest_sum = add3(rest_part.partial, rest_part.carry, ~s2_slew_q[k].carry, 1'b1);
     assign rest = '{
-            meta: first_meta_q[s2_q.slot],
+            meta: first_meta_read[s2_q.slot],
             partial: rest_sum.partial,
             carry: rest_sum.carry,
             count: SLEW_CNT_W'(rest_writes)
@@ -301,9 +317,9 @@ module csh_lane_update
     end else begin
       s1_q <= '{
           slot: head_slot_i,
-          pending: pending_q[head_slot_i],
-          unseen: unseen_q[head_slot_i],
-          tag: tag_q[head_slot_i]
+          pending: pending_read[head_slot_i],
+          unseen: unseen_read[head_slot_i],
+          tag: tag_read[head_slot_i]
       };
       s1_index_q <= head_index_i;
       s1_freq_q <= rd_freq;
@@ -482,7 +498,7 @@ module csh_lane_update
     tag_d = tag_q;
 
     for (int g = 0; g < G; g++) begin
-      if (s2_q.pending[g] && tag_q[s2_q.slot][g] == s2_q.tag[g]) begin
+      if (s2_q.pending[g] && tag_read[s2_q.slot][g] == s2_q.tag[g]) begin
         unseen_d[s2_q.slot][g] = 1'b0;
         if (s2_clear[g]) begin
           pending_d[s2_q.slot][g] = 1'b0;
@@ -490,7 +506,7 @@ module csh_lane_update
       end
     end
 
-    if (intctl_take_i && tag_q[take_slot][GrpIntCtl] == take_tag) begin
+    if (intctl_take_i && tag_read[take_slot][GrpIntCtl] == take_tag) begin
       pending_d[take_slot][GrpIntCtl] = 1'b0;
     end
 
@@ -498,7 +514,7 @@ module csh_lane_update
       if (upd_write[g]) begin
         pending_d[upd_slot][g] = 1'b1;
         unseen_d[upd_slot][g] = 1'b1;
-        tag_d[upd_slot][g] = tag_q[upd_slot][g] + tag_t'(1);
+        tag_d[upd_slot][g] = tag_read[upd_slot][g] + tag_t'(1);
       end
     end
   end

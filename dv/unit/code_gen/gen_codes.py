@@ -68,8 +68,9 @@ class Reg:
 
 class Code:
     def __init__(self, name, a, b, length, seg_chip=None, sec=None, boc=False, taps=(0, 0, 0, 0, 0),
-                 stray_seg_chip=0, stray_sec=0):
+                 stray_seg_chip=0, stray_sec=0, memory=False):
         self.name = name
+        self.memory = memory
         self.stray_seg_chip = stray_seg_chip
         self.stray_sec = stray_sec
         self.a = a
@@ -168,6 +169,7 @@ def config_line(index, code):
                f"{code.stray_seg_chip if code.seg_chip is None else code.seg_chip:x}",
                f"{int(bool(sec)):x}", f"{max(len(sec), 1) - 1:x}", f"{sec_value:x}", f"{int(code.boc):x}"]
     fields += [f"{twos(t, TAP_OFF_W):x}" for t in code.taps]
+    fields += [f"{int(code.memory):x}"]
     return " ".join(fields)
 
 
@@ -250,6 +252,24 @@ def main():
                            sec=[1, 0, 1, 1, 0], stray_sec=int(rng.integers(1, 1 << 62)),
                            taps=(-200, -100, 0, 100, 200)),
     }
+
+    # Memory codes hold the chips of the registers given here in the code RAM. The bank itself
+    # carries other register fields, which the generator must ignore for a memory code.
+    decoy = Reg(11, stage_taps(E2_P2), 0b100101, 0x2A5)
+    memory = {
+        "mem_4092_boc": Code("mem_4092_boc", Reg(12, stage_taps((12, 6, 4, 1, 0)), 1 << 11, 0x9C3),
+                             Reg.off(), 4092, boc=True, taps=(-64, -32, 0, 32, 64)),
+        "mem_5115": Code("mem_5115", Reg(13, stage_taps(E6_P1), 1 << 12, 0x0AB5),
+                         Reg(13, stage_taps(E6_P2), 1 << 12, 0x1C3A), 5115, taps=wide),
+        "mem_8192": Code("mem_8192", Reg(14, stage_taps((14, 5, 3, 1, 0)), 1 << 13, 0x2F0D),
+                         Reg.off(), 8192, sec=NH20, taps=(-256, -128, 0, 128, 256)),
+        "mem_2046": Code("mem_2046", Reg(11, stage_taps(E2_P1), 1 << 10, 0x3C5),
+                         Reg(11, stage_taps(E2_P2), 0b1001, 0x0F1), 2046, sec=NH20, taps=wide),
+        "mem_37": Code("mem_37", Reg(6, stage_taps((6, 1, 0)), 1 << 5, 0x2D), Reg.off(), 37,
+                       sec=[1, 0, 1, 1, 0], taps=(-200, -100, 0, 100, 200)),
+    }
+    for name, code in memory.items():
+        codes[name] = code
     names = list(codes)
     index = {name: i for i, name in enumerate(names)}
 
@@ -276,7 +296,11 @@ def main():
 
     with open(out / "codes.txt", "w") as handle:
         for name in names:
-            handle.write(config_line(index[name], codes[name]) + "\n")
+            code = codes[name]
+            if name in memory:
+                code = Code(name, decoy, decoy, code.length, seg_chip=7, sec=code.sec, boc=code.boc,
+                            taps=code.taps, memory=True)
+            handle.write(config_line(index[name], code) + "\n")
     for name in names:
         seq = spec_sequence(codes[name])
         (out / f"seq_{index[name]}.mem").write_text("\n".join(str(int(v)) for v in seq) + "\n")
@@ -289,6 +313,13 @@ def main():
 
     def commit(slot, name, at):
         plan.append(f"commit {slot} {index[name]} {at}")
+
+    def load(slot, name, at):
+        plan.append(f"load {slot} {index[name]} {at}")
+
+    # alignment of the secondary index at the first epoch from a round: align SLOT ROUND INDEX
+    def align(slot, at, sec_index):
+        plan.append(f"align {slot} {at} {sec_index}")
 
     start(0, "e2_prn1", 0, 3, 2040, 0.45, 0x8000_0000)
     start(1, "e6_a", 1, 5, 10200, 0.49)
@@ -317,11 +348,21 @@ def main():
     commit(12, "clamp_boc", 200)
     start(13, "short_seg1", 1, 29, 5, 0.9)
 
+    # alignments on the 128-bit secondary code, the last index among them, on the 20-bit one
+    # with taps half a chip out, on the BOC code, and one meeting a commit at its epoch
+    align(13, 3000, 77)
+    align(13, 9000, 127)
+    align(13, 15000, 5)
+    align(0, 20000, 17)
+    align(6, 12000, 11)
+    align(6, 30000, 13)
+
     # captures for the minimal polynomial: capture SLOT NAME CHIPS
     captures = [(9, "fib11", 64), (8, "galois13", 64), (10, "wide25", 160), (0, "e2_prn1", 96),
-                (2, "gps_prn1", 96)]
+                (2, "gps_prn1", 96), (1, "mem_4092_boc", 96), (2, "mem_5115", 128),
+                (3, "mem_8192", 64)]
     for slot, name, count in captures:
-        plan.append(f"capture {slot} {name} {count}")
+        plan.append(f"capture {slot} {name} {count} {index[name]}")
 
     # reset in mid-traffic, then fresh starts from the first round after it
     reset_at = 46000
@@ -330,7 +371,32 @@ def main():
     start(0, "gps_prn2_after", 1, after + 4, 1000, 0.49)
     start(5, "e2_segwrap", 1, after + 6, 2040, 0.49)
     start(13, "short_sec5", 0, after + 8, 17, 0.6)
-    plan.append(f"end {after + 4500}")
+
+    # Code RAM pages are written while their slots are idle and the slots above keep running.
+    # Probes write and read running slots, which must be refused, and read idle pages back.
+    load(1, "mem_4092_boc", after + 10)
+    load(2, "mem_5115", after + 10)
+    load(3, "mem_8192", after + 10)
+    load(4, "mem_2046", after + 10)
+    load(6, "mem_37", after + 10)
+    plan.append(f"probe 0 {after + 300}")
+    plan.append(f"probe 7 {after + 400}")
+    start(1, "mem_4092_boc", 0, after + 1300, 4000, 0.3)
+    start(2, "mem_5115", 1, after + 1310, 5100, 0.49)
+    start(3, "mem_8192", 0, after + 1320, 8180, 0.49)
+    # an LFSR code re-coded to a memory code and back, each at an epoch
+    start(4, "e2_prn3", 0, after + 1330, 2040, 0.49)
+    commit(4, "mem_2046", after + 3000)
+    commit(4, "e2_prn3_spaced", after + 9000)
+    start(6, "mem_37", 1, after + 1340, 30, 0.9)
+    # one meets the start at the end of pre-roll, one is past the 5-bit code's length
+    align(13, after + 8, 3)
+    align(13, after + 2050, 9)
+    align(6, after + 5000, 2)
+    plan.append(f"probe 3 {after + 3000}")
+    plan.append(f"probe 6 {after + 3100}")
+    plan.append(f"probe 4 {after + 6000}")
+    plan.append(f"end {after + 19000}")
     (out / "plan.txt").write_text("\n".join(plan) + "\n")
 
     with open(out / "bm_expect.txt", "w") as handle:

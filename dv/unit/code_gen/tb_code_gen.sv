@@ -2,6 +2,7 @@
 
 module tb_code_gen;
   import csh_pkg::*;
+  import csh_corr_lane_pkg::*;
 
   localparam int unsigned MAX_CODES = 32;
   localparam int unsigned CODE_CHIPS = 1 << CHIP_W;
@@ -22,8 +23,23 @@ module tb_code_gen;
     EvCommit,
     EvStop,
     EvReset,
-    EvEnd
+    EvEnd,
+    EvLoad,
+    EvProbe,
+    EvAlign
   } event_e;
+
+  // one access of the code RAM window and what the RAM model decided for it
+  typedef struct {
+    logic              write;
+    int                slot;
+    int                word;
+    logic [31:0]       data;
+    logic [3:0]        strobe;
+    logic              decided;
+    logic              allowed;
+    logic [31:0]       rdata;
+  } ram_access_t;
 
   typedef struct {
     event_e           kind;
@@ -59,6 +75,14 @@ module tb_code_gen;
   codegen_req_t req;
   logic         rsp_valid;
   codegen_rsp_t rsp;
+  logic         ram_rd;
+  slot_t        ram_rd_slot;
+  code_word_t   ram_rd_word;
+  code_chips_t  ram_rd_data;
+  slot_t        ram_cycle_slot;
+  logic [SLOTS-1:0] slot_idle;
+  reg_req_t     ram_req;
+  reg_rsp_t     ram_rsp;
 
   csh_code_gen dut (
       .clk_i      (clk),
@@ -68,7 +92,29 @@ module tb_code_gen;
       .req_valid_i(req_valid),
       .req_i      (req),
       .rsp_valid_o(rsp_valid),
-      .rsp_o      (rsp)
+      .rsp_o      (rsp),
+      .ram_rd_o   (ram_rd),
+      .ram_slot_o (ram_rd_slot),
+      .ram_word_o (ram_rd_word),
+      .ram_rdata_i(ram_rd_data)
+  );
+
+  // the lane's code RAM, as lane 1 so that the window decode is not the trivial one
+  localparam int unsigned RamLane = 1;
+
+  csh_lane_code_ram #(
+      .LaneIndex(RamLane)
+  ) u_code_ram (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .cycle_slot_i(ram_cycle_slot),
+      .slot_idle_i (slot_idle),
+      .rd_en_i     (ram_rd),
+      .rd_slot_i   (ram_rd_slot),
+      .rd_word_i   (ram_rd_word),
+      .rd_data_o   (ram_rd_data),
+      .reg_req_i   (ram_req),
+      .reg_rsp_o   (ram_rsp)
   );
 
   initial begin
@@ -105,6 +151,8 @@ module tb_code_gen;
   logic                     prev_bank          [                 SLOTS];
   int                       prev_code          [                 SLOTS];
   int                       prev_sec           [                 SLOTS];
+  logic                     align_pending      [                 SLOTS];
+  int                       align_index        [                 SLOTS];
 
   // bank writes waiting for a cycle in which their slot is not in flight
   codegen_wr_t              wr_queue           [                     $];
@@ -119,16 +167,36 @@ module tb_code_gen;
   int                       reseeds_seen;
   int                       start_commits_seen;
   int                       seg_wraps_seen;
+  int                       aligns_seen;
+  int                       aligns_moved;
+  int                       aligns_dropped;
   longint                   cycle;
 
   function automatic int code_len(int code);
     return int'(code_cfg[code].len_m1) + 1;
   endfunction
 
-  function automatic logic chip_value(int code, int chip, int sec);
+  // code RAM model: chip 32k+i of a slot's page is bit i of word k, unknown until written
+  logic [CODE_WORD_CHIPS-1:0] ram_model[SLOTS][CODE_WORDS];
+  ram_access_t                ram_queue[$];
+  ram_access_t                ram_current;
+  int                         ram_stage;
+  int                         ram_writes_taken;
+  int                         ram_refused_state;
+  int                         ram_refused_strobe;
+  int                         ram_reads_checked;
+
+  // a memory code reads its chips from the page of the slot that runs it
+  function automatic logic chip_value(int s, int code, int chip, int sec);
     code_cfg_t cfg;
+    logic      value;
     cfg = code_cfg[code];
-    return code_chips[code*CODE_CHIPS+chip][0] ^ (cfg.sec_en & cfg.sec_code[sec]);
+    if (cfg.src == CodeMemory) begin
+      value = ram_model[s][chip/CODE_WORD_CHIPS%CODE_WORDS][chip%CODE_WORD_CHIPS];
+    end else begin
+      value = code_chips[code*CODE_CHIPS+chip][0];
+    end
+    return value ^ (cfg.sec_en & cfg.sec_code[sec]);
   endfunction
 
   function automatic int sec_after(int code, int sec);
@@ -162,20 +230,20 @@ module tb_code_gen;
       known = 1'b1;
       value = 1'b0;
       if (step == 0) begin
-        value = chip_value(code, chip, sec_index[s]);
+        value = chip_value(s, code, chip, sec_index[s]);
       end else if (step < 0) begin
         if (chip > 0) begin
-          value = chip_value(code, chip - 1, sec_index[s]);
+          value = chip_value(s, code, chip - 1, sec_index[s]);
         end else if (!prev_valid[s] || prev_bank[s] != active_bank[s]) begin
           known = 1'b0;
         end else begin
-          value = chip_value(prev_code[s], code_len(prev_code[s]) - 1, prev_sec[s]);
+          value = chip_value(s, prev_code[s], code_len(prev_code[s]) - 1, prev_sec[s]);
         end
       end else begin
         if (chip < len - 1) begin
-          value = chip_value(code, chip + 1, sec_index[s]);
+          value = chip_value(s, code, chip + 1, sec_index[s]);
         end else begin
-          value = chip_value(code, 0, sec_after(code, sec_index[s]));
+          value = chip_value(s, code, 0, sec_after(code, sec_index[s]));
         end
       end
       taps[k].on  = known;
@@ -212,7 +280,7 @@ module tb_code_gen;
     int id;
     int count;
     code_cfg_t cfg;
-    logic [31:0] field[25];
+    logic [31:0] field[26];
     logic [SEC_W-1:0] sec_code;
     fd = $fopen("codes.txt", "r");
     if (fd == 0) $fatal(1, "codes.txt is missing, the generator did not run");
@@ -222,7 +290,7 @@ module tb_code_gen;
     )) begin
       count = $fscanf(
           fd,
-          "%d %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
+          "%d %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
           id,
           field[1],
           field[2],
@@ -247,14 +315,15 @@ module tb_code_gen;
           field[21],
           field[22],
           field[23],
-          field[24]
+          field[24],
+          field[25]
       );
       if (count <= 0) break;
-      if (count != 25 || id != num_codes || id >= MAX_CODES) begin
+      if (count != 26 || id != num_codes || id >= MAX_CODES) begin
         $fatal(1, "codes.txt line %0d unreadable (%0d fields)", num_codes, count);
       end
       cfg = '0;
-      cfg.src = CodeLfsr;
+      cfg.src = field[25][0] ? CodeMemory : CodeLfsr;
       for (int r = 0; r < 2; r++) begin
         cfg.lfsr[r].galois = field[1+6*r][0];
         cfg.lfsr[r].len_m1 = field[2+6*r][LFSR_LEN_W-1:0];
@@ -319,6 +388,24 @@ module tb_code_gen;
           plan[num_events] = '{EvCommit, c, a, b, 0, 0, '0, '0};
           num_events++;
         end
+        "load": begin
+          count = $sscanf(line, "%s %d %d %d", kind, a, b, c);
+          if (count != 4) $fatal(1, "plan line unreadable: %s", line);
+          plan[num_events] = '{EvLoad, c, a, b, 0, 0, '0, '0};
+          num_events++;
+        end
+        "probe": begin
+          count = $sscanf(line, "%s %d %d", kind, a, b);
+          if (count != 3) $fatal(1, "plan line unreadable: %s", line);
+          plan[num_events] = '{EvProbe, b, a, 0, 0, 0, '0, '0};
+          num_events++;
+        end
+        "align": begin
+          count = $sscanf(line, "%s %d %d %d", kind, a, b, c);
+          if (count != 4) $fatal(1, "plan line unreadable: %s", line);
+          plan[num_events] = '{EvAlign, b, a, c, 0, 0, '0, '0};
+          num_events++;
+        end
         "stop": begin
           count = $sscanf(line, "%s %d %d", kind, a, b);
           if (count != 3) $fatal(1, "plan line unreadable: %s", line);
@@ -333,11 +420,11 @@ module tb_code_gen;
           num_events++;
         end
         "capture": begin
-          count = $sscanf(line, "%s %d %s %d", kind, a, name, b);
-          if (count != 4 || num_captures >= MAX_CAPTURES || b > MAX_CAPTURE_CHIPS) begin
+          count = $sscanf(line, "%s %d %s %d %d", kind, a, name, b, c);
+          if (count != 5 || num_captures >= MAX_CAPTURES || b > MAX_CAPTURE_CHIPS) begin
             $fatal(1, "plan line unreadable: %s", line);
           end
-          captures[num_captures] = '{a, -1, b};
+          captures[num_captures] = '{a, c, b};
           capture_name[num_captures] = name;
           num_captures++;
         end
@@ -390,9 +477,14 @@ module tb_code_gen;
       bank_code[s][1] = -1;
       pending[s] = 1'b0;
       prev_valid[s] = 1'b0;
+      align_pending[s] = 1'b0;
+      align_index[s] = 0;
     end
     wr_queue.delete();
     expect_queue.delete();
+    ram_queue.delete();
+    ram_stage = 0;
+    ram_req = '0;
   endtask
 
   task automatic queue_bank(int s, int bank, int code);
@@ -402,6 +494,96 @@ module tb_code_gen;
     entry.cfg  = code_cfg[code];
     wr_queue.push_back(entry);
     bank_code[s][bank] = code;
+  endtask
+
+  // code RAM window accesses, one at a time, answered as the window rule decides
+
+  task automatic queue_ram(logic write, int slot, int word, logic [31:0] data, logic [3:0] strobe);
+    ram_access_t access;
+    access = '{write, slot, word, data, strobe, 1'b0, 1'b0, '0};
+    ram_queue.push_back(access);
+  endtask
+
+  task automatic queue_load(int slot, int code);
+    for (int w = 0; w * CODE_WORD_CHIPS < code_len(code); w++) begin
+      logic [31:0] data;
+      for (int i = 0; i < CODE_WORD_CHIPS; i++) begin
+        int chip;
+        chip = w * CODE_WORD_CHIPS + i;
+        data[i] = chip < code_len(code) ? code_chips[code*CODE_CHIPS+chip][0] : 1'b0;
+      end
+      queue_ram(1'b1, slot, w, data, 4'hF);
+    end
+  endtask
+
+  // a write and a read of one word; a page in use is written with what it holds
+  task automatic queue_probe(int slot);
+    int          word;
+    logic [31:0] data;
+    word = $urandom_range(0, 1);
+    data = $urandom();
+    if (!$isunknown(ram_model[slot][word])) data = ram_model[slot][word];
+    queue_ram(1'b1, slot, word, data, 4'hF);
+    queue_ram(1'b0, slot, word, '0, 4'h0);
+    // a write without every byte strobe is refused, since the RAM has no byte mask
+    queue_ram(1'b1, slot, word, ~data, 4'b0011);
+    queue_ram(1'b0, slot, word, '0, 4'h0);
+  endtask
+
+  // one cycle of the window: the answer of the last decision, then a new decision or request
+  task automatic ram_step();
+    int chan;
+    if (ram_stage == 2) begin
+      if (ram_rsp.ready !== 1'b1) begin
+        check(1'b0, "code RAM access not answered in the cycle after its slot cycle");
+      end else begin
+        check(ram_rsp.err === !ram_current.allowed, $sformatf(
+              "code RAM %s of slot %0d word %0d: err %b, expected %b",
+              ram_current.write ? "write" : "read", ram_current.slot, ram_current.word,
+              ram_rsp.err, !ram_current.allowed));
+        if (!ram_current.write && ram_current.allowed) begin
+          check(ram_rsp.rdata === ram_current.rdata, $sformatf(
+                "code RAM read of slot %0d word %0d: %h, expected %h", ram_current.slot,
+                ram_current.word, ram_rsp.rdata, ram_current.rdata));
+          ram_reads_checked++;
+        end
+      end
+      // the request stays up in the answer cycle, as the host interface holds it
+      ram_stage = 3;
+      return;
+    end
+    if (ram_rsp.ready !== 1'b0) check(1'b0, "code RAM answer without a request");
+    if (ram_stage == 3) begin
+      ram_req.valid = 1'b0;
+      ram_stage = 0;
+      return;
+    end
+    if (ram_stage == 1 && int'(ram_cycle_slot) == ram_current.slot) begin
+      // the slot's own RAM cycle decides, on the slot's state in that cycle
+      ram_current.allowed = slot_idle[ram_current.slot] &&
+          (!ram_current.write || ram_current.strobe == 4'hF);
+      if (!slot_idle[ram_current.slot]) ram_refused_state++;
+      else if (!ram_current.allowed) ram_refused_strobe++;
+      if (ram_current.allowed && ram_current.write) begin
+        ram_model[ram_current.slot][ram_current.word] = ram_current.data;
+        ram_writes_taken++;
+      end
+      if (ram_current.allowed && !ram_current.write) begin
+        ram_current.rdata = ram_model[ram_current.slot][ram_current.word];
+      end
+      ram_stage = 2;
+      return;
+    end
+    if (ram_stage == 0 && ram_queue.size() > 0) begin
+      ram_current = ram_queue.pop_front();
+      chan = RamLane * SLOTS + ram_current.slot;
+      ram_req.valid = 1'b1;
+      ram_req.write = ram_current.write;
+      ram_req.addr = REG_ADDR_W'(WIN_CODE_RAM + CODE_RAM_PAGE_BYTES * chan + 4 * ram_current.word);
+      ram_req.wdata = ram_current.data;
+      ram_req.wstrb = ram_current.strobe;
+      ram_stage = 1;
+    end
   endtask
 
   task automatic apply_events(int round, int s, output logic do_reset, output logic do_end);
@@ -432,6 +614,13 @@ module tb_code_gen;
           lane_state[s] = LaneIdle;
           pending[s] = 1'b0;
         end
+        EvAlign:
+        if (plan[i].slot == s) begin
+          align_pending[s] = 1'b1;
+          align_index[s] = plan[i].code;
+        end
+        EvLoad: if (s == 0) queue_load(plan[i].slot, plan[i].code);
+        EvProbe: if (s == 0) queue_probe(plan[i].slot);
         EvReset: if (s == 5) do_reset = 1'b1;
         EvEnd:   do_end = 1'b1;
         default: ;
@@ -474,7 +663,8 @@ module tb_code_gen;
       entry.taps  = expected_taps(s, request.frac);
       tracked_checks++;
       for (int c = 0; c < num_captures; c++) begin
-        if (captures[c].slot == s && period[s] == 0 && int'(chip_q[s]) < captures[c].chips &&
+        if (captures[c].slot == s && captures[c].code == code && period[s] == 0 &&
+            int'(chip_q[s]) < captures[c].chips &&
             !capture_seen[c][chip_q[s]]) begin
           capture_seen[c][chip_q[s]] = 1'b1;
           entry.capture = c;
@@ -500,6 +690,13 @@ module tb_code_gen;
     // a commit armed in pre-roll applies at the epoch that ends it, with both flags set
     request.reseed = epoch && pending[s];
     request.bank = request.reseed ? !active_bank[s] : active_bank[s];
+    // an alignment goes out with the first epoch after it, where a seed takes precedence
+    request.align = epoch && align_pending[s];
+    request.sec_index = SEC_IDX_W'(align_index[s]);
+    if (request.align) begin
+      align_pending[s] = 1'b0;
+      if (request.start || request.reseed) aligns_dropped++;
+    end
 
     if (request.start) begin
       if (request.reseed) begin
@@ -522,6 +719,15 @@ module tb_code_gen;
         pending[s] = 1'b0;
         sec_index[s] = 0;
         reseeds_seen++;
+      end else if (request.align) begin
+        // an index past the secondary code's length stands for 0
+        int target;
+        target = align_index[s] > int'(code_cfg[code].sec_len_m1) ? 0 : align_index[s];
+        if (target != sec_after(code, sec_index[s])) aligns_moved++;
+        $display("code_gen: slot %0d aligned to index %0d where it counted %0d", s, target,
+                 sec_after(code, sec_index[s]));
+        sec_index[s] = target;
+        aligns_seen++;
       end else begin
         sec_index[s] = sec_after(code, sec_index[s]);
       end
@@ -589,6 +795,13 @@ module tb_code_gen;
     reseeds_seen = 0;
     start_commits_seen = 0;
     seg_wraps_seen = 0;
+    aligns_seen = 0;
+    aligns_moved = 0;
+    aligns_dropped = 0;
+    ram_writes_taken = 0;
+    ram_refused_state = 0;
+    ram_refused_strobe = 0;
+    ram_reads_checked = 0;
     cycle = 0;
     read_codes();
     read_plan();
@@ -606,6 +819,8 @@ module tb_code_gen;
     wr = '0;
     req_valid = 1'b0;
     req = '0;
+    ram_cycle_slot = slot_t'(SLOTS - 1);
+    slot_idle = '1;
     repeat (RESET_CYCLES) @(negedge clk);
     rst_n = 1'b1;
 
@@ -665,6 +880,11 @@ module tb_code_gen;
       end
       last_slot = slot_t'(s);
 
+      // the generator's stage 1, and so the RAM, holds the slot of the last cycle
+      ram_cycle_slot = s == 0 ? slot_t'(SLOTS - 1) : slot_t'(s - 1);
+      for (int k = 0; k < SLOTS; k++) slot_idle[k] = lane_state[k] == LaneIdle;
+      ram_step();
+
       @(negedge clk);
       if (s == SLOTS - 1) begin
         s = 0;
@@ -688,17 +908,32 @@ module tb_code_gen;
     run_bm_check();
 
     // the plan exercised what it was written for
-    check(starts_seen == SLOTS + 4, $sformatf("%0d starts, expected %0d", starts_seen, SLOTS + 4));
-    check(reseeds_seen == 4, $sformatf("%0d re-seeds, expected 4", reseeds_seen));
+    check(starts_seen == SLOTS + 9, $sformatf("%0d starts, expected %0d", starts_seen, SLOTS + 9));
+    check(reseeds_seen == 6, $sformatf("%0d re-seeds, expected 6", reseeds_seen));
+    check(ram_queue.size() == 0 && ram_stage == 0, "code RAM accesses left over");
+    check(ram_writes_taken == 128 + 160 + 256 + 64 + 2 + 1, $sformatf(
+          "%0d code RAM writes taken", ram_writes_taken));
+    check(ram_refused_state == 4 * 4, $sformatf(
+          "%0d code RAM accesses refused for a running slot", ram_refused_state));
+    check(ram_refused_strobe == 1, $sformatf(
+          "%0d code RAM writes refused for their strobes", ram_refused_strobe));
+    check(ram_reads_checked == 2, $sformatf("%0d code RAM reads checked", ram_reads_checked));
     check(start_commits_seen == 1, $sformatf(
           "%0d commits at the end of pre-roll, expected 1", start_commits_seen));
     check(seg_wraps_seen >= 8, $sformatf("segment switch at the wrap seen %0d times", seg_wraps_seen
           ));
+    check(aligns_seen == 7 && aligns_moved == 7, $sformatf(
+          "%0d alignments applied, %0d of them moving the index, expected 7 and 7", aligns_seen,
+          aligns_moved));
+    check(aligns_dropped == 2, $sformatf("%0d alignments met a seed, expected 2", aligns_dropped));
     check(zero_checks >= 2 * SLOTS, $sformatf("only %0d samples of unstarted slots", zero_checks));
     check(tracked_checks > 500000, $sformatf("only %0d tracked samples checked", tracked_checks));
 
     $display("code_gen: %0d tracked samples, %0d unstarted samples, %0d starts, %0d re-seeds",
              tracked_checks, zero_checks, starts_seen, reseeds_seen);
+    $display("code_gen: %0d alignments applied, %0d at a seed", aligns_seen, aligns_dropped);
+    $display("code_gen: code RAM %0d writes taken, %0d refused while running, %0d for strobes",
+             ram_writes_taken, ram_refused_state, ram_refused_strobe);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed == 0) begin
       $display("TEST PASSED");

@@ -68,6 +68,7 @@ package corr_lane_model_pkg;
     longint          rem;
 
     int unsigned     period_j;
+    int unsigned     prev_j;
     bit              prev_same;
 
     int              acc_i[TAPS];
@@ -81,7 +82,6 @@ package corr_lane_model_pkg;
     int unsigned     period_count;
     bit [7:0]        reseed_gen;
     bit              reseed;
-    int unsigned     sec_index;
 
     bit [15:0]       cn0;
     lock_t           lock;
@@ -91,10 +91,14 @@ package corr_lane_model_pkg;
 
     pending_t        pend[GROUPS];
     int unsigned     freq_applied;
+    int unsigned     aligned;
+    longint unsigned next_index;
 
     function new(int unsigned slot);
       this.slot = slot;
       freq_applied = 0;
+      aligned = 0;
+      next_index = 0;
       state = ChIdle;
       gen = 0;
       arm = 0;
@@ -111,6 +115,7 @@ package corr_lane_model_pkg;
       code_freq = 0;
       rem = 0;
       period_j = 0;
+      prev_j = 0;
       prev_same = 0;
       clear_integration();
       int_periods = 0;
@@ -118,7 +123,6 @@ package corr_lane_model_pkg;
       period_count = 0;
       reseed_gen = 0;
       reseed = 0;
-      sec_index = 0;
       cn0 = 0;
       lock = '0;
       blanked = 0;
@@ -157,12 +161,17 @@ package corr_lane_model_pkg;
     int          cos_table[64];
     int          sin_table[64];
 
+    // code RAM pages, chip 32k+i of a slot's page in bit i of word k
+    localparam int unsigned PageWords = 256;
+    bit [31:0]   ram[SLOTS][PageWords];
+
     function new(int unsigned lane, int unsigned num_bands);
       this.lane = lane;
       this.num_bands = num_bands;
       for (int s = 0; s < SLOTS; s++) begin
         slots[s] = new(s);
         meas[s] = '0;
+        for (int w = 0; w < PageWords; w++) ram[s][w] = '0;
       end
       count_late_start = 0;
       count_discarded = 0;
@@ -189,9 +198,23 @@ package corr_lane_model_pkg;
         return;
       end
       s.cfg[!s.bank] = req.cfg;
-      s.seq[!s.bank] = primary(req.cfg.code);
+      s.seq[!s.bank] = req.cfg.code.src == CodeMemory ? page(req.slot, req.cfg.code)
+          : primary(req.cfg.code);
       s.arm = 1;
       if (s.state == ChIdle) s.state = ChArmed;
+    endfunction
+
+    // A memory code reads its slot's page. The page can change only while the channel is idle,
+    // and a commit makes it armed or leaves it running, so the page at the commit is the code.
+    function code_seq_t page(int unsigned slot, code_cfg_t cfg);
+      code_seq_t seq;
+      int unsigned len;
+      len = int'(cfg.len_m1) + 1;
+      seq = new[len];
+      for (int unsigned k = 0; k < len; k++) begin
+        seq[k] = ram[slot][(k / 32) % PageWords][k%32];
+      end
+      return seq;
     endfunction
 
     // update record taken by the lane; a newer record replaces the older of its group, except
@@ -262,7 +285,7 @@ package corr_lane_model_pkg;
         if (s.chip > 0) begin
           value = s.seq[s.bank][s.chip-1] ^ secondary(c, s.period_j);
         end else if (s.prev_same) begin
-          value = s.seq[s.bank][len-1] ^ secondary(c, s.period_j - 1);
+          value = s.seq[s.bank][len-1] ^ secondary(c, s.prev_j);
         end else begin
           known = 0;
         end
@@ -339,6 +362,7 @@ package corr_lane_model_pkg;
       bit        apply[GROUPS];
       bit        int_ready;
       s = slots[k];
+      s.next_index = r + 1;
       ev = '0;
       blank = 0;
 
@@ -501,12 +525,16 @@ package corr_lane_model_pkg;
       if (wrap) epoch(s, r + 1, int_ready);
     endfunction
 
-    // the code epoch at sample index e, after the pass of sample e - 1
+    // The code epoch at sample index e, after the pass of sample e - 1. An alignment record of
+    // the channel's generation gives the period starting at e its secondary index, unless a
+    // commit restarts the index there. An index past the secondary code's length stands for 0.
     function void epoch(slot_model s, longint unsigned e, bit int_ready);
       update_t ic;
       bit      commit_here;
+      bit      align;
       ic = s.pend[G_INTCTL].rec;
       commit_here = s.arm;
+      align = int_ready && ic.sec_vld && ic.gen == s.gen;
       if (s.state == ChPreroll) begin
         s.state = ChTracking;
         s.period_count = 0;
@@ -528,13 +556,18 @@ package corr_lane_model_pkg;
           s.period_j = 0;
           s.prev_same = 0;
         end else begin
-          s.period_j++;
+          code_cfg_t c;
+          c = s.cfg[s.bank].code;
+          s.prev_j = s.period_j;
+          if (!align) s.period_j++;
+          else if (ic.sec_index > c.sec_len_m1) s.period_j = 0;
+          else s.period_j = ic.sec_index;
           s.prev_same = 1;
+          if (align) s.aligned++;
         end
       end
       if (int_ready) begin
         if (ic.intctl_vld) s.int_periods = ic.int_periods;
-        if (ic.sec_vld) s.sec_index = ic.sec_index;
         s.pend[G_INTCTL].valid = 0;
       end
     endfunction

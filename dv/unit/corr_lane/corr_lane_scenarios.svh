@@ -919,6 +919,435 @@ task automatic check_index_compares();
                                errors, count));
 endtask
 
+// code RAM pages and memory codes
+function automatic code_seq_t random_chips(int unsigned len);
+  code_seq_t chips;
+  chips = new[len];
+  foreach (chips[i]) chips[i] = 1'($urandom);
+  return chips;
+endfunction
+
+function automatic chan_cfg_t memory_cfg(int unsigned band, int unsigned len, real chips_per_sample,
+                                         longint unsigned start_index, int unsigned start_chip);
+  chan_cfg_t c;
+  // the register fields stay random, because a memory code must not use them
+  c = random_cfg(band, len, chips_per_sample, start_index);
+  c.code.src = CodeMemory;
+  c.start_chip = CHIP_W'(start_chip);
+  return c;
+endfunction
+
+// A write and a commit to one idle slot in one round. The write is put on the bus in the cycle
+// of round slot k + 6 or k + 7, and the commit, which takes slot k only in the cycles of round
+// slots k + 12 and k + 13, in the cycle of k + 12. The slot's RAM cycle is round slot k + 7.
+task automatic write_as_commit_arrives(int unsigned k, int unsigned present_after_head,
+                                       chan_cfg_t cfg);
+  bit        err;
+  bit [31:0] rdata;
+  fork
+    ram_access(1'b1, k, 0, $urandom, 4'hF, err, rdata, (k + present_after_head) % SLOTS);
+    begin
+      commit_lock.get();
+      do @(negedge clk); while (round_slot != slot_t'((k + present_after_head) % SLOTS));
+      do @(negedge clk); while (round_slot != slot_t'((k + 12) % SLOTS));
+      commit_valid = 1'b1;
+      commit.slot = slot_t'(k);
+      commit.cmd = CmdCommit;
+      commit.cfg = cfg;
+      do @(posedge clk); while (!commit_ready);
+      @(negedge clk);
+      commit_valid = 1'b0;
+      commit_lock.put();
+    end
+  join
+endtask
+
+task automatic scenario_code_ram();
+  chan_cfg_t   c;
+  chan_cfg_t   lfsr_cfg;
+  code_seq_t   chips;
+  bit          err;
+  bit [31:0]   rdata;
+  bit [7:0]    gen;
+  bit          armed;
+  int unsigned taken;
+  int unsigned refused;
+  start_scenario("code_ram", 5000);
+  invalid_permille = 10;
+  blanked_permille = 30;
+  ready_permille = 700;
+  epoch_period = 1500;
+  epoch_phase = 77;
+  loop_on = '1;
+  intctl_permille = 200;
+  slew_permille = 20;
+
+  // slot 3's page first, for its re-code later, then 13 slots on LFSR codes
+  ram_load(3, random_chips(100));
+  for (int s = 1; s < SLOTS; s++) begin
+    send_commit(s, CmdCommit, random_cfg(s % Bands, 31 + $urandom % 90, 0.3 + 0.01 * s,
+                                         5000 + 300 + s * 3));
+  end
+  wait_state(13, ChTracking);
+
+  // slot 0's page is written while the other 13 run, read back, and run as a 5,115-chip code
+  ram_load(0, random_chips(5115));
+  for (int w = 0; w < 4; w++) ram_access(1'b0, 0, 40 * w, '0, 4'h0, err, rdata);
+  send_commit(0, CmdCommit, memory_cfg(0, 5115, 0.49, round_index + 10, 5040));
+  wait_state(0, ChTracking);
+
+  // accesses to a running slot are refused and change nothing; every dump stays on the model
+  refused = ram_refused;
+  ram_access(1'b1, 0, 2, $urandom, 4'hF, err, rdata);
+  ram_access(1'b1, 0, 159, $urandom, 4'hF, err, rdata);
+  ram_access(1'b0, 0, 2, '0, 4'h0, err, rdata);
+  ram_access(1'b1, 7, 0, $urandom, 4'hF, err, rdata);
+  check(ram_refused == refused + 4, "accesses to running slots were not all refused");
+
+  // channels of the lanes on either side belong to other lanes
+  ram_foreign(Lane * SLOTS - 1);
+  ram_foreign((Lane + 1) * SLOTS);
+
+  // LFSR code to a memory code and back, by commits just before epochs
+  lfsr_cfg = active_cfg(3);
+  c = memory_cfg(2, 100, 0.3, 0, 0);
+  c.load_freq = 1'b0;
+  commit_at_epoch(3, 2, CmdCommit, c, gen, armed);
+  wait_dumps(3, 6);
+  lfsr_cfg.load_freq = 1'b0;
+  commit_at_epoch(3, 0, CmdCommit, lfsr_cfg, gen, armed);
+  wait_dumps(3, 3);
+
+  // 4,092 chips with BOC(1,1) and a secondary code, on a slot stopped for its page
+  send_commit(1, CmdDisableNow, '0);
+  wait_state(1, ChIdle);
+  wait_rounds(1);
+  ram_load(1, random_chips(4092));
+  c = memory_cfg(1, 4092, 0.45, round_index + 10, 4050);
+  c.code.boc = 1'b1;
+  c.code.sec_en = 1'b1;
+  send_commit(1, CmdCommit, c);
+
+  // 8,192 chips, the whole page
+  send_commit(2, CmdDisableNow, '0);
+  wait_state(2, ChIdle);
+  wait_rounds(1);
+  ram_load(2, random_chips(8192));
+  send_commit(2, CmdCommit, memory_cfg(2, 8192, 0.49, round_index + 10, 8150));
+
+  // writes around the cycle in which a channel leaves idle
+  for (int k = 4; k <= 5; k++) begin
+    send_commit(k, CmdDisableNow, '0);
+    wait_state(k, ChIdle);
+    wait_rounds(1);
+    ram_load(k, random_chips(40));
+  end
+  // the RAM has no byte mask, so a write without every strobe is refused even when idle
+  refused = ram_refused;
+  ram_access(1'b1, 4, 1, $urandom, 4'b0111, err, rdata);
+  check(ram_refused == refused + 1, "write with three byte strobes was not refused");
+  taken = ram_taken;
+  refused = ram_refused;
+  write_as_commit_arrives(4, 6, memory_cfg(0, 40, 0.4, round_index + 20, 0));
+  check(ram_taken == taken + 1, "write decided before the commit was not taken");
+  write_as_commit_arrives(5, 7, memory_cfg(1, 40, 0.4, round_index + 20, 0));
+  check(ram_refused == refused + 1, "write decided after the commit was not refused");
+
+  // slot 2 runs one whole period, wrapping at both ends
+  wait_state(2, ChTracking);
+  wait_dumps(2, 1);
+  end_scenario();
+  $display("scenario code_ram: %0d code RAM accesses taken, %0d refused", ram_taken, ram_refused);
+endtask
+
+// a code with a 20-bit secondary code whose bits take both values
+function automatic chan_cfg_t sec_cfg(int unsigned band, int unsigned len, real chips_per_sample,
+                                      longint unsigned start_index);
+  chan_cfg_t c;
+  c = random_cfg(band, len, chips_per_sample, start_index);
+  c.code.sec_en = 1'b1;
+  c.code.sec_len_m1 = SEC_IDX_W'(19);
+  c.code.sec_code[1:0] = 2'b10;
+  return c;
+endfunction
+
+// sample index of slot k's next code epoch, for a slot without a code slew
+function automatic longint unsigned next_epoch(int unsigned k);
+  slot_model       s;
+  longint unsigned need;
+  s = model.slots[k];
+  need = ((longint'(s.cfg[s.bank].code.len_m1) + 1 - longint'(s.chip)) << 32) - longint'(s.frac);
+  return s.next_index + (need + longint'(s.code_freq) - 1) / longint'(s.code_freq);
+endfunction
+
+// wait until slot k's next epoch is at least the given number of rounds away
+task automatic wait_epoch_room(int unsigned k, int unsigned rounds);
+  do @(negedge clk); while (next_epoch(k) < longint'(round_index) + rounds);
+endtask
+
+// the index the slot counts to at its next epoch, and an index whose secondary bit differs
+function automatic int unsigned counted_next(int unsigned k);
+  return (model.slots[k].period_j + 1) % (int'(active_cfg(k).code.sec_len_m1) + 1);
+endfunction
+
+function automatic int unsigned other_index(int unsigned k, int unsigned counted);
+  chan_cfg_t c;
+  c = active_cfg(k);
+  for (int unsigned j = 1; j <= c.code.sec_len_m1; j++) begin
+    int unsigned idx;
+    idx = (counted + 3 * j) % (int'(c.code.sec_len_m1) + 1);
+    if (c.code.sec_code[idx] != c.code.sec_code[counted]) return idx;
+  end
+  return counted;
+endfunction
+
+// wait until slot k has passed the epoch at sample index e
+task automatic wait_past(int unsigned k, longint unsigned e);
+  do @(negedge clk); while (model.slots[k].next_index <= e);
+endtask
+
+function automatic update_t align_update(int unsigned k, longint unsigned apply_index,
+                                         int unsigned sec_index);
+  update_t u;
+  u = blank_update(k, apply_index);
+  u.sec_vld = 1'b1;
+  u.sec_index = SEC_IDX_W'(sec_index);
+  return u;
+endfunction
+
+// alignments applied inside a period, exactly at an epoch and one sample after one, then one
+// sent alone in a four-period integration
+task automatic part_align_epoch(int unsigned k);
+  chan_cfg_t       c;
+  update_t         u;
+  longint unsigned e;
+  int unsigned     target;
+  int unsigned     aligned;
+  int unsigned     truncated;
+  c = sec_cfg(0, 45, 0.31, 20000 + 30);
+  send_commit(k, CmdCommit, c);
+  wait_state(k, ChTracking);
+  wait_dumps(k, 2);
+
+  wait_epoch_room(k, 12);
+  e = next_epoch(k);
+  target = other_index(k, counted_next(k));
+  aligned = model.slots[k].aligned;
+  u = align_update(k, e - 6, target);
+  u.intctl_vld = 1'b1;
+  u.int_periods = 5'd1;
+  send_update(u);
+  wait_past(k, e);
+  check(model.slots[k].aligned == aligned + 1 && model.slots[k].period_j == target,
+        $sformatf("alignment inside a period: index %0d, expected %0d", model.slots[k].period_j,
+                  target));
+
+  wait_epoch_room(k, 12);
+  e = next_epoch(k);
+  target = other_index(k, counted_next(k));
+  u = align_update(k, e, target);
+  send_update(u);
+  wait_past(k, e);
+  check(model.slots[k].aligned == aligned + 2 && model.slots[k].period_j == target,
+        "alignment with its apply index at the epoch");
+
+  wait_epoch_room(k, 12);
+  e = next_epoch(k);
+  target = other_index(k, (model.slots[k].period_j + 2) % 20);
+  u = align_update(k, e + 1, target);
+  send_update(u);
+  wait_past(k, e);
+  check(model.slots[k].aligned == aligned + 2, "alignment one sample after an epoch waits");
+  wait_past(k, e + 1);
+  wait_past(k, next_epoch(k));
+  check(model.slots[k].aligned == aligned + 3 && model.slots[k].period_j == target,
+        "alignment one sample after an epoch applies at the next one");
+
+  // sec_vld alone changes the index and leaves a four-period integration whole
+  u = blank_update(k, round_index + 2);
+  u.intctl_vld = 1'b1;
+  u.int_periods = 5'd4;
+  send_update(u);
+  wait_dumps(k, 6);
+  truncated = 0;
+  foreach (lane_dumps[i]) truncated += lane_dumps[i].chan == chan_t'(Lane * SLOTS + k)
+      && lane_dumps[i].flags.truncated;
+  wait_epoch_room(k, 12);
+  e = next_epoch(k);
+  target = other_index(k, counted_next(k));
+  send_update(align_update(k, e - 4, target));
+  wait_past(k, e);
+  check(model.slots[k].aligned == aligned + 4 && model.slots[k].period_j == target,
+        "alignment without integration control");
+  wait_dumps(k, 9);
+  foreach (lane_dumps[i]) truncated -= lane_dumps[i].chan == chan_t'(Lane * SLOTS + k)
+      && lane_dumps[i].flags.truncated;
+  check(truncated == 0 && model.slots[k].int_periods == 4,
+        "alignment without integration control: integrations stay whole");
+endtask
+
+// a plain commit applies between the post and the epoch, so the record is of an older
+// generation there: its length applies and its index does not
+task automatic part_align_old_gen(int unsigned k);
+  chan_cfg_t       c;
+  update_t         u;
+  longint unsigned e;
+  int unsigned     aligned;
+  bit [7:0]        gen;
+  c = sec_cfg(1, 52, 0.37, 20000 + 40);
+  send_commit(k, CmdCommit, c);
+  wait_state(k, ChTracking);
+  wait_dumps(k, 2);
+  wait_epoch_room(k, 20);
+  e = next_epoch(k);
+  gen = model.slots[k].gen;
+  aligned = model.slots[k].aligned;
+  u = align_update(k, e + 1, 7);
+  u.intctl_vld = 1'b1;
+  u.int_periods = 5'd2;
+  send_update(u);
+  c = active_cfg(k);
+  c.load_freq = 1'b0;
+  c.loop_reset = 1'b0;
+  c.code.tap_off[TapVl] = TAP_OFF_W'(250);
+  send_commit(k, CmdCommit, c);
+  wait_past(k, e);
+  check(model.slots[k].gen == gen + 1 && model.slots[k].period_j == 0,
+        "old generation: the commit applies first");
+  wait_past(k, e + 1);
+  wait_past(k, next_epoch(k));
+  check(model.slots[k].aligned == aligned && model.slots[k].period_j == 1
+        && model.slots[k].int_periods == 2 && !model.slots[k].pend[G_INTCTL].valid,
+        $sformatf("old generation: index %0d, length %0d", model.slots[k].period_j,
+                  model.slots[k].int_periods));
+  wait_dumps(k, 4);
+endtask
+
+// a commit applied at the epoch of an alignment restarts the index at 0, with the commit taken
+// two cycles before the head of the epoch pass
+task automatic part_align_commit(int unsigned k);
+  chan_cfg_t   c;
+  int unsigned aligned;
+  bit [7:0]    gen;
+  bit          armed;
+  c = sec_cfg(2, 48, 0.28, 20000 + 50);
+  c.code.boc = 1'b1;
+  send_commit(k, CmdCommit, c);
+  wait_state(k, ChTracking);
+  wait_dumps(k, 3);
+  wait_epoch_room(k, 30);
+  aligned = model.slots[k].aligned;
+  send_update(align_update(k, round_index + 2, other_index(k, 0)));
+  c = active_cfg(k);
+  c.load_freq = 1'b0;
+  c.code.tap_off[TapE] = TAP_OFF_W'(-100);
+  commit_at_epoch(k, 2, CmdCommit, c, gen, armed);
+  wait_dumps(k, 1);
+  check(model.slots[k].gen == gen + 1 && model.slots[k].period_j == 0
+        && model.slots[k].aligned == aligned,
+        $sformatf("commit at the alignment epoch: index %0d", model.slots[k].period_j));
+  wait_dumps(k, 3);
+endtask
+
+// an index past the secondary length stands for 0, and the last index wraps to 0 next
+task automatic part_align_range(int unsigned k);
+  chan_cfg_t       c;
+  longint unsigned e;
+  int unsigned     aligned;
+  c = sec_cfg(0, 41, 0.34, 20000 + 60);
+  c.code.sec_code[19] = !c.code.sec_code[0];
+  send_commit(k, CmdCommit, c);
+  wait_state(k, ChTracking);
+  wait_dumps(k, 2);
+  aligned = model.slots[k].aligned;
+  do begin
+    wait_epoch_room(k, 12);
+  end while (c.code.sec_code[counted_next(k)] == c.code.sec_code[0]);
+  e = next_epoch(k);
+  send_update(align_update(k, e - 3, 20 + 5));
+  wait_past(k, e);
+  check(model.slots[k].aligned == aligned + 1 && model.slots[k].period_j == 0,
+        "alignment past the secondary length");
+  wait_epoch_room(k, 12);
+  e = next_epoch(k);
+  send_update(align_update(k, e - 3, 19));
+  wait_past(k, e);
+  wait_dumps(k, 3);
+  check(model.slots[k].aligned == aligned + 2 && model.slots[k].period_j % 20 == 2,
+        "alignment to the last index wraps");
+endtask
+
+// a host record waiting in pre-roll is taken at the epoch that ends it, where tracking starts
+// with index 0 and the record's length
+task automatic part_align_preroll(int unsigned k);
+  chan_cfg_t   c;
+  update_t     u;
+  int unsigned aligned;
+  c = sec_cfg(1, 60, 0.2, 20000 + 70);
+  c.start_chip = CHIP_W'(1);
+  send_commit(k, CmdCommit, c);
+  wait_state(k, ChPreroll);
+  wait_rounds(2);
+  aligned = model.slots[k].aligned;
+  u = align_update(k, round_index, 9);
+  u.host = 1'b1;
+  u.intctl_vld = 1'b1;
+  u.int_periods = 5'd3;
+  send_update(u);
+  wait_state(k, ChTracking);
+  wait_rounds(2);
+  check(model.slots[k].period_j == 0 && model.slots[k].aligned == aligned
+        && model.slots[k].int_periods == 3 && !model.slots[k].pend[G_INTCTL].valid,
+        "alignment waiting in pre-roll");
+  wait_dumps(k, 7);
+endtask
+
+// a waiting alignment applies at the epoch pass that reads it, and two taken in the head cycle
+// of that pass and the cycle after wait for the next epoch, where the newer one applies
+task automatic part_align_after_head(int unsigned k);
+  chan_cfg_t   c;
+  update_t     recs[$];
+  int          after[$];
+  int unsigned first;
+  int unsigned second;
+  c = sec_cfg(2, 44, 0.36, 20000 + 80);
+  send_commit(k, CmdCommit, c);
+  wait_state(k, ChTracking);
+  wait_dumps(k, 2);
+  wait_epoch_room(k, 12);
+  first = other_index(k, counted_next(k));
+  send_update(align_update(k, round_index + 1, first));
+  do @(negedge clk); while (!(round_slot == slot_t'((k + SLOTS - 1) % SLOTS) && model.wraps_next(k)));
+  second = other_index(k, (first + 1) % 20);
+  recs.push_back(align_update(k, 0, (second + 5) % 20));
+  recs.push_back(align_update(k, 0, second));
+  after = '{1, 1};
+  send_burst_at(recs, after, round_index, k);
+  check(model.slots[k].period_j == first, "alignment read at the epoch pass's head");
+  wait_dumps(k, 1);
+  check(model.slots[k].period_j == second, "newer alignment taken after the head");
+  wait_dumps(k, 3);
+endtask
+
+// the alignment rule of the secondary index on six channels at once, with dump backpressure
+task automatic scenario_sec_index();
+  start_scenario("sec_index", 20000);
+  invalid_permille = 5;
+  blanked_permille = 10;
+  ready_permille = 700;
+  epoch_period = 300;
+  epoch_phase = 5;
+  fork
+    part_align_epoch(0);
+    part_align_old_gen(1);
+    part_align_commit(2);
+    part_align_range(3);
+    part_align_preroll(4);
+    part_align_after_head(5);
+  join
+  end_scenario();
+endtask
+
 task automatic run_scenarios();
   check_index_compares();
   scenario_all_slots();
@@ -928,4 +1357,6 @@ task automatic run_scenarios();
   scenario_generation();
   scenario_record_timing();
   scenario_slews();
+  scenario_code_ram();
+  scenario_sec_index();
 endtask

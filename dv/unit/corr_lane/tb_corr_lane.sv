@@ -8,7 +8,7 @@ module tb_corr_lane;
 
   localparam int unsigned Lane = 1;
   localparam int unsigned Bands = 3;
-  localparam longint unsigned WatchdogCycles = 400_000;
+  localparam longint unsigned WatchdogCycles = 1_000_000;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -74,6 +74,8 @@ module tb_corr_lane;
   logic                      meas_rd_en = 1'b0;
   slot_t                     meas_rd_slot = '0;
   meas_entry_t               meas_rd_data;
+  reg_req_t                  ram_req = '0;
+  reg_rsp_t                  ram_rsp;
 
   csh_corr_lane #(
     .LaneIndex (Lane),
@@ -96,7 +98,9 @@ module tb_corr_lane;
     .meas_hold_i    (meas_hold),
     .meas_rd_en_i   (meas_rd_en),
     .meas_rd_slot_i (meas_rd_slot),
-    .meas_rd_data_o (meas_rd_data)
+    .meas_rd_data_o (meas_rd_data),
+    .code_ram_req_i (ram_req),
+    .code_ram_rsp_o (ram_rsp)
   );
 
   // checks
@@ -138,12 +142,50 @@ module tb_corr_lane;
     if (cycles > WatchdogCycles) $fatal(1, "cycle watchdog expired in scenario %s", scenario);
   end
 
+  // code RAM window: the access the driver holds, and what the model decided for it
+  typedef struct {
+    bit        active;
+    bit        captured;
+    bit        decided;
+    bit        write;
+    int        slot;
+    int        word;
+    bit [31:0] data;
+    bit [3:0]  strobe;
+    bit        allowed;
+    bit [31:0] rdata;
+  } ram_access_t;
+
+  ram_access_t ram_access_now = '{default: 0};
+  chan_state_e head_state[SLOTS];
+  int unsigned ram_taken = 0;
+  int unsigned ram_refused = 0;
+
   always @(posedge clk) begin
     if (rst_n && monitor_on) begin
       int unsigned k;
       bit          latch;
       sample3_t    band_samples[];
       k = round_slot;
+
+      // A held access is decided in its slot's RAM cycle, seven cycles after the slot's head, on
+      // the state the channel had at that head. No commit and no write-back of the slot falls
+      // between the two.
+      if (ram_access_now.active && ram_access_now.captured && !ram_access_now.decided
+          && int'(k) == (ram_access_now.slot + 7) % SLOTS) begin
+        ram_access_now.allowed = head_state[ram_access_now.slot] == ChIdle
+            && (!ram_access_now.write || ram_access_now.strobe == 4'hF);
+        if (ram_access_now.allowed && ram_access_now.write) begin
+          model.ram[ram_access_now.slot][ram_access_now.word] = ram_access_now.data;
+        end
+        ram_access_now.rdata = ram_access_now.allowed && !ram_access_now.write ?
+            model.ram[ram_access_now.slot][ram_access_now.word] : '0;
+        ram_access_now.decided = 1'b1;
+        if (ram_access_now.allowed) ram_taken++;
+        else ram_refused++;
+      end
+      if (ram_access_now.active && ram_req.valid) ram_access_now.captured = 1'b1;
+      head_state[k] = model.slots[k].state;
 
       // status seen at the head, before the pass
       if (slot_status[k].state != model.slots[k].state || slot_status[k].gen != model.slots[k].gen
@@ -229,6 +271,85 @@ module tb_corr_lane;
       meas_hold = 1'b0;
     end
   end
+
+  // one access of the code RAM window, held until answered as the host interface holds it
+  semaphore ram_lock = new(1);
+
+  task automatic ram_access(bit write, int unsigned slot, int unsigned word, bit [31:0] data,
+                            bit [3:0] strobe, output bit err, output bit [31:0] rdata,
+                            input int present_slot = -1);
+    int unsigned waited;
+    ram_lock.get();
+    // present_slot puts the request on the bus in the cycle of that round slot
+    do @(negedge clk); while (present_slot >= 0 && int'(round_slot) != present_slot);
+    ram_access_now = '{active: 1'b1, write: write, slot: slot, word: word, data: data,
+                       strobe: strobe, default: 0};
+    ram_req.valid = 1'b1;
+    ram_req.write = write;
+    ram_req.addr = REG_ADDR_W'(WIN_CODE_RAM + CODE_RAM_PAGE_BYTES * (Lane * SLOTS + slot) + 4 * word);
+    ram_req.wdata = data;
+    ram_req.wstrb = strobe;
+    waited = 0;
+    do begin
+      @(posedge clk);
+      #0.1;
+      waited++;
+    end while (!ram_rsp.ready && waited < REG_TIMEOUT);
+    check(ram_rsp.ready, $sformatf("code RAM access to slot %0d not answered", slot));
+    check(ram_access_now.decided, $sformatf("code RAM answer for slot %0d before its slot cycle",
+                                            slot));
+    err = ram_rsp.err;
+    rdata = ram_rsp.rdata;
+    check(err == !ram_access_now.allowed, $sformatf(
+          "code RAM %s of slot %0d word %0d: err %0d, expected %0d", write ? "write" : "read",
+          slot, word, err, !ram_access_now.allowed));
+    if (!write && ram_access_now.allowed) begin
+      check(rdata == ram_access_now.rdata, $sformatf(
+            "code RAM read of slot %0d word %0d: %h, expected %h", slot, word, rdata,
+            ram_access_now.rdata));
+    end
+    @(negedge clk);
+    ram_req.valid = 1'b0;
+    ram_access_now.active = 1'b0;
+    @(negedge clk);
+    check(!ram_rsp.ready, "code RAM answered twice");
+    ram_lock.put();
+  endtask
+
+  // a request for a channel of another lane, which this lane must leave unanswered
+  task automatic ram_foreign(int unsigned chan);
+    bit answered;
+    ram_lock.get();
+    @(negedge clk);
+    ram_req.valid = 1'b1;
+    ram_req.write = 1'b1;
+    ram_req.addr = REG_ADDR_W'(WIN_CODE_RAM + CODE_RAM_PAGE_BYTES * chan);
+    ram_req.wdata = $urandom;
+    ram_req.wstrb = 4'hF;
+    answered = 1'b0;
+    repeat (2 * SLOTS) begin
+      @(posedge clk);
+      #0.1;
+      answered |= ram_rsp.ready;
+    end
+    check(!answered, $sformatf("lane %0d answered a code RAM access to channel %0d", Lane, chan));
+    @(negedge clk);
+    ram_req.valid = 1'b0;
+    ram_lock.put();
+  endtask
+
+  // a whole code written into a slot's page, word by word
+  task automatic ram_load(int unsigned slot, code_seq_t chips);
+    bit        err;
+    bit [31:0] rdata;
+    for (int unsigned w = 0; w * 32 < chips.size(); w++) begin
+      bit [31:0] data;
+      data = '0;
+      for (int unsigned i = 0; i < 32 && w * 32 + i < chips.size(); i++) data[i] = chips[w*32+i];
+      ram_access(1'b1, slot, w, data, 4'hF, err, rdata);
+      check(!err, $sformatf("code RAM load of slot %0d word %0d refused", slot, w));
+    end
+  endtask
 
   // dump consumer with backpressure
   int unsigned ready_permille = 1000;
@@ -402,6 +523,9 @@ module tb_corr_lane;
     loop_delay = 40;
     seen_dumps.delete();
     lane_dumps.delete();
+    ram_req.valid = 1'b0;
+    ram_access_now.active = 1'b0;
+    for (int s = 0; s < SLOTS; s++) head_state[s] = ChIdle;
     epoch_entries.delete();
     dut_sets.delete();
     epochs_latched = 0;
