@@ -393,6 +393,7 @@ module csh_acq_accum
         .Width(ACQ_MAG_W)
     ) u_ram (
         .clk_i  (clk_i),
+        .rst_ni (rst_ni),
         .we_i   (w_valid_q[q]),
         .waddr_i(w_addr_q[q]),
         .wdata_i(w_sum_q[q]),

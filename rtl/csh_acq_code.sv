@@ -41,6 +41,7 @@ module csh_acq_code
       .Width(32)
   ) u_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .en_i   (write || rd_en_i),
       .we_i   (write),
       .addr_i (addr),

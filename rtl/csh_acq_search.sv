@@ -115,6 +115,7 @@ module csh_acq_search
       .Width(RowW)
   ) u_rows (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .we_i   (row_we),
       .waddr_i(row_waddr),
       .wdata_i(row_wdata),

@@ -95,6 +95,7 @@ module csh_acq_snapshot
         .Width(ACQ_SNAP_WORD_W)
     ) u_ram (
         .clk_i  (clk_i),
+        .rst_ni (rst_ni),
         .en_i   (bank_en[b]),
         .we_i   (bank_we[b]),
         .addr_i (bank_addr[b]),

@@ -462,6 +462,7 @@ module csh_dump_intctl
       .Width($bits(intctl_rec_t))
   ) u_intctl_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .we_i   (post),
       .waddr_i(ChanAddrW'(t5_chan_q)),
       .wdata_i(post_rec),

@@ -145,6 +145,7 @@ module csh_dump_sync
         .Width(32)
     ) u_code (
         .clk_i  (clk_i),
+        .rst_ni (rst_ni),
         .we_i   (code_we_i && code_word_i == w),
         .waddr_i(code_waddr_i),
         .wdata_i(code_wdata_i),
@@ -179,6 +180,7 @@ module csh_dump_sync
       .Width($bits(sync_state_t))
   ) u_state (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .we_i   (state_write),
       .waddr_i(ChanAddrW'(s5_chan_q)),
       .wdata_i(s5_state_q),

@@ -85,6 +85,7 @@ module csh_lock_queue
       .Width(RecordW)
   ) u_record_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .we_i   (act_i),
       .waddr_i(ChanAddrW'(act_chan_i)),
       .wdata_i(s20_record_q),

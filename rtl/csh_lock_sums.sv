@@ -352,6 +352,7 @@ module csh_lock_sums
       .Width(SumsW)
   ) u_sums_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .we_i   (s9_valid_q && 32'(s9_tag_q.chan) < NumChannels),
       .waddr_i(ChanAddrW'(s9_tag_q.chan)),
       .wdata_i(s9_next),

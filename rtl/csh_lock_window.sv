@@ -196,6 +196,7 @@ module csh_lock_window
       .Width(ControlW)
   ) u_control_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .we_i   (s2_valid_q),
       .waddr_i(ChanAddrW'(s2_tag_q.chan)),
       .wdata_i(s2_control_next),

@@ -159,6 +159,7 @@ module csh_loop_engine
       .Width($bits(loop_job_t))
   ) u_queue (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .we_i   (queue_push),
       .waddr_i(wr_ptr_q),
       .wdata_i(in_job),
@@ -313,6 +314,7 @@ module csh_loop_engine
       .Width($bits(loop_track_t))
   ) u_track (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .we_i   (track_we),
       .waddr_i(ChanAddrW'(tail_done.chan)),
       .wdata_i(track_wdata),
@@ -528,6 +530,7 @@ module csh_loop_engine
       .Width($bits(loop_int_t))
   ) u_int (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .we_i   (int_we),
       .waddr_i(ChanAddrW'(tail_done.chan)),
       .wdata_i(int_wdata),

@@ -245,6 +245,7 @@ module csh_loop_regs
       .Width(COEFS * COEF_W)
   ) u_coef (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .we_i   (coef_data_q && reg_req_i.write),
       .waddr_i(host_coef_addr),
       .wdata_i(coef_row_new),

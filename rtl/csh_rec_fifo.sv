@@ -48,6 +48,7 @@ module csh_rec_fifo #(
       .Width(Width)
   ) u_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .we_i   (push),
       .waddr_i(write_ptr_q),
       .wdata_i(in_data_i),

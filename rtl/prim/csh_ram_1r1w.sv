@@ -6,6 +6,7 @@ module csh_ram_1r1w #(
     localparam int unsigned AddrW = Depth > 1 ? $clog2(Depth) : 1
 ) (
     input  logic             clk_i,
+    input  logic             rst_ni,
     input  logic             we_i,
     input  logic [AddrW-1:0] waddr_i,
     input  logic [Width-1:0] wdata_i,
@@ -179,8 +180,12 @@ module csh_ram_1r1w #(
     end
   end
 
+  // the reset only qualifies the assertions, the storage has none
+  logic unused_rst_n;
+  assign unused_rst_n = rst_ni;
+
   `CSH_ASSERT_STATIC(DepthNonZero, Depth >= 2)
-  `CSH_ASSERT(WriteInRange, we_i |-> 32'(waddr_i) < Depth, clk_i, 1'b1)
-  `CSH_ASSERT(ReadInRange, re_i |-> 32'(raddr_i) < Depth, clk_i, 1'b1)
+  `CSH_ASSERT(WriteInRange, we_i |-> 32'(waddr_i) < Depth, clk_i, rst_ni)
+  `CSH_ASSERT(ReadInRange, re_i |-> 32'(raddr_i) < Depth, clk_i, rst_ni)
 
 endmodule

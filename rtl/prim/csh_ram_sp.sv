@@ -6,6 +6,7 @@ module csh_ram_sp #(
     localparam int unsigned AddrW = Depth > 1 ? $clog2(Depth) : 1
 ) (
     input  logic             clk_i,
+    input  logic             rst_ni,
     input  logic             en_i,
     input  logic             we_i,
     input  logic [AddrW-1:0] addr_i,
@@ -186,10 +187,14 @@ module csh_ram_sp #(
       assign unused_rdata = rdata_pad[PadWidth-1:Width];
     end
 
-    `CSH_ASSERT(RowInRange, en_i |-> 32'(row) < Rows, clk_i, 1'b1)
+    `CSH_ASSERT(RowInRange, en_i |-> 32'(row) < Rows, clk_i, rst_ni)
   end
 
+  // the reset only qualifies the assertions, the storage has none
+  logic unused_rst_n;
+  assign unused_rst_n = rst_ni;
+
   `CSH_ASSERT_STATIC(DepthNonZero, Depth >= 2)
-  `CSH_ASSERT(AddrInRange, en_i |-> 32'(addr_i) < Depth, clk_i, 1'b1)
+  `CSH_ASSERT(AddrInRange, en_i |-> 32'(addr_i) < Depth, clk_i, rst_ni)
 
 endmodule

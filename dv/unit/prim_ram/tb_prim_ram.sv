@@ -19,6 +19,7 @@ module tb_prim_ram_sp #(
       .Width(Width)
   ) u_ram (
       .clk_i  (clk),
+      .rst_ni (1'b1),
       .en_i   (en),
       .we_i   (we),
       .addr_i (addr),
@@ -79,6 +80,7 @@ module tb_prim_ram_rw #(
       .Width(Width)
   ) u_ram (
       .clk_i  (clk),
+      .rst_ni (1'b1),
       .we_i   (we),
       .waddr_i(waddr),
       .wdata_i(wdata),
