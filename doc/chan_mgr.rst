@@ -29,6 +29,10 @@ upd_ready_i           in     logic                   The update arbiter takes th
 irq_commit_error_o    out    logic                   Pulse when any lane reports ``late_start``
 irq_loop_late_o       out    logic                   Pulse when any lane reports ``late_update``
 irq_dump_overflow_o   out    logic                   Pulse when any lane reports ``dump_overflow``
+handoff_valid_i       in     logic                   The acquisition engine offers a handoff
+handoff_i             in     handoff_req_t           Channel, start fields and frequency words
+handoff_ready_o       out    logic                   One-cycle answer to the handoff
+handoff_status_o      out    handoff_status_e        Started, busy or refused, with the answer
 ====================  =====  ======================  ===========================================
 
 Channel ``c`` is lane ``c / 14``, slot ``c mod 14``. The lane and slot are
@@ -73,6 +77,26 @@ Because accesses are served one at a time, a shadow write that follows a
 COMMIT is never mixed into that commit. Applying the commit, arming the slot
 and replacing an earlier commit are the lane's job. The command ``disable
 now`` sends the row as well, which has no meaning for that command.
+
+Handoffs
+--------
+
+A handoff from the acquisition engine is taken in an idle cycle of the
+sequencer in which no new host request is present, so a host request that
+waits in the same cycle goes first. Its request is registered, and it runs
+through the same cycles as a COMMIT: cycle 0 reads the channel's shadow row,
+cycle 1 registers it with ``start_index``, ``start_chip``, ``start_frac``,
+``carr_freq`` and ``code_freq`` replaced by the handoff's, ``load_freq`` set
+and ``disable_ch`` cleared, and cycle 2 checks the channel's ``slot_status_i``
+and the row. When the channel is idle with no commit pending and the row
+passes the checks of a COMMIT, ``commit_valid_o`` rises in cycle 3 and
+``handoff_ready_o`` pulses with ``HandoffStarted`` in the cycle the lane takes
+the commit. Otherwise ``handoff_ready_o`` pulses in cycle 2 with
+``HandoffBusy`` (channel not idle or a commit pending) or ``HandoffRefused``
+(row refused), and nothing is sent. The shadow row is never written by a
+handoff, and no register response is made for it. A host request that arrives
+while a handoff is served waits at most 16 cycles, because the lane takes a
+commit within 12 cycles.
 
 Status, slews and counters
 --------------------------

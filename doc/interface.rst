@@ -67,12 +67,12 @@ number of samples (see Time base and rounds).
 Clock and reset domains
 -----------------------
 
-=============  ==============  =================  ==================================================
-Domain         Clock           Reset              Contents
-=============  ==============  =================  ==================================================
-core           ``clk_i``       ``rst_ni``         everything except the items below
-band b         ``band_clk_i``  ``band_rst_ni[b]`` FIFO write side, sequence counter, AGC output register
-=============  ==============  =================  ==================================================
+=============  ==============  ===================  ==================================================
+Domain         Clock           Reset                Contents
+=============  ==============  ===================  ==================================================
+core           ``clk_i``       ``rst_ni``           everything except the items below
+band b         ``band_clk_i``  ``band_rst_ni[b]``   FIFO write side, sequence counter, AGC output register
+=============  ==============  ===================  ==================================================
 
 Both resets are asserted asynchronously and released synchronously inside the
 block. The core reset is released two core cycles after ``rst_ni`` rises.
@@ -133,8 +133,27 @@ the next measurement header.
 Round samples are requantized to 3 bits. The three bits ``{s, m1, m0}`` stand
 for the value ``(s ? -1 : 1) * (2 * m + 1)``, so the levels are ±1, ±3, ±5 and
 ±7. A sample carries two flags: ``valid`` is low for a substitute sample during
-a band fault, and ``blanked`` is high for a sample removed by pulse blanking.
-Neither kind of sample contributes to a correlation.
+a band fault, and ``blanked`` is high for a sample removed by pulse blanking in
+bands B and C (its I and Q codes are then 0). Neither kind of sample
+contributes to a correlation, and every channel counts the blanked samples it
+takes. Band A is requantized directly. Bands B and C pass through their
+mitigation unit, which in its reset mode (bypass) gives exactly the band A
+requantization, and otherwise blanks or notches as its chapter specifies.
+
+Every band path has the same fixed latency of 34 rounds from the pop of a FIFO
+entry to the round that presents it, in every mitigation mode, so all bands in
+one round carry the same sample index. ``START_INDEX`` and a band's fault
+flag in the measurement header refer to the presenting round.
+
+Each band returns a 6-bit AGC word to its front end, where a higher word asks
+for more gain. In the reset mode the word is the host's AGC register. In loop
+mode the band interface integrates, over windows of ``2^WINDOW`` valid
+samples, the difference between a target and the mean ``|I| + |Q|`` of the
+samples outside pulses, and sends the new word at the end of each window
+(band interface chapter, AGC). A window in which more than ``LOCKOUT`` samples
+were flagged as pulse is a lockout window: the AGC and the blanker's noise
+floor then take every sample of that window, and the ``agc_lockout`` interrupt
+source is raised.
 
 Each band interface has a read-only 48-bit register ``START_INDEX``. After the
 band starts (after either reset) it holds the index of the round that carried
@@ -177,8 +196,14 @@ lane. Software writes the shadow row, then writes the channel number to the
 bank in one operation and arms the channel. The ``COMMIT`` write is answered
 when the lane has taken the commit, at most 40 core cycles after the write
 handshake. Shadow writes after that belong to the next commit. A commit whose
-row has ``start_chip`` above ``code.len_m1``, or a ``code_freq`` of 2^31 or
-more, is refused with SLVERR and nothing is sent to the lane.
+row has ``start_chip`` above ``code.len_m1``, a ``code_freq`` of 2^31 or
+more, or a code period below 32 samples is refused with SLVERR and nothing is
+sent to the lane. The code period is below 32 samples when
+``(code.len_m1 + 1) * 2^32 < 32 * code_freq``, which can only hold for codes
+of fewer than 16 chips. Shorter periods are refused because an
+integration-control record could then reach the lane after the epoch it was
+posted for (see Integration-control delay), and the channel's integration
+edges would depend on other channels' traffic.
 
 The pass that first sees a commit is fixed in cycles. Let ``t0`` be the core
 cycle of the later of the AW and W handshakes of the ``COMMIT`` write. The
@@ -186,7 +211,9 @@ register slave launches the write in the first cycle ``L >= t0 + 1`` in which
 it has no access in progress (an access is in progress from its launch to the
 cycle of its response handshake), and when a read waits at the same time the
 two alternate, starting with the kind that was not launched last. The channel
-manager offers the commit to the lane from cycle ``L + 4``. The lane of channel
+manager offers the commit to the lane from cycle ``L + 4`` when it is serving
+no acquisition handoff in cycle ``L + 1``, and otherwise four cycles after the
+cycle in which it returns from the handoff to its idle state. The lane of channel
 ``c`` takes it in the first cycle ``t >= L + 4`` whose slot ``s`` has
 ``(s - c mod 14) mod 14`` equal to 12 or 13. The first pass of the channel
 whose head cycle is later than ``t`` sees it. The pass of channel ``c`` in
@@ -223,6 +250,18 @@ The command ``disable now`` (``COMMIT`` with the command bit set) acts at the
 channel's next pass in any state. An open integration is closed as a truncated
 dump with the current sample as its index, any armed commit is dropped, and the
 channel becomes idle. The generation does not change.
+
+An acquisition handoff (see the acquisition chapter) is served by the channel
+manager like a COMMIT of the channel's shadow row in which ``start_index``,
+``start_chip``, ``start_frac``, ``carr_freq`` and ``code_freq`` are replaced by
+the handoff's values, ``load_freq`` is set and ``disable_ch`` is cleared. The
+shadow row itself is not changed. It is sent to the lane only when the channel
+is idle with no commit pending at the check, and otherwise it is answered
+busy and changes nothing. A row that a COMMIT would refuse is answered refused
+and changes nothing. The channel manager serves host accesses and handoffs one
+at a time, a host request first when both wait in the same cycle, so a host
+access that arrives while a handoff is served waits for it, at most 16 core
+cycles. That wait adds to the 40 cycles of a COMMIT answer.
 
 The generation is an 8-bit counter per channel, reset to 0, incremented by
 every applied commit. It is stamped into every dump, update and measurement
@@ -301,8 +340,20 @@ At the epoch that ends pre-roll, and at an epoch where a commit applies, the
 three chips are replaced by chip ``L-1`` of the old sequence (unknown at a
 start), chip 0 and chip 1 of the active bank. At every other epoch chip 0 of
 the next period comes from the same bank, because the lookahead chip was
-generated from it. Memory codes are not built, and a bank with ``code.src = 1``
-is run as an LFSR code.
+generated from it.
+
+A bank with ``code.src = 1`` holds a memory code. Chip ``k`` of it is bit
+``k mod 32`` of word ``(k / 32) mod 256`` of the channel's code RAM page (see
+Code RAM windows), so a code of 1 to 8,192 chips is stored whole and a longer
+``len_m1`` repeats the page from chip 8,192 on. The register fields
+(``lfsr``, ``seg_en`` and ``seg_chip``) are not used. Everything else is the
+same as for an LFSR code: the secondary code, BOC(1,1), the tap rule, the bank
+of every window chip, and the replacement of the window at the epoch that ends
+pre-roll and at an epoch where a commit applies. A commit can therefore change a
+channel from an LFSR code to a memory code or back, at the epoch where it
+applies. The page is read while the channel runs and can only be written while
+the channel is idle, so it must hold the code before the commit that starts the
+channel on it or re-codes the channel to it.
 
 Code epochs and dumps
 ~~~~~~~~~~~~~~~~~~~~~
@@ -353,6 +404,7 @@ code_slew                 Added to the slew remainder (signed, units of 2^-24 ch
 carr_slew                 Added to the carrier phase at this pass (signed, units of 2^-32 cycle)
 cn0, lock                 Replace the values reported in measurement entries
 int_periods, sec_index    Apply at the first code epoch at or after the apply index
+                          (``intctl_vld`` and ``sec_vld`` each valid alone, see Synchronization)
 ========================  ==================================================================
 
 A record applies at the channel's pass in round ``apply_index``. A record that
@@ -400,6 +452,147 @@ commit that would leave it 65 behind moves it up by one, so records of the
 current generation are never taken for old ones however many commits pass
 without a reseed.
 
+Synchronization
+~~~~~~~~~~~~~~~
+
+The dump manager can synchronize a channel to its secondary code or to its
+data bits, and then lengthen the channel's coherent integrations to
+``INTCFG.PERIODS`` code periods that start where a secondary code cycle or a
+data bit starts. It is set per channel in ``SYNCCFG`` (mode, cycle length
+``K = LEN_M1 + 1`` and thresholds) and ``SECCODE`` (the secondary code, bit
+``i`` for position ``i``). With ``MODE`` 0 the channel behaves as described
+under Code epochs and dumps and in the dump manager's posting rule, bit for
+bit. ``INTCFG.PHASE`` is not used while ``MODE`` is not 0.
+
+Every dump taken of a channel is handled in order. From the dump the manager
+takes the prompt sign ``b`` (bit 31 of ``acc[2].i``) and the number of code
+periods ``n`` it covers (the difference of the low 8 bits of its
+``period_count`` and those of the channel's previous dump, 1 for a dump with
+``first``). The dump restarts synchronization when it has ``first``, when its
+generation differs from that of the channel's previous dump, when it is the
+channel's first dump since reset, or when ``SYNCCFG`` or a ``SECCODE`` word of
+the channel was written since the previous dump. A restart clears ``sync``
+without counting a loss. A dump is usable when ``n = 1`` and it has neither
+``invalid`` nor ``truncated``.
+
+The manager follows the generator's secondary index ``j`` (see Code sequence
+and taps). It is known from a dump with ``first`` or a new generation (the
+dump's first period has ``j = 0``) and then advances by ``n`` modulo ``K`` at
+every dump. It is unknown after a settings write until the next start or
+commit, so synchronization that is enabled on a tracking channel begins at
+its next commit. The raw sign of a usable dump is ``r = b XOR sec[j]`` in
+secondary mode, where ``j`` is the index of the dump's period, and ``r = b``
+in bit mode. The bank of a channel in secondary mode must have ``sec_en`` set
+and the same code and length as ``SECCODE`` and ``LEN_M1``.
+
+Secondary-code search (``MODE`` 1). The manager keeps two sets of candidate
+positions ``0`` to ``K - 1``, one per polarity. A restart puts every position
+in both sets. A usable dump with a known ``j`` keeps position ``k`` in the
+positive set when ``sec[k] = r`` and in the negative set when ``sec[k] != r``,
+then moves every candidate from ``k`` to ``k + 1``, and position ``K - 1`` to 0.
+With ``DATA`` set, a candidate that moves from ``K - 1`` to 0 enters both
+sets, because a data bit may invert the next code cycle. Any other dump puts
+every position back in both sets. When no candidate is left, every position
+is put back. The confirm count is 1 after a restart, and otherwise one more
+(at most 15) for every usable dump after which exactly one position is left
+in the two sets together, and 0 after any other dump. Sync is declared at
+the dump where the count reaches ``CONFIRM`` and ``j`` is known. The
+remaining position ``k`` is that of the period that starts at the dump's
+index, and the polarity is negative when ``k`` is only in the negative set.
+
+At the declaring dump the manager posts an integration-control record with
+``sec_vld`` set and ``sec_index = (k + 1) mod K``. It applies at the next code
+epoch, one period after the dump's index, and the generator's index of the
+period that starts there becomes ``sec_index``, so from then on ``j`` is the
+received position. The NCO phases are not touched. The lane applies such a
+record only when its generation equals the channel's generation at that epoch.
+A commit applied at the same epoch restarts ``j`` at 0 instead.
+
+Bit search (``MODE`` 2, ``K`` from 2 to 20 periods per bit). The manager counts
+sign changes at each of the ``K`` positions of a bit, in 6-bit saturating
+bins. A restart, or a dump that is not usable, clears the bins and the round
+count and gives the period that starts at the dump's index position 0. A
+usable dump whose previous dump was usable and had the other sign adds one to
+the bin of the dump's position. After the dump at position ``K - 1`` the round
+count increments, and when it reaches ``BITS`` the bins are judged: with ``M``
+the largest bin and ``e`` its lowest position, sync is declared when
+``M >= THRESH`` and every other bin is at most ``M / 2`` (``2 * bin <= M``). The
+bins and the round count are then cleared whether or not sync is declared.
+Data bits start at the periods of position ``e``, so the period that starts
+at the declaring dump's index is at position ``(K - e) mod K`` of its bit, and
+the polarity is ``b``.
+
+Synced channels. Each dump moves the position by ``n`` modulo ``K``. A dump is
+checked when it has neither ``invalid`` nor ``truncated`` and no alignment
+record is waiting to apply in it. Its relative sign is ``b XOR sec[j] XOR sec[m]``
+in secondary mode (``m`` the position of its first period) and ``b`` in bit
+mode. In bit mode, and in secondary mode with ``DATA``, a checked dump whose
+first period has position 0 takes its relative sign as the new polarity.
+Every other checked dump is a mismatch when its relative sign differs from
+the polarity. A mismatch adds one to the loss count and a match takes one
+off (not below 0). When a mismatch brings the count to ``LOSS`` the sync is
+lost: ``SYNC_LOST`` counts it, and the next dump starts a new search with every
+candidate in both sets or with cleared bins. A lost secondary alignment is
+not undone, because ``j`` stays known.
+
+Integration length. With ``MODE`` not 0 and ``INTCFG.ENABLE`` set, the target
+is one period while the channel is not synced and ``PERIODS`` while it is.
+The posting rule of the dump manager applies with phase 0, except that a
+channel that runs one-period integrations posts ``PERIODS`` at the dump after
+which the period that starts at the dump's index has position ``K - 1``, so
+that the first long integration starts a secondary code cycle or a bit.
+``PERIODS`` should divide ``K``, or later integrations move off the cycle. A
+length and an alignment posted at the same dump travel in one record. The loop
+engine uses the channel's long-integration coefficient set (``CTRL.LONG_SET``
+with ``CTRL.LONG_EN``) for every dump that covers more than one code period,
+so it changes sets on the first long dump and changes back on the first
+one-period dump after a loss of sync or a commit (see the loop engine
+chapter, Coefficients).
+
+The ``sync`` lock flag of a channel is its sync state after the previous
+dump, carried with each dump to the lock unit and reported by the windows
+that complete there (see the lock chapter). ``SYNC_STATUS`` shows the state
+after the channel's last dump.
+
+==========================================  ================================================
+Event                                       Effect on synchronization
+==========================================  ================================================
+Start of tracking, commit (new generation)  Restart, ``j = 0`` at the epoch where it applied
+``SYNCCFG`` or ``SECCODE`` write            Restart at the next dump, ``j`` unknown
+``invalid`` or ``truncated`` dump           Search starts over, a synced channel is not checked
+Disable now                                 None until the channel starts again
+==========================================  ================================================
+
+Integration-control delay
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An integration-control record posted for a dump of one code period must be in
+the lane before the head read of the pass that ends the next period, which
+comes ``14 * S`` cycles after the head read of the pass that closed the dump,
+for a code period of ``S`` samples. The worst case counts every other channel
+ahead of the record at each shared step.
+
+=================================================  ======
+Step                                               Cycles
+=================================================  ======
+Head read to the dump offered by the lane           12
+Dumps of the 83 other channels taken first          83
+Dump taken to the post decision                     7
+Post to the record offered on the update port       4
+83 records ahead, each taken within 4 cycles        332
+Own record taken by the update arbiter              3
+Arbiter register to the lane, seen at a head read   2
+Total                                               443
+=================================================  ======
+
+A code period of 32 samples gives 448 cycles, and 31 samples only 434, so 32
+samples is the shortest period at which no other channel can delay the
+record past its epoch. The dump manager forwards dumps of different channels
+without holding any, and the loop engine's input queue absorbs a burst of 84
+dumps, so the collection step never stalls. With codes of at least 32
+samples a channel posts at most once in 448 cycles, so a waiting record is
+never replaced by a newer one of its channel.
+
 Measurement entries
 ~~~~~~~~~~~~~~~~~~~
 
@@ -430,16 +623,17 @@ Base                 Size                Contents
 0x00000              4 KiB               Global registers and interrupt controller
 0x01000              4 KiB               Time base
 0x02000              256 B per band      Band interface of band b at 0x02000 + 0x100*b
-0x03000              4 KiB               Mitigation (not built, DECERR)
+0x03000              2 KiB per band      Mitigation of band B at 0x03000 and band C at 0x03800
+                                         (DECERR in the small build)
 0x04000              4 KiB               Ring DMA
 0x05000              4 KiB               Dump manager
 0x06000              4 KiB               Lock and C/N0
-0x07000              4 KiB               Acquisition (not built, DECERR)
+0x07000              4 KiB               Acquisition
 0x08000              4 KiB               Channel manager
 0x10000              256 B per channel   Shadow row of channel c at 0x10000 + 0x100*c
 0x20000              512 B per channel   Loop engine, channel c at 0x20000 + 0x200*c
 0x2F000              4 KiB               Loop engine global registers
-0x40000              128 KiB             Code RAMs (not built, DECERR)
+0x40000              1 KiB per channel   Code RAM page of channel c at 0x40000 + 0x400*c
 ===================  ==================  ================================================
 
 The register tables of each unit follow.
@@ -447,9 +641,11 @@ The register tables of each unit follow.
 .. include:: regs/host_if.rst
 .. include:: regs/timebase.rst
 .. include:: regs/band_if.rst
+.. include:: regs/mitigation.rst
 .. include:: regs/ring_dma.rst
 .. include:: regs/dump_mgr.rst
 .. include:: regs/lock_cn0.rst
+.. include:: regs/acq.rst
 .. include:: regs/chan_mgr.rst
 .. include:: regs/loop_engine.rst
 
@@ -462,7 +658,7 @@ channel configuration record. Words 19 to 63 are reserved and read as 0.
 =====================  ===========  ========================================================
 Field                  Bits         Meaning
 =====================  ===========  ========================================================
-code.src               591          0 LFSR code, 1 memory code (not built, treated as LFSR)
+code.src               591          0 LFSR code, 1 memory code from the channel's code RAM page
 lfsr[1].galois         590          Register B form, 0 Fibonacci, 1 Galois
 lfsr[1].len_m1         589:585      Register B length minus one
 lfsr[1].taps           584:560      Register B feedback taps
@@ -497,6 +693,44 @@ start_index            93:46        Start sample index
 start_chip             45:32        Start chip
 start_frac             31:0         Start chip fraction
 =====================  ===========  ========================================================
+
+Code RAM windows
+~~~~~~~~~~~~~~~~
+
+Each channel has a page of 8,192 chips in its lane's code RAM, at
+``0x40000 + 0x400*c``. Word ``k`` (offset ``4*k``) holds chips ``32*k`` to
+``32*k + 31``, chip ``32*k + i`` in bit ``i``, and a bit of 1 stands for the
+chip value -1. Pages of channels at or above the build's channel count return
+DECERR. The RAM is not reset, so a word holds unknown chips until it is
+written.
+
+A page is read and written only while its channel is idle.
+
+==================================  =========================  =========================
+Access                              Channel idle               Channel not idle
+==================================  =========================  =========================
+Write with all four byte strobes    Word written, OKAY         SLVERR, nothing changes
+Write with some byte strobes        SLVERR, nothing changes    SLVERR, nothing changes
+Read                                The word, OKAY             SLVERR, read data 0
+==================================  =========================  =========================
+
+Slot ``s = c mod 14`` owns its lane's code RAM in the core cycles of round slot
+``(s + 7) mod 14``. The running channel's code is read in that cycle, and a host
+access to the page is carried out in it, so host accesses never delay a code
+read and never reach another channel's page. An access is decided in the first
+such cycle after the first cycle of the unit request, on the channel state that
+``CHAN_STATUS`` shows in that cycle, and answered in the cycle after that, so
+2 to 15 core cycles after the unit request starts.
+
+A channel leaves idle in the cycle after its lane takes a commit, and the lane
+takes a commit for slot ``s`` only in the cycles of round slots
+``(s + 12) mod 14`` and ``(s + 13) mod 14``, never in the slot's code RAM
+cycle. An access decided before the commit is taken is carried out, and the
+committed code reads what it wrote. An access decided after it returns SLVERR.
+A channel that returns to idle accepts accesses decided from the first cycle in
+which ``CHAN_STATUS`` shows it idle. The host interface serves one register
+access at a time, so a code RAM access issued after a ``COMMIT`` write to the
+same channel has been answered is refused.
 
 Ring records
 ------------
@@ -565,8 +799,49 @@ period_count   3       63:32      Period count
 Acquisition record
 ~~~~~~~~~~~~~~~~~~
 
-Four words. The acquisition engine is not built, so no record is written to
-this ring yet.
+One record per search that was not aborted, four words. The arithmetic behind
+the fields is given in the acquisition chapter.
+
+===========  ======  =========  ==========================================================
+Field        Word    Bits       Meaning
+===========  ======  =========  ==========================================================
+index        0       47:0       Sample index of snapshot sample 0 (the capture's first round)
+flags        0       55:48      detected (48), invalid, late_start, blanked, windowed,
+                                handoff_en, narrow (54); bit 55 is 0
+rtype        0       63:56      0x03
+peak_mag     1       31:0       Largest accumulated cell
+peak_hyp     1       47:32      Its hypothesis, the snapshot sample of the code epoch
+peak_bin     1       54:48      Its Doppler bin, signed, in 250 Hz steps
+ho_chan      1       63:57      ACQ_HANDOFF_CHAN of the search
+second_mag   2       31:0       Largest cell more than one chip from the peak
+cell_count   2       55:32      Cells in the mean
+ho_result    2       58:56      Handoff result (table below)
+noncoh_m1    2       63:59      NONCOH_M1 of the search
+cell_sum     3       47:0       Sum of all cells
+second_hyp   3       63:48      Hypothesis of ``second_mag``
+===========  ======  =========  ==========================================================
+
+The flags are ``detected`` (the detection rule held), ``invalid`` (an invalid
+round sample was captured), ``late_start`` (the capture began after its start
+index), ``blanked`` (a blanked round sample was captured), ``windowed``,
+``handoff_en`` (HANDOFF of the search) and ``narrow`` (1-bit snapshot
+storage). Bits 56 and 55 of word 1 are 0. The Doppler bin of the second peak
+is not recorded.
+
+==========  ========  ===========================================================
+ho_result   Name      Meaning
+==========  ========  ===========================================================
+0           none      No handoff was tried: HANDOFF clear, no detection, or an
+                      invalid capture
+1           started   The channel was idle with no commit pending and has been
+                      armed to start
+2           busy      The channel was not idle or had a commit pending, nothing
+                      changed
+3           refused   The row would be refused as a COMMIT is (see Configuration
+                      banks and commits), nothing changed
+4           late      The start index was less than 8 rounds ahead, nothing was
+                      sent
+==========  ========  ===========================================================
 
 Interrupts
 ----------
@@ -581,7 +856,7 @@ Bit    Source           Group   Event
 1      meas_skipped     0       A measurement epoch was skipped
 2      prompt_written   1       A prompt record was written
 3      prompt_dropped   1       A prompt record was dropped because its FIFO was full
-4      acq_done         2       An acquisition finished (not built)
+4      acq_done         2       The ring DMA took an acquisition record
 5      ring_error       3       A ring stopped on an AXI error response
 6      band_fault       3       A band delivered substitute samples
 7      loop_late        3       An update applied after its apply index
@@ -591,6 +866,9 @@ Bit    Source           Group   Event
 11     event_mark       4       An event mark was timestamped
 12     lock_change      4       A lock flag of a channel changed
 13     event_overflow   4       An event mark was lost because its FIFO was full
+14     acq_handoff      2       A handoff was busy, refused or late
+15     agc_lockout      4       An AGC window of a band locked out (more samples
+                                flagged as pulse than its LOCKOUT limit)
 =====  ===============  ======  =====================================================
 
 Requests that meet
@@ -614,4 +892,17 @@ Ring full                                                      The record is dro
 AXI error response on a ring                                   That ring stops, the others go on.
 Two update records of one group for one channel                The newer replaces the older. Two slews of one kind add up.
 A host register write and a hardware update of one field       Stated in each unit's register table.
+A code RAM access and a commit or disable of its channel       Decided on the channel state in the slot's code RAM cycle
+                                                               (see Code RAM windows). The two never fall in one cycle.
+A handoff and a host COMMIT to the same channel                Served in turn. A COMMIT served first leaves a commit pending,
+                                                               so the handoff is answered busy. A handoff served first arms
+                                                               the channel, and the COMMIT replaces it as a second commit
+                                                               does, so the handoff's start never applies although its
+                                                               record says started.
+A handoff and a shadow write to the same channel               Served in turn. A write served first is part of the row the
+                                                               handoff sends. A write served later belongs to the next
+                                                               commit. The handoff never writes the shadow row.
+A disable now of an idle channel, then a handoff that the      That pass drops the handoff's commit, as it drops any commit
+lane takes before the channel's next pass                      armed while a disable now waits.
+A START or a CODE_MEM write while a search runs                SLVERR, nothing changes.
 =============================================================  ==============================================================

@@ -21,7 +21,11 @@ module csh_chan_mgr
     input  logic                                   upd_ready_i,
     output logic                                   irq_commit_error_o,
     output logic                                   irq_loop_late_o,
-    output logic                                   irq_dump_overflow_o
+    output logic                                   irq_dump_overflow_o,
+    input  logic                                   handoff_valid_i,
+    input  handoff_req_t                           handoff_i,
+    output logic                                   handoff_ready_o,
+    output handoff_status_e                        handoff_status_o
 );
 
   localparam int unsigned ChanIdxW = $clog2(NumChannels);
@@ -59,7 +63,8 @@ module csh_chan_mgr
   typedef enum logic [1:0] {
     OpShadowRead  = 2'd0,
     OpShadowWrite = 2'd1,
-    OpCommit      = 2'd2
+    OpCommit      = 2'd2,
+    OpHandoff     = 2'd3
   } op_e;
 
   // lane and slot of a channel by constant comparisons
@@ -178,11 +183,22 @@ module csh_chan_mgr
   logic                                   commit_taken;
   logic                                   row_illegal;
 
+  // acquisition handoff
+  logic            handoff_take;
+  handoff_req_t    handoff_q;
+  chan_cfg_t       fetched_row;
+  slot_status_t    handoff_slot;
+  logic            handoff_free;
+  logic            handoff_ok;
+  logic            handoff_answer;
+  handoff_status_e handoff_status;
+
   csh_ram_sp #(
       .Depth(NumChannels),
       .Width(RowW)
   ) u_shadow (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .en_i   (ram_en),
       .we_i   (ram_we),
       .addr_i (ChanIdxW'(ram_addr)),
@@ -192,9 +208,20 @@ module csh_chan_mgr
 
   assign row_pad = PadW'(row_q);
 
-  // a start chip past the code or a code rate of half a chip per sample or more is refused
+  // A code period under 2^MinPeriodLog2 samples is refused, because an integration-control
+  // record can take up to 443 cycles to reach its lane and must arrive before the next epoch.
+  localparam int unsigned MinPeriodLog2 = 5;
+  localparam int unsigned ScaledW = CHIP_W + 1 + NCO_W - MinPeriodLog2;
+
+  logic [CHIP_W:0] code_chips;
+  logic            period_short;
+
+  assign code_chips = {1'b0, row_q.code.len_m1} + 1'b1;
+  assign period_short = {code_chips, (NCO_W - MinPeriodLog2)'(0)} < ScaledW'(row_q.code_freq);
+
+  // a start chip past the code, a code rate of half a chip per sample or more, or a short code
   assign row_illegal = cmd_q == CmdCommit &&
-      (row_q.start_chip > row_q.code.len_m1 || row_q.code_freq[NCO_W-1]);
+      (row_q.start_chip > row_q.code.len_m1 || row_q.code_freq[NCO_W-1] || period_short);
   assign row_written_pad = (2 ** CHAN_W)'(row_written_q);
 
   // word of the row, and the row with one word merged under its strobes
@@ -307,6 +334,9 @@ module csh_chan_mgr
             respond     = 1'b1;
             respond_err = 1'b1;
           end
+        end else if (handoff_valid_i) begin
+          ram_en   = 1'b1;
+          ram_addr = handoff_i.chan;
         end
       end
 
@@ -315,16 +345,16 @@ module csh_chan_mgr
           ram_en = 1'b1;
           ram_we = 1'b1;
         end
-        if (op_q != OpCommit) begin
+        if (op_q == OpShadowRead || op_q == OpShadowWrite) begin
           respond      = 1'b1;
           respond_data = op_q == OpShadowRead ? row_word : '0;
-        end else if (row_illegal) begin
+        end else if (op_q == OpCommit && row_illegal) begin
           respond     = 1'b1;
           respond_err = 1'b1;
         end
       end
 
-      StCommit: respond = commit_taken;
+      StCommit: respond = commit_taken && op_q == OpCommit;
 
       StSlew: respond = upd_ready_i;
 
@@ -346,7 +376,10 @@ module csh_chan_mgr
         end
       end
       StFetch: state_d = StApply;
-      StApply: state_d = op_q == OpCommit && !row_illegal ? StCommit : StIdle;
+      StApply: begin
+        state_d = (op_q == OpCommit && !row_illegal) || (op_q == OpHandoff && handoff_ok) ?
+            StCommit : StIdle;
+      end
       StCommit: begin
         if (commit_taken) begin
           state_d = StIdle;
@@ -392,6 +425,12 @@ module csh_chan_mgr
       slew_gen_q     <= '0;
       index_low_q    <= '0;
       index_high_q   <= '0;
+    end else if (idle_q && handoff_take) begin
+      chan_q <= handoff_i.chan;
+      lane_q <= lane_of(handoff_i.chan);
+      slot_q <= slot_of(handoff_i.chan);
+      cmd_q  <= CmdCommit;
+      op_q   <= OpHandoff;
     end else if (idle_q) begin
       chan_q         <= in_shadow_page ? shadow_chan : in_chan_page && off[11:10] == SlewPage ?
           reg_chan : commit_chan;
@@ -413,7 +452,7 @@ module csh_chan_mgr
     if (!rst_ni) begin
       row_q <= '0;
     end else if (fetch_q) begin
-      row_q <= row_written_pad[chan_q] ? ram_rdata : '0;
+      row_q <= fetched_row;
     end
   end
 
@@ -471,6 +510,70 @@ module csh_chan_mgr
   assign commit_o.cfg  = row_q;
   assign upd_valid_o   = upd_valid_q;
   assign upd_o         = upd_q;
+
+  // acquisition handoff
+  // A handoff is served like a COMMIT of the channel's shadow row with the start fields, the
+  // frequency words and load_freq taken from the request and disable_ch cleared. The shadow row
+  // itself is not written. It is taken only in an idle cycle without a new host request, and it
+  // is sent to the lane only when the channel is idle with no commit pending.
+
+  assign handoff_take  = state_q == StIdle && !req_new && handoff_valid_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      handoff_q <= '0;
+    end else if (handoff_take) begin
+      handoff_q <= handoff_i;
+    end
+  end
+
+  always_comb begin
+    fetched_row = row_written_pad[chan_q] ? ram_rdata : '0;
+    if (op_q == OpHandoff) begin
+      fetched_row.start_index = handoff_q.start_index;
+      fetched_row.start_chip  = handoff_q.start_chip;
+      fetched_row.start_frac  = handoff_q.start_frac;
+      fetched_row.carr_freq   = handoff_q.carr_freq;
+      fetched_row.code_freq   = handoff_q.code_freq;
+      fetched_row.load_freq   = 1'b1;
+      fetched_row.disable_ch  = 1'b0;
+    end
+  end
+
+  // lane and slot codes past the build select nothing
+  always_comb begin
+    handoff_slot = '0;
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      for (int unsigned k = 0; k < SLOTS; k++) begin
+        if (lane_q == lane_t'(l) && slot_q == slot_t'(k)) begin
+          handoff_slot = slot_status_i[l][k];
+        end
+      end
+    end
+  end
+
+  assign handoff_free = handoff_slot.state == ChIdle && !handoff_slot.commit_pending;
+  assign handoff_ok   = handoff_free && !row_illegal;
+
+  always_comb begin
+    handoff_answer = 1'b0;
+    handoff_status = HandoffStarted;
+    if (op_q == OpHandoff) begin
+      if (state_q == StApply && !handoff_ok) begin
+        handoff_answer = 1'b1;
+        handoff_status = handoff_free ? HandoffRefused : HandoffBusy;
+      end else if (state_q == StCommit && commit_taken) begin
+        handoff_answer = 1'b1;
+      end
+    end
+  end
+
+  assign handoff_ready_o  = handoff_answer;
+  assign handoff_status_o = handoff_status;
+
+  // the channel travels in chan_q, and only state and pending are checked
+  logic unused_handoff;
+  assign unused_handoff = ^{handoff_q.chan, handoff_slot.gen};
 
   // register response
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -552,7 +655,7 @@ module csh_chan_mgr
   // the specification bounds a commit write at 40 cycles, the lane's wait included
   localparam int unsigned CommitBound = 40;
   logic commit_start;
-  assign commit_start = state_q == StIdle && ram_en && !in_shadow_page;
+  assign commit_start = state_q == StIdle && req_new && ram_en && !in_shadow_page;
   `CSH_ASSERT(CommitAnsweredInBound, commit_start |-> ##[1:CommitBound] reg_rsp_o.ready, clk_i,
               rst_ni)
 `endif
@@ -564,10 +667,20 @@ module csh_chan_mgr
                           (commit_valid_o) && $stable(commit_o), clk_i, rst_ni)
   `CSH_ASSERT(UpdateHeld, upd_valid_o && !upd_ready_i |=> upd_valid_o && $stable(upd_o), clk_i,
               rst_ni)
-  `CSH_ASSERT(RequestHeldWhileBusy, state_q != StIdle |-> reg_req_i.valid, clk_i, rst_ni)
+  `CSH_ASSERT(RequestHeldWhileBusy, state_q != StIdle && op_q != OpHandoff |-> reg_req_i.valid,
+              clk_i, rst_ni)
   `CSH_ASSERT(RspOnlyOnRequest, reg_rsp_o.ready |-> reg_req_i.valid, clk_i, rst_ni)
   `CSH_ASSERT(RspPulse, reg_rsp_o.ready |=> !reg_rsp_o.ready, clk_i, rst_ni)
   `CSH_ASSERT(RamAddrInRange, ram_en |-> 32'(ram_addr) < NumChannels, clk_i, rst_ni)
+  `CSH_ASSERT(HandoffChanInRange, handoff_valid_i |-> 32'(handoff_i.chan) < NumChannels, clk_i,
+              rst_ni)
+  `CSH_ASSERT(HandoffHeld, handoff_valid_i && !handoff_ready_o |=> handoff_valid_i && $stable
+                           (handoff_i), clk_i, rst_ni)
+  `CSH_ASSERT(HandoffReadyWithValid, handoff_ready_o |-> handoff_valid_i, clk_i, rst_ni)
+  `CSH_ASSERT_NEVER(HandoffAnswersHost,
+                    op_q == OpHandoff && state_q != StIdle && reg_rsp_o.ready && !reg_req_i.valid,
+                    clk_i, rst_ni)
+  `CSH_ASSERT_KNOWN(HandoffReadyKnown, handoff_ready_o, clk_i, rst_ni)
   `CSH_ASSERT_KNOWN(CommitValidKnown, commit_valid_o, clk_i, rst_ni)
   `CSH_ASSERT_KNOWN(UpdValidKnown, upd_valid_o, clk_i, rst_ni)
   `CSH_ASSERT_KNOWN(RspKnown, reg_rsp_o.ready, clk_i, rst_ni)

@@ -130,13 +130,24 @@ module csh_gnss
     .irq_event_overflow_o (irq_src.event_overflow)
   );
 
-  // band interfaces
+  // band interfaces, with mitigation on every band but A
   sample3_t [NumBands-1:0] band_sample;
   logic     [NumBands-1:0] band_fault;
+  logic     [NumBands-1:0] band_lockout;
 
   for (genvar b = 0; b < NumBands; b++) begin : g_band
+    localparam bit Mitigated = b != 0;
+
+    csh_band_if_pkg::sample8_t    mit_sample;
+    logic [23:0]                  requant;
+    csh_band_if_pkg::agc_sample_t mit_agc;
+    logic        seed_valid;
+    logic [15:0] seed;
+    sample3_t    own_sample;
+
     csh_band_if #(
-      .BandIndex (b)
+      .BandIndex     (b),
+      .HasMitigation (Mitigated)
     ) u_band_if (
       .clk_i        (clk_i),
       .rst_ni       (core_rst_n),
@@ -149,18 +160,52 @@ module csh_gnss
       .round_i      (round),
       .reg_req_i    (reg_req[int'(TgtBand0)+b]),
       .reg_rsp_o    (reg_rsp[int'(TgtBand0)+b]),
-      .sample_o     (band_sample[b]),
-      .fault_o      (band_fault[b])
+      .mit_sample_o (mit_sample),
+      .requant_o    (requant),
+      .mit_agc_i    (mit_agc),
+      .seed_valid_o (seed_valid),
+      .seed_o       (seed),
+      .sample_o     (own_sample),
+      .fault_o      (band_fault[b]),
+      .lockout_o    (band_lockout[b])
     );
+
+    if (Mitigated) begin : g_mit
+      csh_mitigation u_mitigation (
+        .clk_i        (clk_i),
+        .rst_ni       (core_rst_n),
+        .round_i      (round),
+        .reg_req_i    (reg_req[int'(TgtMitB)+b-1]),
+        .reg_rsp_o    (reg_rsp[int'(TgtMitB)+b-1]),
+        .sample_i     (mit_sample),
+        .requant_i    (requant),
+        .seed_valid_i (seed_valid),
+        .seed_i       (seed),
+        .agc_o        (mit_agc),
+        .sample_o     (band_sample[b])
+      );
+
+      logic unused_own_sample;
+      assign unused_own_sample = ^own_sample;
+    end else begin : g_no_mit
+      assign mit_agc        = '0;
+      assign band_sample[b] = own_sample;
+
+      logic unused_mit;
+      assign unused_mit = ^{mit_sample, requant, seed_valid, seed};
+    end
   end
 
   // the host interface decodes bands outside the build as unmapped
   for (genvar b = NumBands; b < MAX_BANDS; b++) begin : g_no_band
     assign reg_rsp[int'(TgtBand0)+b] = '0;
+    assign reg_rsp[int'(TgtMitB)+b-1] = '0;
 
     `CSH_ASSERT_NEVER(NoAbsentBandAccess, reg_req[int'(TgtBand0)+b].valid, clk_i, core_rst_n)
+    `CSH_ASSERT_NEVER(NoAbsentMitAccess, reg_req[int'(TgtMitB)+b-1].valid, clk_i, core_rst_n)
   end
 
+  assign irq_src.agc_lockout = |band_lockout;
   assign irq_src.band_fault = |band_fault;
 
   // a band that keeps delivering substitute samples shows in every record header
@@ -169,6 +214,15 @@ module csh_gnss
   for (genvar b = 0; b < NumBands; b++) begin : g_band_invalid
     assign band_invalid[b] = band_fault[b] | ~band_sample[b].valid;
   end
+
+  // acquisition records and handoffs
+  logic            acq_rec_valid;
+  logic            acq_rec_ready;
+  acq_rec_t        acq_rec;
+  logic            handoff_valid;
+  logic            handoff_ready;
+  handoff_req_t    handoff;
+  handoff_status_e handoff_status;
 
   // channel manager
   logic                                  loop_late_engine;
@@ -200,7 +254,11 @@ module csh_gnss
     .upd_ready_i        (chan_upd_ready),
     .irq_commit_error_o (irq_src.commit_error),
     .irq_loop_late_o    (loop_late_lane),
-    .irq_dump_overflow_o(irq_src.dump_overflow)
+    .irq_dump_overflow_o(irq_src.dump_overflow),
+    .handoff_valid_i    (handoff_valid),
+    .handoff_i          (handoff),
+    .handoff_ready_o    (handoff_ready),
+    .handoff_status_o   (handoff_status)
   );
 
   // correlator lanes
@@ -213,6 +271,7 @@ module csh_gnss
   logic                       meas_rd_en;
   slot_t                      meas_rd_slot;
   meas_entry_t [NumLanes-1:0] meas_rd_data;
+  reg_rsp_t    [NumLanes-1:0] code_ram_rsp;
 
   for (genvar l = 0; l < NumLanes; l++) begin : g_lane
     csh_corr_lane #(
@@ -236,14 +295,29 @@ module csh_gnss
       .meas_hold_i    (meas_hold),
       .meas_rd_en_i   (meas_rd_en),
       .meas_rd_slot_i (meas_rd_slot),
-      .meas_rd_data_o (meas_rd_data[l])
+      .meas_rd_data_o (meas_rd_data[l]),
+      .code_ram_req_i (reg_req[TgtCodeRam]),
+      .code_ram_rsp_o (code_ram_rsp[l])
     );
   end
+
+  // only the lane of the addressed channel answers, the others stay at zero
+  reg_rsp_t code_ram_rsp_any;
+
+  always_comb begin
+    code_ram_rsp_any = '0;
+    for (int l = 0; l < NumLanes; l++) begin
+      code_ram_rsp_any = code_ram_rsp_any | code_ram_rsp[l];
+    end
+  end
+
+  assign reg_rsp[TgtCodeRam] = code_ram_rsp_any;
 
   // dump manager
   logic        dump_valid;
   logic        dump_ready;
   dump_t       dump;
+  logic        dump_sync;
   logic        prompt_valid;
   logic        prompt_ready;
   prompt_rec_t prompt;
@@ -264,6 +338,7 @@ module csh_gnss
     .lane_dump_ready_o    (lane_dump_ready),
     .dump_valid_o         (dump_valid),
     .dump_o               (dump),
+    .dump_sync_o          (dump_sync),
     .dump_ready_i         (dump_ready),
     .prompt_valid_o       (prompt_valid),
     .prompt_o             (prompt),
@@ -314,6 +389,7 @@ module csh_gnss
     .reg_rsp_o          (reg_rsp[TgtLock]),
     .dump_valid_i       (dump_valid & loop_dump_ready),
     .dump_i             (dump),
+    .dump_sync_i        (dump_sync),
     .dump_ready_o       (lock_dump_ready),
     .upd_valid_o        (lock_upd_valid),
     .upd_o              (lock_upd),
@@ -355,9 +431,9 @@ module csh_gnss
     .prompt_valid_i       (prompt_valid),
     .prompt_i             (prompt),
     .prompt_ready_o       (prompt_ready),
-    .acq_valid_i          (1'b0),
-    .acq_i                ('0),
-    .acq_ready_o          (),
+    .acq_valid_i          (acq_rec_valid),
+    .acq_i                (acq_rec),
+    .acq_ready_o          (acq_rec_ready),
     .m_axi_awvalid_o      (m_axi_awvalid_o),
     .m_axi_awready_i      (m_axi_awready_i),
     .m_axi_awid_o         (m_axi_awid_o),
@@ -382,21 +458,27 @@ module csh_gnss
     .irq_ring_error_o     (irq_src.ring_error)
   );
 
-  // acquisition is not in this build yet
-  assign irq_src.acq_done = 1'b0;
-  assign reg_rsp[TgtAcq] = '0;
-
-  `CSH_ASSERT_NEVER(NoAcqAccess, reg_req[TgtAcq].valid, clk_i, core_rst_n)
-
-  // mitigation is not in this build yet
-  assign reg_rsp[TgtMitB] = '0;
-  assign reg_rsp[TgtMitC] = '0;
-
-  `CSH_ASSERT_NEVER(NoMitAccess, reg_req[TgtMitB].valid | reg_req[TgtMitC].valid, clk_i, core_rst_n)
-
-  // code RAM windows are not in this build yet
-  assign reg_rsp[TgtCodeRam] = '0;
-
-  `CSH_ASSERT_NEVER(NoCodeRamAccess, reg_req[TgtCodeRam].valid, clk_i, core_rst_n)
+  // acquisition, reading the round sample bus of every band
+  csh_acq #(
+    .LargeBuild  (LargeBuild),
+    .NumBands    (NumBands),
+    .NumChannels (NumLanes * SLOTS)
+  ) u_acq (
+    .clk_i            (clk_i),
+    .rst_ni           (core_rst_n),
+    .round_i          (round),
+    .samples_i        (band_sample),
+    .reg_req_i        (reg_req[TgtAcq]),
+    .reg_rsp_o        (reg_rsp[TgtAcq]),
+    .rec_valid_o      (acq_rec_valid),
+    .rec_o            (acq_rec),
+    .rec_ready_i      (acq_rec_ready),
+    .handoff_valid_o  (handoff_valid),
+    .handoff_o        (handoff),
+    .handoff_ready_i  (handoff_ready),
+    .handoff_status_i (handoff_status),
+    .irq_done_o       (irq_src.acq_done),
+    .irq_handoff_o    (irq_src.acq_handoff)
+  );
 
 endmodule

@@ -1,5 +1,16 @@
 rtl/csh_pkg.sv
 rtl/csh_acq_pkg.sv
+rtl/csh_acq_core_pkg.sv
+rtl/csh_acq_twiddle_pkg.sv
+rtl/csh_acq_snapshot.sv
+rtl/csh_acq_code.sv
+rtl/csh_acq_mac.sv
+rtl/csh_acq_fft_stage.sv
+rtl/csh_acq_fft.sv
+rtl/csh_acq_accum.sv
+rtl/csh_acq_peak.sv
+rtl/csh_acq_seq.sv
+rtl/csh_acq_search.sv
 rtl/prim/csh_rst_sync.sv
 rtl/prim/csh_sync2.sv
 rtl/prim/csh_handshake_sync.sv
@@ -15,10 +26,16 @@ rtl/csh_timebase.sv
 rtl/csh_band_if_pkg.sv
 rtl/csh_band_stats.sv
 rtl/csh_band_regs.sv
+rtl/csh_band_agc.sv
 rtl/csh_band_if.sv
+rtl/csh_mit_pkg.sv
+rtl/csh_mit_regs.sv
+rtl/csh_mit_blanker.sv
+rtl/csh_mit_notch.sv
+rtl/csh_mitigation.sv
 rtl/csh_chan_mgr.sv
-rtl/csh_code_gen.sv
 rtl/csh_corr_lane_pkg.sv
+rtl/csh_code_gen.sv
 rtl/csh_lane_carrier_table.sv
 rtl/csh_lane_ctrl.sv
 rtl/csh_lane_update.sv
@@ -26,12 +43,14 @@ rtl/csh_lane_nco.sv
 rtl/csh_lane_corr.sv
 rtl/csh_lane_meas.sv
 rtl/csh_lane_dump_fifo.sv
+rtl/csh_lane_code_ram.sv
 rtl/csh_lane_decide.sv
 rtl/csh_corr_lane.sv
 rtl/csh_lock_log2_rom.sv
 rtl/csh_rec_fifo.sv
 rtl/csh_dump_mgr_pkg.sv
 rtl/csh_dump_prompt.sv
+rtl/csh_dump_sync.sv
 rtl/csh_dump_intctl.sv
 rtl/csh_dump_mgr.sv
 rtl/csh_update_arb.sv
@@ -62,4 +81,11 @@ rtl/csh_ring_ptr.sv
 rtl/csh_ring_meas.sv
 rtl/csh_ring_burst.sv
 rtl/csh_ring_dma.sv
+rtl/csh_acq_ctrl_pkg.sv
+rtl/csh_acq_mul.sv
+rtl/csh_acq_capture.sv
+rtl/csh_acq_detect.sv
+rtl/csh_acq_handoff.sv
+rtl/csh_acq_regs.sv
+rtl/csh_acq.sv
 rtl/csh_gnss.sv

@@ -171,6 +171,8 @@ package csh_pkg;
     logic                  epoch;
     logic                  start;
     logic                  reseed;
+    logic                  align;
+    logic [SEC_IDX_W-1:0]  sec_index;
     logic [CHIP_W-1:0]     chip;
     logic [TAP_FRAC_W-1:0] frac;
   } codegen_req_t;
@@ -314,8 +316,51 @@ package csh_pkg;
     index_t                  index;
   } prompt_rec_t;
 
-  // acquisition ring record, four words, format set by the acquisition engine
-  typedef logic [3:0][63:0] acq_rec_t;
+  // acquisition record fields
+  localparam int unsigned ACQ_REC_MAG_W = 32;
+  localparam int unsigned ACQ_REC_HYP_W = 16;
+  localparam int unsigned ACQ_REC_BIN_W = 7;
+  localparam int unsigned ACQ_REC_SUM_W = 48;
+  localparam int unsigned ACQ_REC_CELLS_W = 24;
+  localparam int unsigned ACQ_REC_MS_W = 5;
+
+  // outcome of a handoff as reported in the record
+  typedef enum logic [2:0] {
+    HoNone    = 3'd0,
+    HoStarted = 3'd1,
+    HoBusy    = 3'd2,
+    HoRefused = 3'd3,
+    HoLate    = 3'd4
+  } acq_ho_e;
+
+  typedef struct packed {
+    logic rsvd;
+    logic narrow;
+    logic handoff_en;
+    logic windowed;
+    logic blanked;
+    logic late_start;
+    logic invalid;
+    logic detected;
+  } acq_flags_t;
+
+  // acquisition ring record, four words, word 0 in bits [63:0]
+  typedef struct packed {
+    logic [ACQ_REC_HYP_W-1:0]          second_hyp;
+    logic [ACQ_REC_SUM_W-1:0]          cell_sum;
+    logic [ACQ_REC_MS_W-1:0]           noncoh_m1;
+    acq_ho_e                           ho_result;
+    logic [ACQ_REC_CELLS_W-1:0]        cell_count;
+    logic [ACQ_REC_MAG_W-1:0]          second_mag;
+    chan_t                             ho_chan;
+    logic [1:0]                        rsvd1;
+    logic signed [ACQ_REC_BIN_W-1:0]   peak_bin;
+    logic [ACQ_REC_HYP_W-1:0]          peak_hyp;
+    logic [ACQ_REC_MAG_W-1:0]          peak_mag;
+    rec_type_e                         rtype;
+    acq_flags_t                        flags;
+    index_t                            index;
+  } acq_rec_t;
 
   // acquisition handoff to the channel manager, fields override the channel's shadow row
   typedef struct packed {
@@ -396,6 +441,8 @@ package csh_pkg;
 
   // interrupt sources, one pulse per event
   typedef struct packed {
+    logic agc_lockout;
+    logic acq_handoff;
     logic event_overflow;
     logic lock_change;
     logic event_mark;
@@ -426,6 +473,8 @@ package csh_pkg;
 
   // source bit to group, indexed by the bit position in irq_src_t
   localparam logic [IRQ_SOURCES-1:0][2:0] IRQ_GROUP_OF = {
+    3'(IrqEvents),
+    3'(IrqAcq),
     3'(IrqEvents),
     3'(IrqEvents),
     3'(IrqEvents),

@@ -30,7 +30,9 @@ CARR_SLEW[c]       0x804     31:0   \-     Carrier slew of channel ``c``, signed
 Bytes of COMMIT, CODE_SLEW and CARR_SLEW that a write does not strobe count as
 0. A COMMIT write with a channel at or above the channel count returns SLVERR
 and sends nothing. So does a commit (CMD 0) whose row has ``start_chip`` above
-``code.len_m1`` or bit 31 of ``code_freq`` set, after the row has been read. A COMMIT write is answered once the lane has taken the
+``code.len_m1``, bit 31 of ``code_freq`` set, or a code period below 32
+samples (``(code.len_m1 + 1) * 2^32 < 32 * code_freq``), after the row has
+been read. A COMMIT write is answered once the lane has taken the
 commit, and a slew write once the update arbiter has taken the update record.
 CHAN_STATUS shows the lane's slot status in the cycle of the read.
 

@@ -56,7 +56,11 @@ module tb_chan_mgr;
     .upd_ready_i         (upd_ready),
     .irq_commit_error_o  (irq_commit_error),
     .irq_loop_late_o     (irq_loop_late),
-    .irq_dump_overflow_o (irq_dump_overflow)
+    .irq_dump_overflow_o (irq_dump_overflow),
+    .handoff_valid_i     (1'b0),
+    .handoff_i           ('0),
+    .handoff_ready_o     (),
+    .handoff_status_o    ()
   );
 
   int unsigned passed;
@@ -295,12 +299,18 @@ module tb_chan_mgr;
                                      expected));
   endtask
 
+  // a code period (chips times 2^32 over the rate word) under 32 samples is refused
+  function automatic bit period_short(chan_cfg_t row);
+    return (longint'(row.code.len_m1) + 1) * (longint'(1) << 32) < 32 * longint'(row.code_freq);
+  endfunction
+
   // rewrite a random row so that its start chip and code rate are ones a commit accepts
   task automatic legalize_row(int unsigned chan);
     chan_cfg_t row;
     logic [19*32-1:0] padded;
     row = shadow_ref[chan];
     row.code_freq[31] = 1'b0;
+    if (period_short(row)) row.code_freq = row.code_freq >> 5;
     if (row.start_chip > row.code.len_m1) row.start_chip = row.code.len_m1;
     padded = (19 * 32)'(row);
     for (int w = 0; w < 19; w++) shadow_write(chan, w, padded[w*32+:32], 4'hF);
@@ -315,7 +325,8 @@ module tb_chan_mgr;
     taken_before = commits_taken.size();
     commits_checked++;
     row = shadow_ref[chan];
-    refuse = !disable_now && (row.start_chip > row.code.len_m1 || row.code_freq[31]);
+    refuse = !disable_now && (row.start_chip > row.code.len_m1 || row.code_freq[31] ||
+                              period_short(row));
     if (refuse) commits_refused++;
     reg_access(1'b1, Commit, {23'h0, disable_now, 1'b0, 7'(chan)}, 4'hF, rdata, err);
     check(err == refuse, $sformatf("commit of channel %0d answered err=%0b, expected %0b", chan,
@@ -456,14 +467,48 @@ module tb_chan_mgr;
     max_lane_delay = 0;
     for (int c = 0; c < NumChannels; c++) begin
       if (c % 13 == 0) max_lane_delay = MaxLaneDelay;
+      legalize_row(c);
       commit_channel(c, 1'b0);
       max_lane_delay = c % 3;
     end
+    // both sides of the shortest code period, 32 samples, for codes of 1 to 15 chips
+    begin
+      int unsigned lengths[5] = '{1, 2, 7, 12, 15};
+      int unsigned refused_before;
+      refused_before = commits_refused;
+      foreach (lengths[n]) begin
+        for (int side = 0; side < 3; side++) begin
+          chan_cfg_t row;
+          logic [19*32-1:0] padded;
+          int unsigned chan;
+          chan = (n * 17 + side * 5) % NumChannels;
+          row = shadow_ref[chan];
+          row.code.len_m1 = CHIP_W'(lengths[n] - 1);
+          row.start_chip = '0;
+          // exactly 32 samples, one word below, one word above
+          row.code_freq = 32'(lengths[n]) << 27;
+          if (side == 0) row.code_freq = row.code_freq - 1;
+          if (side == 2) row.code_freq = row.code_freq + 1;
+          padded = (19 * 32)'(row);
+          for (int w = 0; w < 19; w++) shadow_write(chan, w, padded[w*32+:32], 4'hF);
+          check(period_short(row) == (side == 2), $sformatf(
+                "%0d chips at rate %08h: model says short %0b", lengths[n], row.code_freq,
+                period_short(row)));
+          commit_channel(chan, 1'b0);
+        end
+      end
+      check(commits_refused - refused_before == 5, $sformatf(
+            "%0d short codes refused at the period bound, expected 5",
+            commits_refused - refused_before));
+    end
+
     // strobes on COMMIT: the command byte left out reads as a plain commit
     begin
       logic [31:0] rdata;
       logic        err;
       int unsigned taken_before;
+      // the row left by the random writes may hold a start chip past the code, which is refused
+      legalize_row(5);
       taken_before = commits_taken.size();
       reg_access(1'b1, Commit, 32'h0000_0105, 4'b0001, rdata, err);
       check(!err && commits_taken.size() == taken_before + 1 &&

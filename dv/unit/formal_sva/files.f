@@ -11,6 +11,7 @@ rtl/csh_rec_fifo.sv
 rtl/csh_update_arb.sv
 rtl/csh_dump_mgr_pkg.sv
 rtl/csh_dump_prompt.sv
+rtl/csh_dump_sync.sv
 rtl/csh_dump_intctl.sv
 rtl/csh_dump_mgr.sv
 rtl/csh_lane_carrier_table.sv
@@ -20,6 +21,9 @@ rtl/csh_lane_nco.sv
 rtl/csh_lane_corr.sv
 rtl/csh_lane_meas.sv
 rtl/csh_lane_dump_fifo.sv
+rtl/prim/csh_ram_sp_macro.sv
+rtl/prim/csh_ram_sp.sv
+rtl/csh_lane_code_ram.sv
 rtl/csh_code_gen.sv
 rtl/csh_lane_decide.sv
 rtl/csh_corr_lane.sv

@@ -27,8 +27,9 @@ module tb_formal_sva;
   endtask
 
   // core clock and reset, with two resets in mid-traffic
+  // the reset falls after time 0, so that every flop sees its edge whatever its start value
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
   int unsigned cycle = 0;
 
   always #1 clk = ~clk;
@@ -41,6 +42,7 @@ module tb_formal_sva;
   end
 
   initial begin
+    #0.5 rst_n = 1'b0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     repeat (Cycles / 3) @(negedge clk);
@@ -104,8 +106,8 @@ module tb_formal_sva;
   // mid-traffic are left to the FIFO's own test, because the checker counts from the first reset
   logic                        fifo_wr_clk = 1'b0;
   logic                        fifo_rd_clk = 1'b0;
-  logic                        fifo_wr_rst_n = 1'b0;
-  logic                        fifo_rd_rst_n = 1'b0;
+  logic                        fifo_wr_rst_n = 1'b1;
+  logic                        fifo_rd_rst_n = 1'b1;
   logic                        fifo_wr_valid;
   logic        [FifoWidth-1:0] fifo_wr_data;
   logic                        fifo_wr_full;
@@ -150,7 +152,10 @@ module tb_formal_sva;
   );
 
   initial begin
-    #20ns;
+    #0.5ns;
+    fifo_wr_rst_n = 1'b0;
+    fifo_rd_rst_n = 1'b0;
+    #19.5ns;
     fifo_wr_rst_n = 1'b1;
     fifo_rd_rst_n = 1'b1;
     #30us;
@@ -311,7 +316,9 @@ module tb_formal_sva;
       .meas_hold_i   (1'b0),
       .meas_rd_en_i  (1'b0),
       .meas_rd_slot_i('0),
-      .meas_rd_data_o(lane_meas)
+      .meas_rd_data_o(lane_meas),
+      .code_ram_req_i('0),
+      .code_ram_rsp_o()
   );
 
   // short codes and a fast code NCO, so that epochs and commits come often

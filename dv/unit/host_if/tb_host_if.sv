@@ -23,6 +23,7 @@ module tb_host_if;
   localparam int Lock = 6;
   localparam int Chan = 7;
   localparam int Loop = 8;
+  localparam int MitB = 9;
   localparam int Local = -1;
   localparam int Unmapped = -2;
 
@@ -115,6 +116,10 @@ module tb_host_if;
     if (blk == 2) begin
       if (a < 20'h02000 + 20'h100 * NumBands) return Band0 + int'((a - 20'h02000) >> 8);
       return Unmapped;
+    end
+    if (blk == 3) begin
+      if (a[11] && NumBands < 3) return Unmapped;
+      return MitB + int'(a[11]);
     end
     if (blk == 4) return Ring;
     if (blk == 5) return Dump;
@@ -460,11 +465,14 @@ module tb_host_if;
   logic [19:0] mapped_addrs[$];
 
   initial begin
-    decerr_addrs = '{20'h02300, 20'h02FFC, 20'h03000, 20'h03FFC, 20'h07000, 20'h07ABC, 20'h09000,
-                     20'h0A000, 20'h0F000, 20'h18000, 20'h1FFFC, 20'h30000, 20'h3FFFC, 20'h40000,
-                     20'h4F000, 20'h5FFFC, 20'h60000, 20'hFFFFC, 20'h10000 + 20'h100 * NumChannels,
-                     20'h20000 + 20'h200 * NumChannels, 20'h2EFFC};
+    decerr_addrs = '{20'h02300, 20'h02FFC, 20'h09000,
+                     20'h0A000, 20'h0F000, 20'h18000, 20'h1FFFC, 20'h30000, 20'h3FFFC,
+                     20'h5FFFC, 20'h60000, 20'hFFFFC, 20'h10000 + 20'h100 * NumChannels,
+                     20'h20000 + 20'h200 * NumChannels, 20'h40000 + 20'h400 * NumChannels,
+                     20'h2EFFC};
     if (NumBands < 3) decerr_addrs.push_back(20'h02000 + 20'h100 * NumBands);
+    if (NumBands < 3) decerr_addrs.push_back(20'h03800);
+    if (NumBands < 3) decerr_addrs.push_back(20'h03FFC);
     if (NumChannels < 128) decerr_addrs.push_back(20'h17F00);
     mapped_addrs = '{20'h01000, 20'h01FF4, 20'h02000, 20'h04000, 20'h040C0, 20'h05010, 20'h06FF0,
                      20'h08000, 20'h08FF0, 20'h10000, 20'h10004,
