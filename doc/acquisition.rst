@@ -19,7 +19,7 @@ Submodule              Contents
 ``csh_acq_search``     Search core: snapshot, MAC array, FFTs, accumulation, peak search
 ``csh_acq_detect``     Detection decision
 ``csh_acq_handoff``    Handoff arithmetic and the request to the channel manager
-``csh_acq_mul``        Pipelined unsigned multiplier of 16-bit digits, one product or
+``csh_acq_mul``        Pipelined unsigned multiplier of 8-bit digits, one product or
                        one 32-bit add per stage
 =====================  ==============================================================
 
@@ -416,7 +416,7 @@ detects when
 as unsigned integers and ``cell_count`` is not 0, that is when the peak is at
 least ``t / 16`` times the mean of all cells. A search that reports no cells
 never detects. Both products are formed exactly by pipelined multipliers of
-16-bit digits and compared as 64-bit values, so no division is made. The
+8-bit digits and compared as 64-bit values, so no division is made. The
 decision is made for every search, also when the capture was invalid.
 
 Record
@@ -465,6 +465,15 @@ record is offered from ``T + 45``. Otherwise ``handoff_valid_o`` is high from
 channel manager answers. ACQ_HO_INDEX, ACQ_HO_CHIP, ACQ_HO_FRAC, ACQ_HO_CARR
 and ACQ_HO_CODE take the values of every handoff that was tried, late ones
 included, two cycles after the answer.
+
+The multipliers form 8 by 8-bit digit products in their first stage, because
+synthesis closes every product with a ripple adder, and add them in 16-bit
+columns in the second. Their operands, the capture's shift and rounding term
+and the snapshot's narrow flag are registered in copies that carry the
+``keep`` attribute, each copy loading only part of the gates. The reduction step and the lateness test
+split their subtractions in two halves and form the upper half for both
+borrows of the lower one. The round index is registered in the cycle it is
+read (``T + 40``) and compared in the next.
 
 The channel manager serves the handoff like a COMMIT of the channel's shadow
 row in which ``start_index``, ``start_chip``, ``start_frac``, ``carr_freq`` and

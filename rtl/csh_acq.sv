@@ -83,6 +83,21 @@ module csh_acq
 
   assign spms = spms_of(dec_q);
 
+  // the snapshot write and the threshold multiplier load these bits many times, so they are
+  // decoded and copied at the start rather than read from the configuration
+  (* keep *) logic snap_narrow_q;
+  (* keep *) logic [ACQ_THRESH_COPIES-1:0][ACQ_THRESH_W-1:0] threshold_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snap_narrow_q <= 1'b0;
+      threshold_q   <= '0;
+    end else if (start) begin
+      snap_narrow_q <= dec_of(reg_cfg.code_len_m1, reg_cfg.boc) == Dec2;
+      threshold_q   <= {ACQ_THRESH_COPIES{reg_cfg.threshold}};
+    end
+  end
+
   // capture
   logic        capture_stop;
   logic        cap_start;
@@ -122,7 +137,7 @@ module csh_acq
           code_len_m1: cfg_q.code_len_m1,
           boc: cfg_q.boc,
           spms: spms,
-          snap_narrow: dec_q == Dec2,
+          snap_narrow: snap_narrow_q,
           noncoh_m1: cfg_q.cap.noncoh_m1,
           hyp_first: cfg_q.windowed ? cfg_q.hyp_first : '0,
           hyp_count_m1: cfg_q.windowed ? cfg_q.hyp_count_m1 : ACQ_HYP_W'(spms - ACQ_SPMS_W'(1)),
@@ -154,12 +169,21 @@ module csh_acq
   );
 
   acq_result_t result_q;
+  (* keep *) logic [ACQ_MAG_W-1:0] detect_mag_q;
+  (* keep *) logic [ACQ_CELLS_COPIES-1:0][ACQ_CELLS_W-1:0] detect_count_q;
+  (* keep *) logic [ACQ_SUM_W-1:0] detect_sum_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      result_q <= '0;
+      result_q       <= '0;
+      detect_mag_q   <= '0;
+      detect_count_q <= '0;
+      detect_sum_q   <= '0;
     end else if (state_q == AcqSearch && core_done) begin
-      result_q <= core_result;
+      result_q       <= core_result;
+      detect_mag_q   <= core_result.peak_mag;
+      detect_count_q <= {ACQ_CELLS_COPIES{core_result.cell_count}};
+      detect_sum_q   <= core_result.cell_sum;
     end
   end
 
@@ -173,10 +197,10 @@ module csh_acq
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .valid_i     (detect_start_q),
-      .peak_mag_i  (result_q.peak_mag),
-      .cell_count_i(result_q.cell_count),
-      .cell_sum_i  (result_q.cell_sum),
-      .threshold_i (cfg_q.threshold),
+      .peak_mag_i  (detect_mag_q),
+      .cell_count_i(detect_count_q),
+      .cell_sum_i  (detect_sum_q),
+      .threshold_i (threshold_q),
       .valid_o     (detect_valid),
       .detected_o  (detected)
   );
@@ -344,6 +368,14 @@ module csh_acq
               clk_i, rst_ni)
   `CSH_ASSERT(DoneOnlyInSearch, core_done |-> state_q == AcqSearch || state_q == AcqAbort, clk_i,
               rst_ni)
+  `CSH_ASSERT(NarrowCopy, state_q != AcqIdle |-> snap_narrow_q == (dec_q == Dec2), clk_i, rst_ni)
+  `CSH_ASSERT(ThresholdCopies,
+              state_q != AcqIdle |-> threshold_q == {ACQ_THRESH_COPIES{cfg_q.threshold}}, clk_i,
+              rst_ni)
+  `CSH_ASSERT(
+      DetectCopies,
+      detect_start_q |-> detect_mag_q == result_q.peak_mag && detect_sum_q == result_q.cell_sum && detect_count_q == {ACQ_CELLS_COPIES{result_q.cell_count}},
+      clk_i, rst_ni)
   `CSH_ASSERT(ConfigStable, state_q != AcqIdle && !start |=> $stable(cfg_q), clk_i, rst_ni)
   `CSH_ASSERT_KNOWN(RecordValidKnown, rec_valid_o, clk_i, rst_ni)
   `CSH_ASSERT_KNOWN(IrqKnown, {irq_done_o, irq_handoff_o}, clk_i, rst_ni)

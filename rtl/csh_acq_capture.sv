@@ -301,14 +301,11 @@ module csh_acq_capture
   end
 
   // requantization to four bits, rounding half up and saturating
-  function automatic logic signed [ACQ_SAMP_W-1:0] requantize(sum_t sum,
-                                                              logic [ACQ_SHIFT_W-1:0] shift);
+  function automatic logic signed [ACQ_SAMP_W-1:0] requantize(
+      sum_t sum, logic [ACQ_SHIFT_W-1:0] shift, req_t half);
     req_t rounded;
     req_t shifted;
-    rounded = req_t'(sum);
-    if (shift != '0) begin
-      rounded = rounded + (req_t'(1) <<< (shift - ACQ_SHIFT_W'(1)));
-    end
+    rounded = req_t'(sum) + half;
     shifted = rounded >>> shift;
     if (shifted > req_t'(ACQ_SAMP_MAX)) begin
       return ACQ_SAMP_W'(ACQ_SAMP_MAX);
@@ -318,6 +315,30 @@ module csh_acq_capture
     end
     return shifted[ACQ_SAMP_W-1:0];
   endfunction
+
+  // the requantizers load every shift bit many times, so each reads its own copy of the shift and
+  // of its rounding half, taken from the configuration a cycle late and long before the first sum
+  (* keep *) logic [ACQ_SHIFT_W-1:0] shift_i_q;
+  (* keep *) logic [ACQ_SHIFT_W-1:0] shift_q_q;
+  (* keep *) req_t half_i_q;
+  (* keep *) req_t half_q_q;
+  req_t half;
+
+  assign half = cfg_i.shift == '0 ? '0 : req_t'(1) <<< (cfg_i.shift - ACQ_SHIFT_W'(1));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shift_i_q <= '0;
+      shift_q_q <= '0;
+      half_i_q  <= '0;
+      half_q_q  <= '0;
+    end else begin
+      shift_i_q <= cfg_i.shift;
+      shift_q_q <= cfg_i.shift;
+      half_i_q  <= half;
+      half_q_q  <= half;
+    end
+  end
 
   logic        cap_valid_q;
   logic        done_q;
@@ -335,8 +356,8 @@ module csh_acq_capture
       done_q      <= dump_last_q && !stop_i;
       cap_start_q <= begin_now;
       if (dump_valid_q) begin
-        cap_sample_q.i <= requantize(sum_i_q, cfg_i.shift);
-        cap_sample_q.q <= requantize(sum_q_q, cfg_i.shift);
+        cap_sample_q.i <= requantize(sum_i_q, shift_i_q, half_i_q);
+        cap_sample_q.q <= requantize(sum_q_q, shift_q_q, half_q_q);
       end
     end
   end
@@ -351,6 +372,9 @@ module csh_acq_capture
   assign unused_round = ^{round_i.slot, round_i.meas_epoch};
 
   `CSH_ASSERT(RoundPipelineDrained, round_i.start |-> tick_q == '0, clk_i, rst_ni)
+  `CSH_ASSERT(ShiftCopies, dump_valid_q |-> shift_i_q == cfg_i.shift && shift_q_q == cfg_i.shift,
+              clk_i, rst_ni)
+  `CSH_ASSERT(HalfCopies, dump_valid_q |-> half_i_q == half && half_q_q == half, clk_i, rst_ni)
   `CSH_ASSERT(DoneWithLastSample, done_o |-> cap_valid_o, clk_i, rst_ni)
   `CSH_ASSERT(SamplesSpaced, cap_valid_o |=> !cap_valid_o [* 27], clk_i, rst_ni)
   `CSH_ASSERT(BandInBuild, (waiting_q || active_q) |-> 32'(cfg_i.band) < NumBands, clk_i, rst_ni)

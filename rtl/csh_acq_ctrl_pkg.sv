@@ -23,6 +23,8 @@ package csh_acq_ctrl_pkg;
   // threshold in 12.4 fixed point
   localparam int unsigned ACQ_THRESH_W = 16;
   localparam int unsigned ACQ_THRESH_FRAC = 4;
+  localparam int unsigned ACQ_THRESH_COPIES = 3;
+  localparam int unsigned ACQ_CELLS_COPIES = 2;
 
   // handoff
   localparam int unsigned ACQ_MARGIN_W = 24;

@@ -5,15 +5,15 @@ module csh_acq_detect
   import csh_acq_pkg::*;
   import csh_acq_ctrl_pkg::*;
 (
-    input  logic                    clk_i,
-    input  logic                    rst_ni,
-    input  logic                    valid_i,
-    input  logic [   ACQ_MAG_W-1:0] peak_mag_i,
-    input  logic [ ACQ_CELLS_W-1:0] cell_count_i,
-    input  logic [   ACQ_SUM_W-1:0] cell_sum_i,
-    input  logic [ACQ_THRESH_W-1:0] threshold_i,
-    output logic                    valid_o,
-    output logic                    detected_o
+    input  logic                                           clk_i,
+    input  logic                                           rst_ni,
+    input  logic                                           valid_i,
+    input  logic [        ACQ_MAG_W-1:0]                   peak_mag_i,
+    input  logic [ ACQ_CELLS_COPIES-1:0][ ACQ_CELLS_W-1:0] cell_count_i,
+    input  logic [        ACQ_SUM_W-1:0]                   cell_sum_i,
+    input  logic [ACQ_THRESH_COPIES-1:0][ACQ_THRESH_W-1:0] threshold_i,
+    output logic                                           valid_o,
+    output logic                                           detected_o
 );
 
   localparam int unsigned PeakW = ACQ_MAG_W + ACQ_CELLS_W;
@@ -28,21 +28,23 @@ module csh_acq_detect
   logic [ SumW-1:0] sum_prod;
 
   csh_acq_mul #(
-      .AW(ACQ_MAG_W),
-      .BW(ACQ_CELLS_W)
+      .AW     (ACQ_CELLS_W),
+      .BW     (ACQ_MAG_W),
+      .ACopies(ACQ_CELLS_COPIES)
   ) u_peak_mul (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .valid_i(valid_i),
-      .a_i    (peak_mag_i),
-      .b_i    (cell_count_i),
+      .a_i    (cell_count_i),
+      .b_i    (peak_mag_i),
       .valid_o(peak_valid),
       .prod_o (peak_prod)
   );
 
   csh_acq_mul #(
-      .AW(ACQ_THRESH_W),
-      .BW(ACQ_SUM_W)
+      .AW     (ACQ_THRESH_W),
+      .BW     (ACQ_SUM_W),
+      .ACopies(ACQ_THRESH_COPIES)
   ) u_sum_mul (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -60,7 +62,7 @@ module csh_acq_detect
     if (!rst_ni) begin
       cell_count_held <= '0;
     end else if (valid_i) begin
-      cell_count_held <= cell_count_i;
+      cell_count_held <= cell_count_i[0];
     end
   end
 

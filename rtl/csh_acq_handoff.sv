@@ -31,6 +31,13 @@ module csh_acq_handoff
   localparam int unsigned RedSteps = 17;
   localparam int unsigned RedW = CHIP_W + RedSteps;
   localparam int unsigned StepW = $clog2(RedSteps + 1);
+  localparam int unsigned MulCopies = 2;
+
+  // the multipliers load every bit of an operand many times over, so each reads its own copies
+  (* keep *) logic [MulCopies-1:0][NCO_W-1:0] aid_mul_q;
+  (* keep *) logic [MulCopies-1:0][NCO_W-1:0] carr_mul_q;
+  (* keep *) logic [MulCopies-1:0][ACQ_DELTA_W-1:0] delta_mul_q;
+  (* keep *) logic [MulCopies-1:0][NCO_W-1:0] code_freq_mul_q;
 
   // sequence of the computation, one step per cycle
   typedef enum logic [3:0] {
@@ -69,20 +76,23 @@ module csh_acq_handoff
   logic                          aid_mul_start;
   logic                          aid_mul_valid;
   logic        [    2*NCO_W-1:0] aid_prod;
+  logic        [      NCO_W-1:0] aid_fix_q;
   logic        [      NCO_W-1:0] aid_high_q;
   logic                          aid_round_q;
   logic        [      NCO_W-1:0] aid_term_q;
   logic        [      NCO_W-1:0] code_freq_q;
 
   csh_acq_mul #(
-      .AW(NCO_W),
-      .BW(NCO_W)
+      .AW     (NCO_W),
+      .BW     (NCO_W),
+      .ACopies(MulCopies),
+      .BCopies(MulCopies)
   ) u_aid_mul (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .valid_i(aid_mul_start),
-      .a_i    (carr_q),
-      .b_i    (cfg_i.aid),
+      .a_i    (carr_mul_q),
+      .b_i    (aid_mul_q),
       .valid_o(aid_mul_valid),
       .prod_o (aid_prod)
   );
@@ -97,42 +107,60 @@ module csh_acq_handoff
   logic [StepW-1:0] step_q;
 
   csh_acq_mul #(
-      .AW(ACQ_DELTA_W),
-      .BW(NCO_W)
+      .AW     (ACQ_DELTA_W),
+      .BW     (NCO_W),
+      .ACopies(MulCopies),
+      .BCopies(MulCopies)
   ) u_phase_mul (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .valid_i(phase_mul_start),
-      .a_i    (delta_q),
-      .b_i    (code_freq_q),
+      .a_i    (delta_mul_q),
+      .b_i    (code_freq_mul_q),
       .valid_o(phase_mul_valid),
       .prod_o (phase_prod)
   );
 
   // samples from the epoch of the hypothesis to the next one, as chips and a fraction
-  logic [CHIP_W-1:0] ahead_chips;
-  logic [ NCO_W-1:0] ahead_frac;
+  logic [CHIP_W-1:0] ahead_chips_q;
+  logic [ NCO_W-1:0] ahead_frac_q;
 
-  assign ahead_chips = cfg_i.boc ? CHIP_W'(ahead_q >> 2) : CHIP_W'(ahead_q >> 1);
-  assign ahead_frac  = cfg_i.boc ? {ahead_q[1:0], 30'b0} : {ahead_q[0], 31'b0};
+  // one subtract step of the reduction modulo the code length, the high half for both borrows
+  localparam int unsigned RedLowW = RedW / 2;
+  localparam int unsigned RedHighW = RedW - RedLowW;
 
-  // one subtract step of the reduction modulo the code length
-  logic [RedW-1:0] len_shifted;
-  logic [  RedW:0] reduced;
+  logic [  RedW-1:0] len_shifted_q;
+  logic [ RedLowW:0] reduced_low;
+  logic [RedHighW:0] reduced_high;
+  logic [RedHighW:0] reduced_high_borrow;
+  logic [    RedW:0] reduced;
 
-  assign len_shifted = RedW'(cfg_i.code_len_m1 + CHIP_W'(1)) << (StepW'(RedSteps - 1) - step_q);
-  assign reduced     = {1'b0, chips_q} - {1'b0, len_shifted};
+  assign reduced_low = {1'b0, chips_q[RedLowW-1:0]} - {1'b0, len_shifted_q[RedLowW-1:0]};
+  assign reduced_high = {1'b0, chips_q[RedW-1:RedLowW]} - {1'b0, len_shifted_q[RedW-1:RedLowW]};
+  assign reduced_high_borrow = {1'b0, chips_q[RedW-1:RedLowW]} +
+      {1'b1, ~len_shifted_q[RedW-1:RedLowW]};
+  assign reduced = {
+    reduced_low[RedLowW] ? reduced_high_borrow : reduced_high, reduced_low[RedLowW-1:0]
+  };
 
-  // lateness against the current round
-  logic [  IndexHalf:0] late_low_q;
-  logic [IndexHalf-1:0] round_high_q;
-  logic                 late_q;
-  logic [IndexHalf-1:0] late_high;
-  logic [  INDEX_W-1:0] late_diff;
+  // lateness against the current round, the high half for both borrows of the low half
+  index_t                 round_q;
+  logic                   late_q;
+  logic   [  IndexHalf:0] late_low;
+  logic   [IndexHalf-1:0] late_high;
+  logic   [IndexHalf-1:0] late_high_borrow;
+  logic                   late_low_small;
+  logic                   late_no_borrow;
+  logic                   late_borrow;
+  logic                   late;
 
-  assign late_high = start_index_q[INDEX_W-1:IndexHalf] - round_high_q -
-      IndexHalf'(late_low_q[IndexHalf]);
-  assign late_diff = {late_high, late_low_q[IndexHalf-1:0]};
+  assign late_low = {1'b0, start_index_q[IndexHalf-1:0]} - {1'b0, round_q[IndexHalf-1:0]};
+  assign late_high = start_index_q[INDEX_W-1:IndexHalf] - round_q[INDEX_W-1:IndexHalf];
+  assign late_high_borrow = start_index_q[INDEX_W-1:IndexHalf] + ~round_q[INDEX_W-1:IndexHalf];
+  assign late_low_small = late_low[IndexHalf-1:0] < IndexHalf'(ACQ_HANDOFF_GUARD);
+  assign late_no_borrow = late_high[IndexHalf-1] || (late_high == '0 && late_low_small);
+  assign late_borrow = late_high_borrow[IndexHalf-1] || (late_high_borrow == '0 && late_low_small);
+  assign late = late_low[IndexHalf] ? late_borrow : late_no_borrow;
 
   // request to the channel manager
   logic    req_valid_q;
@@ -175,36 +203,44 @@ module csh_acq_handoff
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      bin_q         <= '0;
-      hyp_q         <= '0;
-      bin_prod_q    <= '0;
-      cap_rounds_q  <= '0;
-      ahead_q       <= '0;
-      carr_q        <= '0;
-      delta_q       <= '0;
-      start_low_q   <= '0;
-      start_index_q <= '0;
-      aid_high_q    <= '0;
-      aid_round_q   <= 1'b0;
-      aid_term_q    <= '0;
-      code_freq_q   <= '0;
-      frac_sum_q    <= '0;
-      int_part_q    <= '0;
-      chips_q       <= '0;
-      step_q        <= '0;
-      late_low_q    <= '0;
-      round_high_q  <= '0;
-      late_q        <= 1'b0;
-      req_valid_q   <= 1'b0;
-      result_q      <= HoNone;
-      done_q        <= 1'b0;
+      bin_q           <= '0;
+      hyp_q           <= '0;
+      bin_prod_q      <= '0;
+      cap_rounds_q    <= '0;
+      ahead_q         <= '0;
+      ahead_chips_q   <= '0;
+      ahead_frac_q    <= '0;
+      carr_q          <= '0;
+      delta_q         <= '0;
+      start_low_q     <= '0;
+      start_index_q   <= '0;
+      aid_mul_q       <= '0;
+      carr_mul_q      <= '0;
+      delta_mul_q     <= '0;
+      code_freq_mul_q <= '0;
+      aid_fix_q       <= '0;
+      aid_high_q      <= '0;
+      aid_round_q     <= 1'b0;
+      aid_term_q      <= '0;
+      code_freq_q     <= '0;
+      frac_sum_q      <= '0;
+      int_part_q      <= '0;
+      chips_q         <= '0;
+      step_q          <= '0;
+      len_shifted_q   <= '0;
+      round_q         <= '0;
+      late_q          <= 1'b0;
+      req_valid_q     <= 1'b0;
+      result_q        <= HoNone;
+      done_q          <= 1'b0;
     end else begin
       done_q <= 1'b0;
       unique case (state_q)
         HoIdle: begin
           if (start_i) begin
-            bin_q <= bin_i;
-            hyp_q <= hyp_i;
+            bin_q     <= bin_i;
+            hyp_q     <= hyp_i;
+            aid_mul_q <= {MulCopies{cfg_i.aid}};
           end
         end
 
@@ -216,18 +252,23 @@ module csh_acq_handoff
         end
 
         HoCarrier: begin
-          carr_q  <= cfg_i.cap.centre + NCO_W'(bin_prod_q);
-          delta_q <= ACQ_DELTA_W'(cap_rounds_q) + ACQ_DELTA_W'(cfg_i.margin);
+          carr_q        <= cfg_i.cap.centre + NCO_W'(bin_prod_q);
+          ahead_chips_q <= cfg_i.boc ? CHIP_W'(ahead_q >> 2) : CHIP_W'(ahead_q >> 1);
+          ahead_frac_q  <= cfg_i.boc ? {ahead_q[1:0], 30'b0} : {ahead_q[0], 31'b0};
+          carr_mul_q    <= {MulCopies{cfg_i.cap.centre + NCO_W'(bin_prod_q)}};
+          delta_q       <= ACQ_DELTA_W'(cap_rounds_q) + ACQ_DELTA_W'(cfg_i.margin);
+          delta_mul_q   <= {MulCopies{ACQ_DELTA_W'(cap_rounds_q) + ACQ_DELTA_W'(cfg_i.margin)}};
         end
 
         HoAidStart: begin
           start_low_q <= {1'b0, cap_index_i[IndexHalf-1:0]} + (IndexHalf + 1)'(delta_q);
+          aid_fix_q   <= carr_q[NCO_W-1] ? cfg_i.aid : '0;
         end
 
         // signed carrier: the unsigned product is corrected in its upper half
         HoAidMul: begin
           if (aid_mul_valid) begin
-            aid_high_q  <= aid_prod[2*NCO_W-1:NCO_W] - (carr_q[NCO_W-1] ? cfg_i.aid : '0);
+            aid_high_q  <= aid_prod[2*NCO_W-1:NCO_W] - aid_fix_q;
             aid_round_q <= aid_prod[NCO_W-1];
           end
           start_index_q <= {
@@ -238,35 +279,38 @@ module csh_acq_handoff
 
         HoAidRound: aid_term_q <= aid_high_q + NCO_W'(aid_round_q);
 
-        HoCodeFreq: code_freq_q <= cfg_i.code_freq + aid_term_q;
+        HoCodeFreq: begin
+          code_freq_q     <= cfg_i.code_freq + aid_term_q;
+          code_freq_mul_q <= {MulCopies{cfg_i.code_freq + aid_term_q}};
+        end
 
         HoPhaseMul: begin
           if (phase_mul_valid) begin
-            frac_sum_q <= {1'b0, phase_prod[NCO_W-1:0]} + {1'b0, ahead_frac};
+            frac_sum_q <= {1'b0, phase_prod[NCO_W-1:0]} + {1'b0, ahead_frac_q};
             int_part_q <= IntW'(phase_prod[ProdW-1:NCO_W]);
           end
         end
 
         HoFrac: begin
-          chips_q <= RedW'(int_part_q) + RedW'(ahead_chips) + RedW'(frac_sum_q[NCO_W]);
-          step_q  <= '0;
+          chips_q       <= RedW'(int_part_q) + RedW'(ahead_chips_q) + RedW'(frac_sum_q[NCO_W]);
+          step_q        <= '0;
+          len_shifted_q <= RedW'(cfg_i.code_len_m1 + CHIP_W'(1)) << (RedSteps - 1);
         end
 
         HoReduce: begin
           if (!reduced[RedW]) begin
             chips_q <= reduced[RedW-1:0];
           end
-          step_q <= step_q + StepW'(1);
+          step_q        <= step_q + StepW'(1);
+          len_shifted_q <= len_shifted_q >> 1;
         end
 
-        HoLateLow: begin
-          late_low_q <= {1'b0, start_index_q[IndexHalf-1:0]} - {1'b0, round_i.index[IndexHalf-1:0]};
-          round_high_q <= round_i.index[INDEX_W-1:IndexHalf];
-        end
+        // the round index is read here and compared in the next cycle
+        HoLateLow: round_q <= round_i.index;
 
         HoLateHigh: begin
-          late_q      <= $signed(late_diff) < $signed(INDEX_W'(ACQ_HANDOFF_GUARD));
-          req_valid_q <= $signed(late_diff) >= $signed(INDEX_W'(ACQ_HANDOFF_GUARD));
+          late_q      <= late;
+          req_valid_q <= !late;
         end
 
         HoRequest: begin
@@ -337,6 +381,8 @@ module csh_acq_handoff
   `CSH_ASSERT(ReducedBelowLength,
               state_q == HoLateLow |-> chips_q < RedW'(cfg_i.code_len_m1 + CHIP_W'(1)), clk_i,
               rst_ni)
+  `CSH_ASSERT_STATIC(GuardInLowHalf, ACQ_HANDOFF_GUARD > 0 && ACQ_HANDOFF_GUARD < 2 ** IndexHalf)
+  `CSH_ASSERT(AidCopyHeld, state_q != HoIdle |-> aid_mul_q == {MulCopies{cfg_i.aid}}, clk_i, rst_ni)
   `CSH_ASSERT_KNOWN(HandoffValidKnown, {handoff_valid_o, done_o}, clk_i, rst_ni)
 
 endmodule

@@ -1,61 +1,79 @@
 `include "csh_assert.svh"
 
 module csh_acq_mul #(
-    parameter  int unsigned AW     = 32,
-    parameter  int unsigned BW     = 32,
-    localparam int unsigned ProdW  = AW + BW,
-    localparam int unsigned DigitW = 16,
-    localparam int unsigned ADigs  = (AW + DigitW - 1) / DigitW,
-    localparam int unsigned BDigs  = (BW + DigitW - 1) / DigitW,
-    localparam int unsigned Cols   = ADigs + BDigs,
-    localparam int unsigned Chunks = (Cols + 1) / 2,
-    localparam int unsigned Lat    = 2 + Chunks
+    parameter  int unsigned AW      = 32,
+    parameter  int unsigned BW      = 32,
+    parameter  int unsigned ACopies = 1,
+    parameter  int unsigned BCopies = 1,
+    localparam int unsigned ProdW   = AW + BW,
+    localparam int unsigned DigitW  = 16,
+    localparam int unsigned ADigs   = (AW + DigitW - 1) / DigitW,
+    localparam int unsigned BDigs   = (BW + DigitW - 1) / DigitW,
+    localparam int unsigned ByteW   = DigitW / 2,
+    localparam int unsigned ABytes  = (AW + ByteW - 1) / ByteW,
+    localparam int unsigned BBytes  = (BW + ByteW - 1) / ByteW,
+    localparam int unsigned Cols    = ADigs + BDigs,
+    localparam int unsigned Chunks  = (Cols + 1) / 2,
+    localparam int unsigned Lat     = 2 + Chunks
 ) (
-    input  logic             clk_i,
-    input  logic             rst_ni,
-    input  logic             valid_i,
-    input  logic [   AW-1:0] a_i,
-    input  logic [   BW-1:0] b_i,
-    output logic             valid_o,
-    output logic [ProdW-1:0] prod_o
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  logic                       valid_i,
+    input  logic [ACopies-1:0][AW-1:0] a_i,
+    input  logic [BCopies-1:0][BW-1:0] b_i,
+    output logic                       valid_o,
+    output logic [  ProdW-1:0]         prod_o
 );
 
   localparam int unsigned ChunkW = 2 * DigitW;
   localparam int unsigned WideW = Chunks * ChunkW;
-  localparam int unsigned ColW = DigitW + 3;
+  localparam int unsigned PartW = 2 * ByteW;
+  localparam int unsigned ColW = DigitW + $clog2(3 * ABytes + 1);
 
-  typedef logic [DigitW-1:0] digit_t;
-  typedef logic [2*DigitW-1:0] part_t;
+  typedef logic [ByteW-1:0] byte_t;
+  typedef logic [PartW-1:0] part_t;
   typedef logic [ColW-1:0] col_t;
   typedef logic [WideW-1:0] wide_t;
 
-  digit_t [ADigs-1:0] a_digit;
-  digit_t [BDigs-1:0] b_digit;
+  byte_t [ACopies-1:0][ABytes-1:0] a_byte;
+  byte_t [BCopies-1:0][BBytes-1:0] b_byte;
 
-  assign a_digit = (ADigs * DigitW)'(a_i);
-  assign b_digit = (BDigs * DigitW)'(b_i);
+  for (genvar c = 0; c < ACopies; c++) begin : g_a_copy
+    assign a_byte[c] = (ABytes * ByteW)'(a_i[c]);
+  end
 
-  // digit products
-  part_t [ADigs-1:0][BDigs-1:0] part_q;
+  for (genvar c = 0; c < BCopies; c++) begin : g_b_copy
+    assign b_byte[c] = (BBytes * ByteW)'(b_i[c]);
+  end
+
+  // 8 x 8 products, because synthesis closes every product with a ripple adder. The products of
+  // one byte of b share a copy of a and the other way round, so a caller can split the load of an
+  // operand over registered copies.
+  part_t [ABytes-1:0][BBytes-1:0] part_q;
 
   always_ff @(posedge clk_i) begin
-    for (int i = 0; i < ADigs; i++) begin
-      for (int j = 0; j < BDigs; j++) begin
-        part_q[i][j] <= a_digit[i] * b_digit[j];
+    for (int i = 0; i < ABytes; i++) begin
+      for (int j = 0; j < BBytes; j++) begin
+        part_q[i][j] <= a_byte[j%ACopies][i] * b_byte[i%BCopies][j];
       end
     end
   end
 
-  // column sums, the low half of a product in its own column and the high half in the next
+  // column sums of 16-bit columns, each product split at the column edges it crosses
   col_t [Cols-1:0] col;
   col_t [Cols-1:0] col_q;
 
   always_comb begin
+    wide_t placed;
     col = '0;
-    for (int i = 0; i < ADigs; i++) begin
-      for (int j = 0; j < BDigs; j++) begin
-        col[i+j]   = col[i+j] + col_t'(part_q[i][j][DigitW-1:0]);
-        col[i+j+1] = col[i+j+1] + col_t'(part_q[i][j][2*DigitW-1:DigitW]);
+    for (int i = 0; i < ABytes; i++) begin
+      for (int j = 0; j < BBytes; j++) begin
+        placed = WideW'(part_q[i][j]) << ((i + j) * ByteW);
+        for (int k = 0; k < Cols; k++) begin
+          if ((i + j) * ByteW < (k + 1) * DigitW && (i + j) * ByteW + PartW > k * DigitW) begin
+            col[k] = col[k] + col_t'(placed[k*DigitW+:DigitW]);
+          end
+        end
       end
     end
   end
@@ -133,7 +151,7 @@ module csh_acq_mul #(
     assign unused_top = ^{c_st[Chunks], col_q[Cols-1][ColW-1:DigitW]};
   end
 
-  `CSH_ASSERT_STATIC(OperandsFit, ADigs <= 4 && BDigs <= 4)
+  `CSH_ASSERT_STATIC(OperandsFit, ADigs <= 4 && BDigs <= 4 && ACopies >= 1 && BCopies >= 1)
   `CSH_ASSERT_KNOWN(ValidKnown, valid_o, clk_i, rst_ni)
 
 endmodule
