@@ -73,7 +73,9 @@ the test or run that covers it. A row whose test does not exist says so.
      - high
      - The floor is re-seeded from all samples of a window in which more than a
        programmable fraction was flagged, and an event is raised.
-     - Not built. Mitigation does not exist yet, so there is no test.
+     - ``make test-mitigation`` (12 dB steps in blanking and hybrid modes, floor
+       re-seed and lockout against the unit model) and ``make test-mit_step`` at
+       the top (lockout count and every AGC word against the model)
    * - 7
      - The 4-bit FIFO sequence tag wraps every 16 samples, so a drop of exactly
        16 samples passes unnoticed.
@@ -89,7 +91,10 @@ the test or run that covers it. A row whose test does not exist says so.
      - medium
      - Accumulation addresses follow the drift where it exceeds half a
        hypothesis step, and the sample width is set per code rate.
-     - Not built. The acquisition engine does not exist yet.
+     - ``make test-acq_search`` (20 noncoherent ms at 20,460 samples per ms with
+       the drift shift, peak where placed, 2.1 dB over the same search without
+       the shift) and ``make test-acq_drift`` at the top; the sample width per
+       code rate is stated in the acquisition chapter
    * - 9
      - A pass of a slot has read arm=1 and will write back its bank flip up to
        13 cycles later, while a second commit clears arm, writes the standby
@@ -117,7 +122,8 @@ the test or run that covers it. A row whose test does not exist says so.
      - Each hypothesis block starts its coherent window at its assumed code
        epoch by offsetting the snapshot read address, and one extra
        millisecond is captured.
-     - Not built. The rule is in the acquisition chapter and the test plan.
+     - ``make test-acq_secondary``: 2,046-chip code with the 20-bit secondary
+       code and its epoch mid-window, bin 0 against the floating-point search
    * - 12
      - Commit A loads a frequency and asks for a loop reset, and its only dump is
        truncated by a spacing-only commit B. The loop engine skips the
@@ -143,7 +149,8 @@ the test or run that covers it. A row whose test does not exist says so.
        cannot be searched over a full period.
      - medium
      - The code memory holds 10,230 chips and the replica 20,460 samples.
-     - Not built. The rule is in the acquisition chapter and the test plan.
+     - ``make test-acq_e6_full``: all 20,460 hypotheses of the 10,230-chip
+       two-segment code, record against the model
    * - 15
      - After 128 commits without a reseed, the 8-bit modular compare takes
        records of the current generation for old ones and every loop, lock and
@@ -190,3 +197,57 @@ the test or run that covers it. A row whose test does not exist says so.
      - medium
      - Both ports stay closed until the first clock edge after reset.
      - ``update_arb/*_reset`` and ``corr_lane/reset`` of ``make formal``
+   * - 22
+     - Reads of 14-, 28- and 84-entry arrays and of RAM rows can pass the end
+       of the array, so a netlist started from X or compared for equivalence
+       sees arbitrary values where simulation sees X.
+     - medium
+     - The RAM and register-file wrappers read through arrays padded to the
+       address range with zeros, and the lane, loop engine, lock unit and dump
+       manager select by compare or pad their arrays.
+     - ``make synth``: no unit log and no whole-design log reports a read past
+       the end of an array
+   * - 23
+     - A code period shorter than about 24 samples lets other channels' traffic
+       delay an integration-control record past the epoch it was posted for,
+       so one channel's integration edges depend on the others.
+     - medium
+     - A commit whose code period is below 32 samples is refused with SLVERR.
+       The bound follows from the worst delay of such a record, 443 cycles.
+     - ``make test-chan_mgr`` (codes of 1, 2, 7, 12 and 15 chips at exactly 32
+       samples, one word below and one word above)
+   * - 24
+     - The specification did not say which pass first sees a commit, so the
+       reference model accepted either of two epochs for a commit written close
+       to one and could not tell a commit applied an epoch early or late.
+     - medium
+     - The interface chapter states the take in cycles from the write
+       handshake, and the model follows it with no fork.
+     - ``make test-commit_epoch`` (28 consecutive handshake cycles around the
+       epoch pass, every record compared)
+   * - 25
+     - A coefficient swap of the notch bank loaded notch 3 a round early and
+       notch 0 twice, so the last sample of the old set ran with the new
+       coefficient and notch 0 lost the adaptation step of the swap sample.
+     - high
+     - The swap is carried into the next round by a flag, and each notch loads
+       once, in cascade order, in the cycle before its first item.
+     - ``make test-mitigation_cascade`` (swaps into running notches) and the
+       assertions ``LoadsInCascadeOrder`` and ``SwapLoadsEveryNotch``
+   * - 26
+     - A refused host access to a code RAM page steered the RAM address away
+       from the generator's read in that slot's cycle, so a running channel
+       read a wrong chip.
+     - high
+     - The address follows the host only for an access that is carried out.
+     - ``make test-code_gen`` and ``make test-corr_lane`` (refused reads and
+       writes to running pages with every dump compared)
+   * - 27
+     - Operand registers with wide fan-out in the loop engine, the band
+       interface, the ring DMA and the time base leave the whole design short
+       of 572.88 MHz by netlist timing, although each unit meets on its own.
+     - medium
+     - Operands are duplicated as kept copies, register decodes are registered
+       before they fan out, and wide adds and multiplies are split over
+       stages.
+     - ``make synth``; the design still misses, see the known issues
