@@ -10,6 +10,8 @@ export PYTHON
 TEST_DIRS := $(patsubst %/files.f,%,$(wildcard dv/unit/*/files.f dv/top/*/files.f))
 TEST_DIRS := $(foreach d,$(TEST_DIRS),$(if $(wildcard $(d)/tb_$(notdir $(d)).sv),$(d)))
 TESTS := $(notdir $(TEST_DIRS))
+UNIT_TESTS := $(notdir $(filter dv/unit/%,$(TEST_DIRS)))
+TOP_TESTS := $(notdir $(filter dv/top/%,$(TEST_DIRS)))
 test_dir = $(filter %/$(1),$(TEST_DIRS))
 
 MUTANT_TABLE := dv/mutants.tsv
@@ -24,8 +26,8 @@ SYN_MACRO_LIBS := $(sort $(wildcard $(SYN_LIB_DIR)/fakeram7_*.lib $(SYN_LIB_DIR)
 SYN_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYN_SDC := syn/csh_gnss.sdc
 SYN_LIST := rtl/csh_gnss_large.f
-SYN_UNITS := csh_corr_lane csh_code_gen csh_loop_engine csh_lock_cn0 csh_dump_mgr csh_ring_dma \
-  csh_host_if csh_band_if csh_timebase csh_chan_mgr csh_update_arb
+SYN_UNITS := csh_corr_lane csh_code_gen csh_loop_engine csh_lock_cn0 csh_dump_mgr csh_ring_dma csh_acq_search \
+  csh_acq csh_mitigation csh_host_if csh_band_if csh_timebase csh_chan_mgr csh_update_arb
 SYN_TOPS := csh_gnss $(SYN_UNITS)
 
 .PHONY: all ci lint test elab synth mutants coverage venv clean list-tests $(addprefix test-,$(TESTS))
@@ -41,7 +43,7 @@ ci:
 	if [ -f $(MUTANT_TABLE) ]; then $(MAKE) --no-print-directory mutants || mutants=FAILED; \
 	else mutants="not run, no $(MUTANT_TABLE) yet"; fi; \
 	echo "ci: lint $$lint, test $$test, elab $$elab, mutants $$mutants"; \
-	$(PYTHON) scripts/test_summary.py --closing-only --simulators "$(SIMULATORS)" $(TESTS); \
+	$(PYTHON) scripts/test_summary.py --closing-only --simulators "$(SIM)" --results $(TEST_RESULTS); \
 	[ $$lint$$test$$elab = passedpassedpassed ] && case "$$mutants" in FAILED) exit 1;; esac
 
 lint:
@@ -50,10 +52,14 @@ lint:
 elab:
 	@ELAB="$(ELAB)" $(PYTHON) scripts/rtl_check.py elab
 
-# make test runs every test in the simulator and in Verilator, make test-<name> in the
-# simulator alone; SIMULATOR=verilator (or the simulator's name) chooses one for either
+# make test runs every test in the simulator and every unit test in Verilator too; the
+# top-level tests run in Verilator under make coverage, because each takes minutes to build
+# and several times its simulator time to run there. make test-<name> runs one test in the
+# simulator alone, and SIMULATOR=verilator (or the simulator's name) chooses one for either
 SIMULATORS := $(if $(SIMULATOR),$(SIMULATOR),$(SIM) verilator)
 ONE_SIMULATOR := $(if $(SIMULATOR),$(SIMULATOR),$(SIM))
+TEST_RESULTS = $(if $(SIMULATOR),$(call result_files,$(TESTS),$(SIMULATOR)),\
+  $(call result_files,$(TESTS),$(SIM)) $(call result_files,$(UNIT_TESTS),verilator))
 result_files = $(foreach s,$(2),$(addprefix build/test/,$(addsuffix $(if $(filter verilator,$(s)),/verilator)/result,$(1))))
 
 # results are rebuilt on every call, so a test always runs against the current tree
@@ -63,8 +69,8 @@ build/test/%/result: FORCE
 build/test/%/verilator/result: FORCE
 	@$(PYTHON) scripts/run_test.py $(call test_dir,$*) verilator
 
-test: $(call result_files,$(TESTS),$(SIMULATORS))
-	@$(PYTHON) scripts/test_summary.py --simulators "$(SIMULATORS)" $(TESTS)
+test: $(TEST_RESULTS)
+	@$(PYTHON) scripts/test_summary.py --simulators "$(SIM)" --results $(TEST_RESULTS)
 
 $(addprefix test-,$(TESTS)): test-%: FORCE
 	@$(MAKE) --no-print-directory $(call result_files,$*,$(ONE_SIMULATOR))
@@ -74,7 +80,7 @@ list-tests:
 	@for t in $(TESTS); do echo $$t; done
 
 mutants:
-	@$(PYTHON) scripts/mutants.py run --table $(MUTANT_TABLE)
+	@$(PYTHON) scripts/mutants.py run --table $(MUTANT_TABLE) $(MUTANT_ARGS)
 
 # every test run under Verilator, then their line and branch coverage merged, summary in build/coverage
 coverage: $(call result_files,$(TESTS),verilator)

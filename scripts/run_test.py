@@ -150,7 +150,12 @@ def main():
         abs_list.write_text("\n".join(files + [f"-v {m}" for m in models]) + "\n")
         build = [VERILATOR] + VERILATOR_BUILD + [f"-I{RTL_ROOT}", "--top-module", top, "-Mdir", "obj",
                                                 "-f", str(abs_list)]
-        sim = [str(out / "obj" / f"V{top}"), f"+verilator+seed+{seed}", "+verilator+rand+reset+2",
+        # The top-level tests start Verilator from all ones rather than a random image: a reset
+        # synchronizer output that starts low sees no falling edge, and Verilator then leaves the
+        # flops behind it in their random state until the first clock edge, where the block's
+        # assertions already sample them. Their random start state is run in the simulator.
+        reset_fill = "1" if test_dir.parent.name == "top" else "2"
+        sim = [str(out / "obj" / f"V{top}"), f"+verilator+seed+{seed}", f"+verilator+rand+reset+{reset_fill}",
                "+verilator+error+limit+100", f"+verilator+coverage+file+{out / 'coverage.dat'}"]
         (out / "command").write_text(shlex.join(build) + "\n" + shlex.join(sim) + "\n")
         code = run(build, out, out / "build.log")

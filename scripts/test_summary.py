@@ -2,6 +2,7 @@
 """Print one line per test and simulator and the closing count; known failures do not fail the run.
 
 usage: test_summary.py [--closing-only] [--simulators "SIM verilator"] NAME...
+       test_summary.py [--closing-only] --results build/test/NAME[/verilator]/result...
 
 A line of dv/known_failures.txt names a test, or a test in one simulator as
 NAME/verilator or NAME/ and the simulator's name, then the reason.
@@ -29,13 +30,23 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--closing-only", action="store_true")
     parser.add_argument("--simulators", default="simulator verilator")
+    parser.add_argument("--results", action="store_true", help="the arguments are result files")
     parser.add_argument("names", nargs="*")
     args = parser.parse_args()
     known = known_failures()
     passed = failed = known_failed = 0
     lines = []
-    for name in args.names:
-        for simulator in args.simulators.split():
+    if args.results:
+        pairs = []
+        for item in args.names:
+            parts = Path(item).parts
+            if len(parts) < 4 or parts[:2] != ("build", "test") or parts[-1] != "result":
+                sys.exit(f"test_summary.py: not a result file of build/test: {item}")
+            pairs.append((parts[2], "verilator" if parts[3] == "verilator" else args.simulators.split()[0]))
+    else:
+        pairs = [(name, simulator) for name in args.names for simulator in args.simulators.split()]
+    for name, simulator in pairs:
+        if True:
             folder = ROOT / "build/test" / name / ("verilator" if simulator == "verilator" else "")
             label = f"{name} [{simulator}]"
             reason_known = known.get(f"{name}/{simulator}", known.get(name))
