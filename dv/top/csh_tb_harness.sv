@@ -10,8 +10,14 @@ module csh_tb_harness #(
   logic clk;
   logic rst_n;
 
-  // the core starts in reset; tests release it
-  initial rst_n = 1'b0;
+  // the core starts in reset with a falling edge ahead of the first clock edge, so that
+  // every asynchronous reset fires whatever state the simulator starts the flops in;
+  // tests release it
+  initial begin
+    rst_n = 1'b1;
+    #(0.1);
+    rst_n = 1'b0;
+  end
 
   csh_axil_if   axil (.clk(clk), .rst_n(rst_n));
   csh_axi_wr_if axi  (.clk(clk), .rst_n(rst_n));
@@ -44,11 +50,11 @@ module csh_tb_harness #(
     real next;
     longint n;
     clk = 1'b0;
-    n = 0;
+    n = 1;
     forever begin
       next = n * 0.5 * CORE_PERIOD_NS;
       if (next > $realtime) #(next - $realtime);
-      clk = n[0] ? 1'b0 : 1'b1;
+      clk = n[0] ? 1'b1 : 1'b0;
       n++;
     end
   end

@@ -29,8 +29,13 @@ interface csh_axil_if (
   rvalid_held: assert property (@(posedge clk) disable iff (!rst_n)
     rvalid && !rready |=> rvalid && $stable(rdata) && $stable(rresp))
     else $error("axil: rvalid or read data changed before rready");
+  // flops held in reset from power-on take their reset value at the first edge, not before
+  logic after_first_edge;
+  initial after_first_edge = 1'b0;
+  always @(posedge clk) after_first_edge <= 1'b1;
+
   ready_in_reset: assert property (@(posedge clk)
-    !rst_n |-> !awready && !wready && !arready && !bvalid && !rvalid)
+    after_first_edge && !rst_n |-> !awready && !wready && !arready && !bvalid && !rvalid)
     else $error("axil: slave active while the core is in reset");
 endinterface
 
@@ -66,8 +71,12 @@ interface csh_axi_wr_if (
   w_held: assert property (@(posedge clk) disable iff (!rst_n)
     wvalid && !wready |=> wvalid && $stable({wdata, wstrb, wlast}))
     else $error("axi: w channel changed before wready");
+  logic after_first_edge;
+  initial after_first_edge = 1'b0;
+  always @(posedge clk) after_first_edge <= 1'b1;
+
   no_valid_in_reset: assert property (@(posedge clk)
-    !rst_n |-> !awvalid && !wvalid)
+    after_first_edge && !rst_n |-> !awvalid && !wvalid)
     else $error("axi: master valid while the core is in reset");
   aw_known: assert property (@(posedge clk) disable iff (!rst_n)
     !$isunknown({awvalid, wvalid, bready}))
@@ -81,6 +90,14 @@ interface csh_band_io;
   logic [7:0] i;
   logic [7:0] q;
   logic [5:0] agc;
+
+  // the band starts in reset with a falling edge, as the core does in the harness
+  initial begin
+    clk = 1'b0;
+    rst_n = 1'b1;
+    #(0.1);
+    rst_n = 1'b0;
+  end
 endinterface
 
 interface csh_misc_io;

@@ -1,5 +1,6 @@
 package csh_tb_pkg;
   import csh_pkg::*;
+  import csh_tb_regs_pkg::*;
   import csh_model_pkg::*;
 
   localparam real CORE_PERIOD_NS = 1.0e3 / 572.88;
@@ -43,121 +44,131 @@ package csh_tb_pkg;
     return round0_cycle + r * longint'(SLOTS);
   endfunction
 
-  // register addresses from the register tables of the specification
+  // register addresses, from the package generated from the register header
   class csh_regs;
     // lock and C/N0
     static function logic [19:0] lock_ctrl();
-      return 20'h06000;
+      return 20'(CSH_LOCK_CTRL);
     endfunction
     static function logic [19:0] cn0_thresh();
-      return 20'h06004;
+      return 20'(CSH_CN0_THRESH);
     endfunction
     static function logic [19:0] lock_status(int c);
-      return 20'h06100 + 20'(4 * c);
+      return 20'(CSH_LOCK_STATUS(c));
     endfunction
     static function logic [19:0] lock_updates();
-      return 20'h06010;
+      return 20'(CSH_LOCK_UPDATES);
     endfunction
 
     // loop engine
     static function logic [19:0] loop_ctrl(int c);
-      return 20'h20000 + 20'(32'h200 * c);
+      return 20'(CSH_LOOP_CTRL(c));
     endfunction
     static function logic [19:0] loop_aid(int c);
-      return 20'h20004 + 20'(32'h200 * c);
+      return 20'(CSH_LOOP_AID(c));
     endfunction
     static function logic [19:0] loop_nom(int c);
-      return 20'h20008 + 20'(32'h200 * c);
+      return 20'(CSH_LOOP_NOM(c));
     endfunction
     static function logic [19:0] loop_coef(int c, int s, int j);
-      return 20'h20100 + 20'(32'h200 * c + 32'h20 * s + 4 * j);
+      return 20'(CSH_LOOP_COEF(c, s, j));
     endfunction
     static function logic [19:0] loop_updates();
-      return 20'h2F008;
+      return 20'(CSH_LOOP_UPDATES);
     endfunction
     static function logic [19:0] loop_late_count();
-      return 20'h2F010;
+      return 20'(CSH_LOOP_LATE_COUNT);
     endfunction
     static function logic [19:0] loop_jumps();
-      return 20'h2F014;
+      return 20'(CSH_LOOP_JUMPS);
     endfunction
 
     // global registers and interrupts
     static function logic [19:0] id();
-      return 20'h00000;
+      return 20'(CSH_ID);
     endfunction
     static function logic [19:0] build();
-      return 20'h00008;
+      return 20'(CSH_BUILD);
     endfunction
     static function logic [19:0] scratch();
-      return 20'h0000C;
+      return 20'(CSH_SCRATCH);
     endfunction
     static function logic [19:0] irq_pending();
-      return 20'h00010;
+      return 20'(CSH_IRQ_PENDING);
     endfunction
     static function logic [19:0] irq_enable();
-      return 20'h00014;
+      return 20'(CSH_IRQ_ENABLE);
     endfunction
 
     // time base
     static function logic [19:0] tb_index();
-      return 20'h01000;
+      return 20'(CSH_TB_INDEX_LO);
     endfunction
     static function logic [19:0] tb_ctrl();
-      return 20'h01008;
+      return 20'(CSH_TB_CTRL);
     endfunction
     static function logic [19:0] epoch_first();
-      return 20'h01014;
+      return 20'(CSH_TB_EPOCH_FIRST_LO);
     endfunction
     static function logic [19:0] epoch_period();
-      return 20'h0101C;
+      return 20'(CSH_TB_EPOCH_PERIOD);
     endfunction
     static function logic [19:0] epoch_count();
-      return 20'h01020;
+      return 20'(CSH_TB_EPOCH_COUNT);
     endfunction
 
     // band interfaces
     static function logic [19:0] band_status(int b);
-      return 20'h02000 + 20'(32'h100 * b);
+      return 20'(CSH_BAND_STATUS(b));
     endfunction
     static function logic [19:0] band_fault_count(int b);
-      return 20'h02004 + 20'(32'h100 * b);
+      return 20'(CSH_BAND_FAULT_COUNT(b));
     endfunction
     static function logic [19:0] band_requant(int b);
-      return 20'h02014 + 20'(32'h100 * b);
+      return 20'(CSH_BAND_REQUANT(b));
     endfunction
     static function logic [19:0] band_start(int b);
-      return 20'h0202C + 20'(32'h100 * b);
+      return 20'(CSH_BAND_START_LO(b));
     endfunction
 
     // ring DMA, ring 0 measurement, 1 prompt
     static function logic [19:0] ring(int r, int offset);
-      return 20'h04000 + 20'(32'h40 * r + offset);
+      return 20'(CSH_RING_BASE_LO(r) + 32'(offset));
     endfunction
     static function logic [19:0] meas_skips();
-      return 20'h040C0;
+      return 20'(CSH_RING_MEAS_SKIPS);
     endfunction
 
     // channel manager
     static function logic [19:0] commit();
-      return 20'h08000;
+      return 20'(CSH_COMMIT);
     endfunction
     static function logic [19:0] chan_status(int c);
-      return 20'h08400 + 20'(4 * c);
+      return 20'(CSH_CHAN_STATUS(c));
     endfunction
     static function logic [19:0] slew(int c, bit carrier);
-      return 20'h08800 + 20'(8 * c + (carrier ? 4 : 0));
+      return 20'(carrier ? CSH_CARR_SLEW(c) : CSH_CODE_SLEW(c));
     endfunction
     static function logic [19:0] discarded();
-      return 20'h08018;
+      return 20'(CSH_DISCARDED);
     endfunction
     static function logic [19:0] late_update();
-      return 20'h0801C;
+      return 20'(CSH_LATE_UPDATE);
     endfunction
 
     // shadow rows
     static function logic [19:0] shadow(int c, int word);
-      return 20'h10000 + 20'(32'h100 * c + 4 * word);
+      return 20'(CSH_WIN_SHADOW(c) + 32'(4 * word));
+    endfunction
+
+    // code RAM page of a channel
+    static function logic [19:0] code_ram(int c, int word);
+      return 20'h40000 + 20'(32'h400 * c + 4 * word);
+    endfunction
+
+    // mitigation of band b (1 for B, 2 for C)
+    static function logic [19:0] mitigation(int b, int offset);
+      return 20'h03000 + 20'(32'h800 * (b - 1) + offset);
     endfunction
   endclass
 
@@ -500,6 +511,13 @@ package csh_tb_pkg;
     longint             written;
     int                 gap_every;
     bit                 skip[longint];
+    // a front end whose gain follows band_agc_o, from a file of its input
+    bit                 agc_loop;
+    shortint            wide[];
+    real                db_per_step;
+    csh_band_map        mirror;
+    int                 agc_seen[$];
+    longint             start_edge;
 
     function new(virtual csh_band_io io, int b);
       vif = io;
@@ -536,10 +554,37 @@ package csh_tb_pkg;
     function void start();
       seg_start.push_back(file_pos);
       running = 1'b1;
+      start_edge = edges;
     endfunction
 
     function void stop();
       running = 1'b0;
+    endfunction
+
+    // input before the gain, 16-bit little-endian in 1/16 LSB
+    function void load_wide(string path);
+      byte bytes[];
+      read_bytes(path, bytes);
+      wide = new[bytes.size() / 2];
+      foreach (wide[k]) wide[k] = {bytes[2*k+1], bytes[2*k]};
+    endfunction
+
+    static function byte converter(real x);
+      real r;
+      r = (x >= 0.0) ? $floor(x + 0.5) : -$floor(-x + 0.5);
+      if (r > 127.0) r = 127.0;
+      if (r < -128.0) r = -128.0;
+      return byte'(int'(r));
+    endfunction
+
+    // the sample at pos under the gain asked for now; the model reads the same bytes
+    function void apply_gain(longint pos);
+      real gain;
+      gain = $pow(10.0, (real'(int'(vif.agc)) - 32.0) * db_per_step / 20.0) / 16.0;
+      data[2*pos] = converter(real'(wide[2*pos]) * gain);
+      data[2*pos+1] = converter(real'(wide[2*pos+1]) * gain);
+      mirror.data[2*pos] = data[2*pos];
+      mirror.data[2*pos+1] = data[2*pos+1];
     endfunction
 
     task automatic drive();
@@ -549,6 +594,10 @@ package csh_tb_pkg;
       forever begin
         @(negedge vif.clk);
         edges++;
+        // the word is sent again a few band clocks after a start, so the first 40 are not seen
+        if (running && edges - start_edge > 40 &&
+            (agc_seen.size() == 0 || int'(vif.agc) != agc_seen[$])) agc_seen.push_back(int'(vif.agc));
+        if (agc_loop && running && vif.rst_n && file_pos < data.size() / 2) apply_gain(file_pos);
         if (running && vif.rst_n && skip.exists(file_pos)) begin
           // a missing sample: the edge passes without valid and the file moves on
           vif.valid <= 1'b0;

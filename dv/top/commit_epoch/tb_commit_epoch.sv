@@ -15,20 +15,27 @@ module tb_commit_epoch;
   ) u_harness ();
 
   csh_env env;
-  int offsets[] = '{-60, -30, -20, -12, -4, -1, 0, 2, 5};
+  // The handshakes sweep 28 consecutive cycles around the last one whose commit the pass
+  // before the epoch still sees: the take cycle must come at least five cycles after the
+  // handshake and in one of the two slots before the channel's head cycle, so the commit
+  // applies at the epoch when the handshake is at least 20 cycles before the epoch's pass.
+  localparam int FirstOffset = -34;
+  localparam int Positions = 28;
+  localparam int LastAtEpoch = -20;
+  int offsets[Positions];
+  longint epochs[Positions];
+  logic [7:0] gens[Positions];
 
   initial begin
-    virtual csh_band_io band_vif[];
     chan_cfg_t cfg;
     int same;
 
     #1;
-    band_vif = new[2];
-    band_vif[0] = u_harness.band_vif[0];
-    band_vif[1] = u_harness.band_vif[1];
-    env = new(u_harness.axil, u_harness.axi, band_vif, u_harness.misc, Channels);
+    env = new(u_harness.axil, u_harness.axi, 2, u_harness.misc, Channels);
+    env.attach_band(0, u_harness.band_vif[0]);
+    env.attach_band(1, u_harness.band_vif[1]);
     env.load_case();
-    env.watchdog_limit = 64'd572_880 * (offsets.size() + 6);
+    env.watchdog_limit = 64'd572_880 * (2 * Positions + 12);
     u_harness.rst_n = 1'b0;
     env.power_up();
     u_harness.rst_n = 1'b1;
@@ -41,18 +48,45 @@ module tb_commit_epoch;
     cfg = env.planned(Target);
     foreach (offsets[k]) begin
       longint epoch;
+      offsets[k] = FirstOffset + k;
       env.quiet_bus();
       while (env.next_epoch(Target) - round_now() < 400) env.run_rounds(500);
       epoch = env.next_epoch(Target);
       check(env.next_epoch(Left) == epoch && env.next_epoch(Right) == epoch,
             "the neighbours do not share the target's epoch");
+      epochs[k] = epoch;
+      gens[k] = env.model.cand[Target][0].gen;
       cfg = env.recode(cfg, k);
       env.commit_at(Target, cfg, epoch, offsets[k]);
       env.poll_rings = 1'b1;
+      // the next commit waits until this one has applied, so that it never replaces it
       env.run_rounds(1000);
+      while (env.model.cand[Target][0].commit_valid) env.run_rounds(1000);
     end
     env.run_rounds(2 * 40920);
     env.drain();
+
+    // the block's own records give the epoch of each commit, by the rule above
+    foreach (offsets[k]) begin
+      bit found;
+      bit applied;
+      found = 1'b0;
+      applied = 1'b0;
+      foreach (env.board.seen_prompts[i]) begin
+        prompt_rec_t p;
+        p = env.board.seen_prompts[i];
+        if (int'(p.chan) == Target && dump_first_sample(p) == epochs[k]) begin
+          found = 1'b1;
+          applied = p.gen != gens[k];
+        end
+      end
+      check(found, $sformatf("no prompt record of the target starts at epoch %0d", epochs[k]));
+      check(applied == (offsets[k] <= LastAtEpoch),
+            $sformatf("handshake %0d cycles from the pass of epoch %0d: commit %s that epoch",
+                      offsets[k], epochs[k], applied ? "applied at" : "did not apply at"));
+      $display("handshake %0d cycles from the pass of epoch %0d: applied %s", offsets[k], epochs[k],
+               applied ? "there" : "at the next epoch");
+    end
 
     // the neighbours saw the same samples with the same settings
     same = 0;
@@ -63,7 +97,7 @@ module tb_commit_epoch;
         if (int'(env.board.seen_prompts[i].chan) == Left) left.push_back(env.board.seen_prompts[i]);
         if (int'(env.board.seen_prompts[i].chan) == Right) right.push_back(env.board.seen_prompts[i]);
       end
-      check(left.size() == right.size() && left.size() > offsets.size(),
+      check(left.size() == right.size() && left.size() > Positions,
             $sformatf("neighbours wrote %0d and %0d prompt records", left.size(), right.size()));
       foreach (left[i]) begin
         if (i >= right.size()) break;
@@ -78,10 +112,6 @@ module tb_commit_epoch;
       if (int'(env.board.seen_prompts[i].chan) == Target) begin
         $display("target %s", prompt_str(env.board.seen_prompts[i]));
       end
-    end
-    foreach (env.model.cand[Target][h]) begin
-      $display("model history of the target that matched: %s (y applied at the epoch, n at the next)",
-               env.model.cand[Target][h].tag);
     end
     env.report(30, Channels * 10);
     finish_test();

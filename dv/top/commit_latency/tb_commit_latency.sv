@@ -3,7 +3,7 @@ module tb_commit_latency;
   import csh_model_pkg::*;
   import csh_tb_pkg::*;
   import csh_tb_env_pkg::*;
-  import csh_tb_env2_pkg::*;
+  import csh_tb_regs_pkg::*;
 
   localparam int Channels = 28;
   localparam int Trials = 5;
@@ -30,7 +30,7 @@ module tb_commit_latency;
     .LargeBuild (1'b0)
   ) u_harness ();
 
-  csh_env2     env;
+  csh_env     env;
   commit_log_t commits[$];
 
   function automatic longint pass_cycle(int c, longint r);
@@ -40,8 +40,8 @@ module tb_commit_latency;
   // first epoch of channel c whose pass comes after core cycle t
   function automatic longint epoch_after(int c, longint t);
     longint e;
-    e = env.next_epoch(c, (t - round0_cycle) / SLOTS);
-    while (pass_cycle(c, e) <= t) e = env.next_epoch(c, e + 1);
+    e = env.epoch_after(c, (t - round0_cycle) / SLOTS);
+    while (pass_cycle(c, e) <= t) e = env.epoch_after(c, e + 1);
     return e;
   endfunction
 
@@ -88,7 +88,7 @@ module tb_commit_latency;
     end
 
     env.pause_polling();
-    epoch = env.next_epoch(target, round_now() + 40);
+    epoch = env.epoch_after(target, round_now() + 40);
     env.wait_cycle(pass_cycle(target, epoch) - Gap[t] - 1);
     foreach (order[k]) begin
       commit_log_t entry;
@@ -122,15 +122,19 @@ module tb_commit_latency;
   endtask
 
   initial begin
-    virtual csh_band_io band_vif[];
     longint worst;
     int worst_chan;
     int measured;
 
-    band_vif = new[2];
-    band_vif[0] = u_harness.band_io[0];
-    band_vif[1] = u_harness.band_io[1];
-    env = new(u_harness.axil, u_harness.axi, band_vif, u_harness.misc, Channels);
+    // the harness sets its band handles at time 0
+
+    #1;
+
+    env = new(u_harness.axil, u_harness.axi, 2, u_harness.misc, Channels);
+
+    env.prompts_may_drop = 1'b1;
+    env.attach_band(0, u_harness.band_vif[0]);
+    env.attach_band(1, u_harness.band_vif[1]);
     env.load_case();
     env.watchdog_limit = 64'd572_880 * 10;
 
@@ -195,7 +199,7 @@ module tb_commit_latency;
     check(env.prompt_matched >= 40 && env.board.meas_compared >= 100,
           "too few records compared with the model");
     check(env.prompt_missing == 0, $sformatf("%0d prompt records missing", env.prompt_missing));
-    finish();
+    finish_test();
     $finish;
   end
 endmodule

@@ -188,7 +188,6 @@ module tb_corners;
   endtask
 
   initial begin
-    virtual csh_band_io band_vif[];
     chan_cfg_t cfg;
     longint stall_epoch;
     longint edge_epoch;
@@ -201,16 +200,9 @@ module tb_corners;
     bit found[4];
 
     #1;
-`ifdef VERILATOR
     env = new(u_harness.axil, u_harness.axi, 2, u_harness.misc, Channels);
     env.attach_band(0, u_harness.band_vif[0]);
     env.attach_band(1, u_harness.band_vif[1]);
-`else
-    band_vif = new[2];
-    band_vif[0] = u_harness.band_vif[0];
-    band_vif[1] = u_harness.band_vif[1];
-    env = new(u_harness.axil, u_harness.axi, band_vif, u_harness.misc, Channels);
-`endif
     env.load_case();
     env.watchdog_limit = 64'd572_880 * (RunMs + 3);
 

@@ -3,7 +3,7 @@ module tb_disable_cases;
   import csh_model_pkg::*;
   import csh_tb_pkg::*;
   import csh_tb_env_pkg::*;
-  import csh_tb_env2_pkg::*;
+  import csh_tb_regs_pkg::*;
 
   localparam int Channels = 28;
   localparam int LateChan = 4;
@@ -17,7 +17,7 @@ module tb_disable_cases;
     .LargeBuild (1'b0)
   ) u_harness ();
 
-  csh_env2 env;
+  csh_env env;
 
   function automatic int sat_of(int c);
     return env.plan[env.plan_of(c)].sat;
@@ -52,15 +52,15 @@ module tb_disable_cases;
     logic [31:0] data;
     env.host.write_ok(csh_regs::irq_pending(), 32'h3FFF);
     cfg = env.sat_config(0, round_now() - 2000, Taps);
-    env.commit_spread(LateChan, cfg);
+    env.commit(LateChan, cfg);
     $display("late commit: handshake cycle %0d, answer cycle %0d, round 0 at cycle %0d, slot %0d",
              env.host.last_hs_cycle, env.host.last_resp_cycle, round0_cycle, LateChan % SLOTS);
     env.wait_cycles(30);
     expect_state(LateChan, ChPreroll, 8'd1, "start index in the past");
     env.host.read_ok(csh_regs::irq_pending(), data);
-    check(data[IRQ_COMMIT_ERROR], "no commit_error interrupt for a late start");
+    check(|(data & CSH_IRQ_COMMIT_ERROR), "no commit_error interrupt for a late start");
     check(u_harness.misc.irq[IrqErrors] === 1'b1, "irq_o of the error group low after a late start");
-    env.read_value(ADDR_LATE_START, 32'd1, '1, "LATE_START");
+    env.read_value(20'(CSH_LATE_START), 32'd1, '1, "LATE_START");
   endtask
 
   // disable now on an armed channel
@@ -73,7 +73,7 @@ module tb_disable_cases;
     env.commit(ArmedChan, cfg);
     env.wait_cycles(30);
     expect_state(ArmedChan, ChArmed, 8'd0, "commit with a later start");
-    env.commit_spread(ArmedChan, cfg, CmdDisableNow);
+    env.commit(ArmedChan, cfg, CmdDisableNow);
     env.wait_cycles(30);
     expect_state(ArmedChan, ChIdle, 8'd0, "disable now while armed");
     earlier = prompt_count(ArmedChan);
@@ -114,7 +114,7 @@ module tb_disable_cases;
     expect_state(FrozenChan, ChTracking, 8'd2, "code_freq 0");
     check(prompt_count(FrozenChan) == count, "dumps from a channel whose code does not move");
 
-    env.commit_spread(FrozenChan, cfg, CmdDisableNow);
+    env.commit(FrozenChan, cfg, CmdDisableNow);
     hs_round = (env.host.last_hs_cycle - round0_cycle) / SLOTS;
     resp_round = (env.host.last_resp_cycle - round0_cycle) / SLOTS;
     env.wait_cycles(30);
@@ -139,7 +139,7 @@ module tb_disable_cases;
     env.commit(PrerollChan, cfg);
     env.run_rounds(3000);
     expect_state(PrerollChan, ChPreroll, 8'd1, "code_freq 0 from the start");
-    env.commit_spread(PrerollChan, cfg, CmdDisableNow);
+    env.commit(PrerollChan, cfg, CmdDisableNow);
     env.wait_cycles(30);
     expect_state(PrerollChan, ChIdle, 8'd1, "disable now in pre-roll");
   endtask
@@ -147,7 +147,7 @@ module tb_disable_cases;
   task automatic disable_plain();
     int count;
     count = prompt_count(PlainChan);
-    env.commit_spread(PlainChan, env.plan_config(env.plan_of(PlainChan)), CmdDisableNow);
+    env.commit(PlainChan, env.plan_config(env.plan_of(PlainChan)), CmdDisableNow);
     env.wait_cycles(30);
     expect_state(PlainChan, ChIdle, 8'd1, "disable now while tracking");
     env.run_rounds(400);
@@ -193,14 +193,18 @@ module tb_disable_cases;
   endfunction
 
   initial begin
-    virtual csh_band_io band_vif[];
     int guard;
     logic [31:0] status;
 
-    band_vif = new[2];
-    band_vif[0] = u_harness.band_io[0];
-    band_vif[1] = u_harness.band_io[1];
-    env = new(u_harness.axil, u_harness.axi, band_vif, u_harness.misc, Channels);
+    // the harness sets its band handles at time 0
+
+    #1;
+
+    env = new(u_harness.axil, u_harness.axi, 2, u_harness.misc, Channels);
+
+    env.prompts_may_drop = 1'b1;
+    env.attach_band(0, u_harness.band_vif[0]);
+    env.attach_band(1, u_harness.band_vif[1]);
     env.load_case();
     env.watchdog_limit = 64'd572_880 * 4;
 
@@ -238,9 +242,9 @@ module tb_disable_cases;
     check(env.prompt_matched >= 60 && env.board.meas_compared >= 400,
           "too few records compared with the model");
     check(env.prompt_missing == 0, $sformatf("%0d prompt records missing", env.prompt_missing));
-    env.read_value(ADDR_LATE_START, 32'd1, '1, "LATE_START at the end");
+    env.read_value(20'(CSH_LATE_START), 32'd1, '1, "LATE_START at the end");
     late_flag_seen();
-    finish();
+    finish_test();
     $finish;
   end
 endmodule

@@ -2,6 +2,7 @@ module tb_full_load;
   import csh_pkg::*;
   import csh_model_pkg::*;
   import csh_tb_pkg::*;
+  import csh_tb_regs_pkg::*;
   import csh_tb_env_pkg::*;
 
   localparam int Channels = 28;
@@ -14,15 +15,13 @@ module tb_full_load;
   csh_env env;
 
   initial begin
-    virtual csh_band_io band_vif[];
     longint start_round;
     logic [31:0] value;
 
     #1;
-    band_vif = new[2];
-    band_vif[0] = u_harness.band_vif[0];
-    band_vif[1] = u_harness.band_vif[1];
-    env = new(u_harness.axil, u_harness.axi, band_vif, u_harness.misc, Channels);
+    env = new(u_harness.axil, u_harness.axi, 2, u_harness.misc, Channels);
+    env.attach_band(0, u_harness.band_vif[0]);
+    env.attach_band(1, u_harness.band_vif[1]);
     env.load_case();
     env.watchdog_limit = 64'd572_880 * (RunMs + 4);
     u_harness.rst_n = 1'b0;
@@ -61,7 +60,7 @@ module tb_full_load;
 
     // no update may miss its apply index under the full load
     env.check_no_late();
-    env.host.read_ok(20'h2F018, value);
+    env.host.read_ok(20'(CSH_LOOP_SLACK_MIN), value);
     $display("loop engine: smallest slack %0d rounds", $signed(value[15:0]));
     check($signed(value[15:0]) >= 16, "loop engine slack below the reserve of 16 rounds");
     foreach (env.board.per_chan_prompts[c]) begin

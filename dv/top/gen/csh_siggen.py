@@ -174,6 +174,8 @@ def build_code(spec):
         tail_len = length - seg_chip
         tail = regs[0].chips(second[0], tail_len) ^ regs[1].chips(second[1], tail_len)
         chips = np.concatenate([head, tail])
+    elif family == "memory":
+        return memory_code(spec)
     else:
         raise ValueError(f"unknown code family {family}")
 
@@ -202,6 +204,36 @@ def build_code(spec):
     }
 
 
+def memory_code(spec):
+    """Chip table of a memory code: the sum of two m-sequences, cut to its length.
+
+    Memory codes have no register settings; the testbench writes the chips into
+    the code RAM, and Berlekamp-Massey confirms the pair of polynomials.
+    """
+    length = spec["length"]
+    poly_a = spec.get("poly_a", E6_POLYS[0])
+    poly_b = spec.get("poly_b", E6_POLYS[1])
+    offset_a = spec.get("offset_a", 0)
+    offset_b = spec["offset_b"]
+    stream_a = m_sequence(poly_a, offset_a + length)
+    stream_b = m_sequence(poly_b, offset_b + length)
+    chips = stream_a[offset_a:offset_a + length] ^ stream_b[offset_b:offset_b + length]
+    degree = max(poly_a) + max(poly_b)
+    found = galois.berlekamp_massey(GF2(chips[: min(length, 4 * degree)].astype(np.uint8)))
+    expected = galois.Poly.Degrees(poly_a) * galois.Poly.Degrees(poly_b)
+    if found.degree != degree or found not in (expected, expected.reverse()):
+        raise RuntimeError(f"memory code {spec} has minimal polynomial {found}")
+    return {
+        "len_m1": length - 1,
+        "seg_en": 0,
+        "seg_chip": 0,
+        "memory": 1,
+        "regs": [{"galois": 0, "len_m1": 0, "taps": 0, "out_mask": 0, "init0": 0, "init1": 0}
+                 for _ in range(2)],
+        "chips": chips,
+    }
+
+
 def q32(value):
     return int(round(value * 2**32))
 
@@ -225,30 +257,99 @@ def satellite_signal(sat, code, count, rng):
     if sat.get("boc", 0):
         half = ((code_q32 >> 31) & 1).astype(np.int8)
         symbols = symbols * (1.0 - 2.0 * half)
-    if sat.get("data_ms", 0):
-        period_index = (phase0 + k * code_word) // (length * 2**32)
+    period_index = (phase0 + k * code_word) // (length * 2**32)
+    if sat.get("data_ms", 0) and "data_phase" not in sat and "secondary" not in sat:
         bits = rng.integers(0, 2, size=int(period_index[-1]) // sat["data_ms"] + 2)
         symbols = symbols * (1.0 - 2.0 * bits[period_index // sat["data_ms"]])
+    modulation = period_modulation(sat, int(period_index[-1]) + 1)
+    if modulation is not None:
+        symbols = symbols * (1.0 - 2.0 * modulation["bits"][period_index])
     carrier_cycles = (k * carr_signed).astype(np.float64) / 2**32 + sat.get("carrier_phase", 0.0)
     signal = symbols * np.exp(2j * np.pi * carrier_cycles)
     return signal, code_word, carr_word, phase0
 
 
+def period_modulation(sat, periods):
+    """Secondary code and data bit of every code period of a satellite.
+
+    Period 0 is the code period that holds the first sample of the file. The
+    secondary code starts at bit sec_start there, inverted when sec_invert is
+    set, and data bits of data_ms periods have their first edge data_phase
+    periods into the file. Data bits repeat data_pattern or come from their own
+    generator, so a case with data draws the same noise as one without.
+    """
+    if "secondary" not in sat and "data_phase" not in sat:
+        return None
+    bits = np.zeros(periods, dtype=np.uint8)
+    index = np.arange(periods)
+    info = {"sec_len": 0, "sec_code": 0, "sec_start": 0, "sec_invert": 0,
+            "data_ms": 0, "data_phase": 0, "data": []}
+    if "secondary" in sat:
+        code = np.array([int(c) for c in sat["secondary"]], dtype=np.uint8)
+        start = sat.get("sec_start", 0)
+        invert = sat.get("sec_invert", 0)
+        bits ^= code[(index + start) % len(code)] ^ np.uint8(invert)
+        info.update(sec_len=len(code), sec_start=start, sec_invert=invert,
+                    sec_code=sum(int(c) << i for i, c in enumerate(code)))
+    if "data_phase" in sat:
+        span = sat["data_ms"]
+        phase = sat["data_phase"] % span
+        data_rng = np.random.default_rng(sat.get("data_seed", 1))
+        bit_of = (index - phase + span) // span
+        data = data_rng.integers(0, 2, size=int(bit_of[-1]) + 1).astype(np.uint8)
+        if "data_pattern" in sat:
+            pattern = np.array([int(c) for c in sat["data_pattern"]], dtype=np.uint8)
+            data = pattern[np.arange(len(data)) % len(pattern)]
+        bits ^= data[bit_of]
+        info.update(data_ms=span, data_phase=phase, data=data)
+    info["bits"] = bits
+    return info
+
+
+def pair_times(beacon, duration, rng, index):
+    """First-pulse centres of a beacon's pairs, in seconds from the file start.
+
+    Listed times (pairs_at_us) are taken as they are. A beacon with first_us
+    starts there and repeats at its rate, regularly or with exponential gaps
+    from a generator of its own. Any other beacon draws from the case's
+    generator, as earlier cases did.
+    """
+    if "pairs_at_us" in beacon:
+        return [t * 1e-6 for t in beacon["pairs_at_us"]]
+    rate = beacon["pairs_per_s"]
+    times = []
+    if "first_us" in beacon:
+        own = np.random.default_rng(beacon.get("seed", 1000 + index))
+        when = beacon["first_us"] * 1e-6
+        while when < duration:
+            times.append(when)
+            when += 1.0 / rate if beacon.get("regular", 0) else own.exponential(1.0 / rate)
+        return times
+    when = rng.random() / rate
+    while when < duration:
+        times.append(when)
+        when += rng.exponential(1.0 / rate)
+    return times
+
+
 def add_interference(samples, band, sigma, rng):
+    """CW tones and DME/TACAN pulse pairs; returns the pairs as (sample, beacon, peak)."""
     count = len(samples)
     t = np.arange(count) / SAMPLE_RATE
+    pairs = []
     for tone in band.get("cw", []):
         amplitude = tone["amplitude_sigma"] * sigma
-        samples += amplitude * np.exp(2j * np.pi * (tone["freq_hz"] * t + rng.random()))
-    for beacon in band.get("dme", []):
-        # pulse pairs of 3.5 us half-amplitude width, 12 us apart
+        phase = tone["phase"] if "phase" in tone else rng.random()
+        samples += amplitude * np.exp(2j * np.pi * (tone["freq_hz"] * t + phase))
+    for index, beacon in enumerate(band.get("dme", [])):
+        # Gaussian pulses of 3.5 us half-amplitude width, 12 us apart (X channel)
         amplitude = beacon["amplitude_sigma"] * sigma
-        width = 3.5e-6 / (2.0 * np.sqrt(2.0 * np.log(2.0)))
-        rate = beacon["pairs_per_s"]
-        when = rng.random() / rate
+        width = beacon.get("width_us", 3.5) * 1e-6 / (2.0 * np.sqrt(2.0 * np.log(2.0)))
+        spacing = beacon.get("spacing_us", 12.0) * 1e-6
         span = int(6 * width * SAMPLE_RATE)
-        while when < count / SAMPLE_RATE:
-            for offset in (0.0, 12e-6):
+        for when in pair_times(beacon, count / SAMPLE_RATE, rng, index):
+            pairs.append((when * SAMPLE_RATE, index, amplitude))
+            for offset in (0.0, spacing):
                 centre = (when + offset) * SAMPLE_RATE
                 first = max(0, int(centre) - span)
                 last = min(count, int(centre) + span)
@@ -257,7 +358,14 @@ def add_interference(samples, band, sigma, rng):
                     envelope = np.exp(-0.5 * ((n - centre) / (width * SAMPLE_RATE)) ** 2)
                     samples[first:last] += amplitude * envelope * np.exp(
                         2j * np.pi * beacon["freq_hz"] * n / SAMPLE_RATE)
-            when += rng.exponential(1.0 / rate)
+    return samples, pairs
+
+
+def apply_steps(samples, band):
+    """Level steps of the whole band input (front-end gain changes) from a given time on."""
+    for step in band.get("steps", []):
+        first = int(round(step["at_us"] * 1e-6 * SAMPLE_RATE))
+        samples[first:] *= 10.0 ** (step["gain_db"] / 20.0)
     return samples
 
 
@@ -278,6 +386,7 @@ def main():
     code_ids = {name: i for i, name in enumerate(sorted(codes))}
     sat_lines = []
     sat_ids = {}
+    sat_mods = {}
 
     for band_name, band in sorted(case["bands"].items()):
         band_index = "ABC".index(band_name)
@@ -293,7 +402,24 @@ def main():
             sat_ids[sat["name"]] = len(sat_lines)
             sat_lines.append((sat["name"], band_index, code_ids[sat["code"]], code_word,
                               carr_word, phase0, sat.get("boc", 0)))
-        samples = add_interference(samples, band, sigma, rng)
+            periods = (phase0 + (count - 1) * code_word) // ((code["len_m1"] + 1) * 2**32) + 1
+            modulation = period_modulation(sat, int(periods))
+            if modulation is not None:
+                sat_mods[sat_ids[sat["name"]]] = modulation
+        samples, pairs = add_interference(samples, band, sigma, rng)
+        samples = apply_steps(samples, band)
+        # pulse pairs: first-pulse centre in file samples, beacon, peak amplitude per component
+        with open(os.path.join(args.out, f"pulses_{band_index}.txt"), "w",
+                  encoding="utf-8") as handle:
+            for centre, beacon, peak in sorted(pairs):
+                handle.write(f"{centre:.3f} {beacon} {peak:.3f}\n")
+        if band.get("wide", 0):
+            # the front end's input before its gain, in 1/16 LSB, for a testbench
+            # that applies the gain asked for by band_agc_o
+            wide = np.empty(2 * count, dtype=np.int16)
+            wide[0::2] = np.clip(np.round(samples.real * 16), -32768, 32767).astype(np.int16)
+            wide[1::2] = np.clip(np.round(samples.imag * 16), -32768, 32767).astype(np.int16)
+            wide.astype("<i2").tofile(os.path.join(args.out, f"band_{band_index}_wide.bin"))
         quantized = np.empty(2 * count, dtype=np.int8)
         quantized[0::2] = np.clip(np.round(samples.real), -128, 127).astype(np.int8)
         quantized[1::2] = np.clip(np.round(samples.imag), -128, 127).astype(np.int8)
@@ -324,6 +450,23 @@ def main():
             offsets = chan.get("tap_off", [128, 64, 0, -64, -128])
             handle.write(f"{chan['chan']} {sat_ids[chan['sat']]} {int(chan['start_us'])} "
                          + " ".join(str(o) for o in offsets) + "\n")
+
+    # memory codes: id and length; their chips are in chips_<id>.txt
+    with open(os.path.join(args.out, "memcodes.txt"), "w", encoding="utf-8") as handle:
+        for name in sorted(codes):
+            if codes[name].get("memory", 0):
+                handle.write(f"{code_ids[name]:x} {codes[name]['len_m1'] + 1:x}\n")
+
+    # period modulation: id sec_len sec_code sec_start sec_invert data_ms data_phase (hex),
+    # with the data bits of each satellite in data_<id>.txt
+    with open(os.path.join(args.out, "sat_mod.txt"), "w", encoding="utf-8") as handle:
+        for sat_id, info in sorted(sat_mods.items()):
+            handle.write(f"{sat_id:x} {info['sec_len']:x} {info['sec_code']:x} "
+                         f"{info['sec_start']:x} {info['sec_invert']:x} {info['data_ms']:x} "
+                         f"{info['data_phase']:x}\n")
+            with open(os.path.join(args.out, f"data_{sat_id}.txt"), "w",
+                      encoding="utf-8") as data_file:
+                data_file.write("".join(str(int(b)) for b in info["data"]) + "\n")
 
     with open(os.path.join(args.out, "samples.txt"), "w", encoding="utf-8") as handle:
         handle.write(f"{count}\n")

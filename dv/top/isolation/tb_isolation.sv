@@ -124,18 +124,15 @@ module tb_isolation;
   endfunction
 
   initial begin
-    virtual csh_band_io band_vif[];
     longint epoch_first;
 
     #1;
-    band_vif = new[2];
-    band_vif[0] = u_plain.band_vif[0];
-    band_vif[1] = u_plain.band_vif[1];
-    env[0] = new(u_plain.axil, u_plain.axi, band_vif, u_plain.misc, Channels);
-    band_vif = new[2];
-    band_vif[0] = u_changed.band_vif[0];
-    band_vif[1] = u_changed.band_vif[1];
-    env[1] = new(u_changed.axil, u_changed.axi, band_vif, u_changed.misc, Channels);
+    env[0] = new(u_plain.axil, u_plain.axi, 2, u_plain.misc, Channels);
+    env[0].attach_band(0, u_plain.band_vif[0]);
+    env[0].attach_band(1, u_plain.band_vif[1]);
+    env[1] = new(u_changed.axil, u_changed.axi, 2, u_changed.misc, Channels);
+    env[1].attach_band(0, u_changed.band_vif[0]);
+    env[1].attach_band(1, u_changed.band_vif[1]);
     foreach (env[k]) begin
       env[k].load_case();
       env[k].watchdog_limit = 64'd572_880 * (RunMs + 4);

@@ -1,13 +1,12 @@
 package csh_model_pkg;
   import csh_pkg::*;
+  import csh_model_mit_pkg::*;
 
   localparam longint unsigned INDEX_MASK = (64'd1 << INDEX_W) - 1;
   localparam int ROUND_CYCLES = SLOTS;
 
   // a commit is taken somewhere between its write handshake and its response,
   // and the lane decides at a pipeline stage near the slot cycle, so passes
-  // closer than this to either end are treated as undecided
-  localparam longint TAKE_MARGIN = 32;
 
   function automatic int parity25(logic [LFSR_W-1:0] value);
     return int'(^value);
@@ -98,6 +97,13 @@ package csh_model_pkg;
       end
     endfunction
 
+    // a memory code takes chip k from bit k of the channel's code RAM page, which
+    // repeats for codes longer than the page
+    function void load_memory(bit page[]);
+      if (cfg.src != CodeMemory) return;
+      for (int k = 0; k < length; k++) chips[k] = page[k % page.size()];
+    endfunction
+
     function bit sec_bit(int period);
       int span;
       if (!cfg.sec_en) return 1'b0;
@@ -154,6 +160,23 @@ package csh_model_pkg;
       if (e >= 8) j = (x >> (e - 8)) - 256;
       else j = (x << (8 - e)) - 256;
       return longint'(e) * 65536 + table_lookup[j];
+    endfunction
+  endclass
+
+  // synchronization settings of one channel (SYNCCFG and SECCODE)
+  class csh_sync_cfg;
+    int           mode;
+    bit           data;
+    int           confirm;
+    int           len_m1;
+    int           loss;
+    int           bits;
+    int           thresh;
+    logic [127:0] code;
+
+    function logic [31:0] word();
+      return 32'(mode & 3) | (32'(data) << 2) | (32'(confirm & 15) << 4) | (32'(len_m1 & 127) << 8)
+             | (32'(loss & 15) << 16) | (32'(bits & 63) << 20) | (32'(thresh & 63) << 26);
     endfunction
   endclass
 
@@ -301,6 +324,17 @@ package csh_model_pkg;
     update_t upd;
   } pending_update_t;
 
+  // code RAM page of a channel: 8,192 chips in 256 words, chip k in bit k mod 32 of word k / 32
+  localparam int CODE_RAM_CHIPS = 8192;
+  localparam int CODE_RAM_WORDS = CODE_RAM_CHIPS / 32;
+
+  typedef struct {
+    int          chan;
+    int          word;
+    logic [31:0] data;
+    longint      round;
+  } code_ram_write_t;
+
   // band bits of one epoch's interval, with the epoch's own sample counted
   // toward the next interval (prior) or toward this one (through)
   typedef struct {
@@ -335,17 +369,13 @@ package csh_model_pkg;
     commit_cmd_e commit_cmd;
     chan_cfg_t   commit_cfg;
     longint      commit_hs;
-    longint      commit_bresp;
     longint      take_round;
-    longint      not_before;
     // a commit that a newer one replaces, until the lane takes the newer one
     bit          prev_valid;
     commit_cmd_e prev_cmd;
     chan_cfg_t   prev_cfg;
     longint      prev_hs;
-    longint      prev_bresp;
     longint      prev_take_round;
-    longint      prev_not_before;
 
     // live state
     longint unsigned carr_phase;
@@ -357,6 +387,11 @@ package csh_model_pkg;
     bit          epoch_next;
     logic [31:0] period_count;
     int          sec_period;
+    int          sec_prev;
+    bit          pending_sec_valid;
+    int          pending_sec_index;
+    logic [7:0]  pending_sec_gen;
+    bit          pending_int_len;
     logic [31:0] first_chip_period;
     int          int_periods;
     int          periods_in_int;
@@ -391,11 +426,33 @@ package csh_model_pkg;
     int              dm_phase;
     csh_loop_state   loop_state;
 
+    // synchronization state of the dump manager
+    bit              sy_seen;
+    logic [7:0]      sy_gen;
+    logic [7:0]      sy_pc;
+    bit              sy_written;
+    bit              sy_j_known;
+    int              sy_j;
+    bit              sy_align_wait;
+    int              sy_align_j;
+    bit              sy_pos[128];
+    bit              sy_neg[128];
+    int              sy_confirm;
+    bit              sy_synced;
+    bit              sy_pol;
+    int              sy_m;
+    int              sy_loss;
+    bit              sy_search_new;
+    int              sy_bins[20];
+    int              sy_rounds;
+    int              sy_p;
+    bit              sy_prev_usable;
+    bit              sy_prev_sign;
+
     // expectations
     prompt_rec_t prompt_q[$];
     dump_t       dump_q[$];
     meas_expect_t meas_q[$];
-    int          forks;
     bit          pass_is_epoch;
 
     csh_lock_state lock_state;
@@ -421,6 +478,32 @@ package csh_model_pkg;
       epoch_next = 1'b0;
       period_count = '0;
       sec_period = 0;
+      sec_prev = 0;
+      pending_sec_valid = 1'b0;
+      pending_sec_index = 0;
+      pending_sec_gen = '0;
+      pending_int_len = 1'b0;
+      sy_seen = 1'b0;
+      sy_gen = '0;
+      sy_pc = '0;
+      sy_written = 1'b0;
+      sy_j_known = 1'b0;
+      sy_j = 0;
+      sy_align_wait = 1'b0;
+      sy_align_j = 0;
+      sy_pos = '{default: 1'b0};
+      sy_neg = '{default: 1'b0};
+      sy_confirm = 0;
+      sy_synced = 1'b0;
+      sy_pol = 1'b0;
+      sy_m = 0;
+      sy_loss = 0;
+      sy_search_new = 1'b0;
+      sy_bins = '{default: 0};
+      sy_rounds = 0;
+      sy_p = 0;
+      sy_prev_usable = 1'b0;
+      sy_prev_sign = 1'b0;
       int_periods = 1;
       periods_in_int = 0;
       pending_int_valid = 1'b0;
@@ -460,14 +543,22 @@ package csh_model_pkg;
       c.state = state; c.gen = gen; c.reseed_gen = reseed_gen; c.reseed_flag = reseed_flag;
       c.active = active; c.seq = seq;
       c.commit_valid = commit_valid; c.commit_cmd = commit_cmd; c.commit_cfg = commit_cfg;
-      c.commit_hs = commit_hs; c.commit_bresp = commit_bresp; c.take_round = take_round; c.not_before = not_before;
+      c.commit_hs = commit_hs; c.take_round = take_round;
       c.prev_valid = prev_valid; c.prev_cmd = prev_cmd; c.prev_cfg = prev_cfg; c.prev_hs = prev_hs;
-      c.prev_bresp = prev_bresp; c.prev_take_round = prev_take_round;
-      c.prev_not_before = prev_not_before;
+      c.prev_take_round = prev_take_round;
       c.carr_phase = carr_phase; c.chip = chip; c.code_frac = code_frac;
       c.carr_freq = carr_freq; c.code_freq = code_freq; c.slew_rem = slew_rem;
       c.epoch_next = epoch_next; c.period_count = period_count; c.sec_period = sec_period;
       c.first_chip_period = first_chip_period;
+      c.sec_prev = sec_prev; c.pending_sec_valid = pending_sec_valid;
+      c.pending_sec_index = pending_sec_index; c.pending_sec_gen = pending_sec_gen;
+      c.pending_int_len = pending_int_len;
+      c.sy_seen = sy_seen; c.sy_gen = sy_gen; c.sy_pc = sy_pc; c.sy_written = sy_written;
+      c.sy_j_known = sy_j_known; c.sy_j = sy_j; c.sy_align_wait = sy_align_wait;
+      c.sy_align_j = sy_align_j; c.sy_pos = sy_pos; c.sy_neg = sy_neg; c.sy_confirm = sy_confirm;
+      c.sy_synced = sy_synced; c.sy_pol = sy_pol; c.sy_m = sy_m; c.sy_loss = sy_loss;
+      c.sy_search_new = sy_search_new; c.sy_bins = sy_bins; c.sy_rounds = sy_rounds; c.sy_p = sy_p;
+      c.sy_prev_usable = sy_prev_usable; c.sy_prev_sign = sy_prev_sign;
       c.int_periods = int_periods; c.periods_in_int = periods_in_int;
       c.pending_int_periods = pending_int_periods; c.pending_int_valid = pending_int_valid;
       c.pending_int_index = pending_int_index;
@@ -502,7 +593,7 @@ package csh_model_pkg;
       if (idx < 0) begin
         // chip n-1 is unknown at a start and from the other bank after a commit
         if (period_count == first_chip_period) return 0;
-        chip_bit = seq.chips[length - 1] ^ seq.sec_bit(sec_period - 1);
+        chip_bit = seq.chips[length - 1] ^ seq.sec_bit(sec_prev);
       end else if (idx >= length) begin
         chip_bit = seq.chips[0] ^ seq.sec_bit(sec_period + 1);
       end else begin
@@ -616,10 +707,19 @@ package csh_model_pkg;
   class csh_model;
     int              num_chan;
     int              num_bands;
+    // round samples of one band kept for the acquisition capture, rounds keep_from to keep_to
+    int              keep_band = -1;
+    longint          keep_from;
+    longint          keep_to;
+    round_sample_t   kept[$];
     csh_band_map     bands[];
     csh_requant      requant[];
+    csh_band_path    paths[];
     csh_lock_cfg     lock_cfg;
     csh_loop_cfg     loop_cfg[];
+    csh_sync_cfg     sync_cfg[];
+    int              sync_gained;
+    int              sync_lost;
     bit              int_enable[];
     int              int_length[];
     int              int_phase[];
@@ -641,6 +741,9 @@ package csh_model_pkg;
     logic [7:0]      fault_prior;
     logic [7:0]      fault_through;
     logic [7:0]      fault_unknown;
+    bit              code_ram[][];
+    code_ram_write_t code_ram_q[$];
+    int              code_ram_writes;
 
     function new(int channels, int band_count);
       real angle;
@@ -648,6 +751,8 @@ package csh_model_pkg;
       num_bands = band_count;
       bands = new[band_count];
       requant = new[band_count];
+      paths = new[band_count];
+      foreach (paths[b]) paths[b] = new(b, b >= 1);
       foreach (bands[b]) begin
         bands[b] = new(b);
         requant[b] = new();
@@ -655,6 +760,10 @@ package csh_model_pkg;
       lock_cfg = new();
       loop_cfg = new[channels];
       foreach (loop_cfg[c]) loop_cfg[c] = new();
+      sync_cfg = new[channels];
+      foreach (sync_cfg[c]) sync_cfg[c] = new();
+      sync_gained = 0;
+      sync_lost = 0;
       int_enable = new[channels];
       int_length = new[channels];
       int_phase = new[channels];
@@ -673,6 +782,9 @@ package csh_model_pkg;
       fault_prior = '0;
       fault_through = '0;
       fault_unknown = '0;
+      code_ram = new[channels];
+      foreach (code_ram[c]) code_ram[c] = new[CODE_RAM_CHIPS];
+      code_ram_writes = 0;
       epochs_on = 1'b0;
       loop_engine_on = 1'b0;
     endfunction
@@ -692,25 +804,42 @@ package csh_model_pkg;
       return ((r - epoch_first) % epoch_period) == 0;
     endfunction
 
-    // host commit, with its write handshake and response cycles
-    function void commit(int c, commit_cmd_e cmd, chan_cfg_t cfg, longint hs_cycle,
-                         longint bresp_cycle);
+    // First pass of channel c that sees a commit whose COMMIT write handshake was in core
+    // cycle hs (counted from slot 0 of round 0), by the rule of the interface chapter. The
+    // testbench's host has one access at a time, so the register slave is idle and launches
+    // the write in the next cycle.
+    static function longint take_round_of(int c, longint hs);
+      longint launch;
+      longint t;
+      int slot;
+      slot = c % SLOTS;
+      launch = hs + 1;
+      t = launch + 4;
+      while (!(((t % SLOTS) - slot + 2 * SLOTS) % SLOTS inside {SLOTS - 2, SLOTS - 1})) t++;
+      // the next head cycle of the channel after the take
+      return (t - slot) / SLOTS + 1;
+    endfunction
+
+    // a SYNCCFG or SECCODE write restarts the channel's synchronization at its next dump
+    function void sync_settings(int c, csh_sync_cfg cfg);
+      sync_cfg[c] = cfg;
+      for (int h = 0; h < cand[c].size(); h++) cand[c][h].sy_written = 1'b1;
+    endfunction
+
+    // host commit, with the cycle of its write handshake
+    function void commit(int c, commit_cmd_e cmd, chan_cfg_t cfg, longint hs_cycle);
       for (int h = 0; h < cand[c].size(); h++) begin
         csh_chan_model m = cand[c][h];
         m.prev_valid = m.commit_valid;
         m.prev_cmd = m.commit_cmd;
         m.prev_cfg = m.commit_cfg;
         m.prev_hs = m.commit_hs;
-        m.prev_bresp = m.commit_bresp;
         m.prev_take_round = m.take_round;
-        m.prev_not_before = m.not_before;
         m.commit_valid = 1'b1;
         m.commit_cmd = cmd;
         m.commit_cfg = cfg;
         m.commit_hs = hs_cycle;
-        m.commit_bresp = bresp_cycle;
-        m.take_round = -1;
-        m.not_before = -1;
+        m.take_round = take_round_of(c, hs_cycle);
       end
     endfunction
 
@@ -737,15 +866,9 @@ package csh_model_pkg;
       end
     endfunction
 
-    // 0 not yet taken, 1 taken, 2 undecided at the pass in round r
-    function int taken(csh_chan_model m, longint r);
-      longint pass_cycle;
-      if (m.take_round >= 0) return (r >= m.take_round) ? 1 : 0;
-      if (r < m.not_before) return 0;
-      pass_cycle = r * ROUND_CYCLES + m.slot;
-      if (pass_cycle < m.commit_hs - TAKE_MARGIN) return 0;
-      if (pass_cycle > m.commit_bresp + TAKE_MARGIN) return 1;
-      return 2;
+    // the pending commit has been seen by the pass of round r
+    function bit taken(csh_chan_model m, longint r);
+      return r >= m.take_round;
     endfunction
 
     function bit band_known(longint r);
@@ -755,23 +878,58 @@ package csh_model_pkg;
       return 1'b1;
     endfunction
 
+    // sample presented in round r: band A's requantized pop, or the output of
+    // mitigation on bands B and C, each BAND_LATENCY rounds after its pop
     function void sample_of(int b, longint r, output round_sample_t s);
-      bit   valid;
-      byte  i;
-      byte  q;
+      band_out_t o;
       s.known = !bands[b].is_fuzzy(r);
-      bands[b].raw(r, valid, i, q);
-      s.valid = valid;
-      s.blanked = 1'b0;
-      s.i = requant[b].code(i);
-      s.q = requant[b].code(q);
+      paths[b].threshold = requant[b].threshold;
+      while (paths[b].next_round <= r - 1) begin
+        raw_sample_t popped;
+        bit   valid;
+        byte  i;
+        byte  q;
+        bands[b].raw(paths[b].next_round + BAND_LATENCY, valid, i, q);
+        popped.valid = valid;
+        popped.i = valid ? i : 8'sd0;
+        popped.q = valid ? q : 8'sd0;
+        paths[b].step(popped);
+      end
+      o = paths[b].take(r);
+      s.valid = o.valid;
+      s.blanked = o.blanked;
+      s.i = o.i;
+      s.q = o.q;
+    endfunction
+
+    // an accepted code RAM write, effective from the passes of round r on
+    function void code_ram_write(int c, int word, logic [31:0] data, longint r);
+      code_ram_write_t w;
+      w.chan = c;
+      w.word = word;
+      w.data = data;
+      w.round = r;
+      code_ram_q.push_back(w);
+    endfunction
+
+    function void code_ram_due(longint r);
+      while (code_ram_q.size() > 0 && code_ram_q[0].round <= r) begin
+        code_ram_write_t w;
+        w = code_ram_q.pop_front();
+        for (int b = 0; b < 32; b++) code_ram[w.chan][32 * w.word + b] = w.data[b];
+        code_ram_writes++;
+      end
     endfunction
 
     // runs every round up to and including last
     function void run_until(longint last);
       round_sample_t samples[MAX_BANDS];
       while (next_round <= last && band_known(next_round)) begin
+        code_ram_due(next_round);
         for (int b = 0; b < num_bands; b++) sample_of(b, next_round, samples[b]);
+        if (keep_band >= 0 && next_round >= keep_from && next_round <= keep_to) begin
+          kept.push_back(samples[keep_band]);
+        end
         band_faults(next_round, samples);
         for (int c = 0; c < num_chan; c++) begin
           csh_chan_model next_set[$];
@@ -809,6 +967,7 @@ package csh_model_pkg;
       m.state = ChPreroll;
       m.active = m.commit_cfg;
       m.seq = new(m.active.code);
+      m.seq.load_memory(code_ram[m.chan]);
       m.gen = m.gen + 8'd1;
       m.chip = int'(m.active.start_chip);
       m.code_frac = m.active.start_frac;
@@ -870,10 +1029,12 @@ package csh_model_pkg;
       bit restart;
       bit skipped;
       bit send;
+      bit window_end;
       longint i;
       longint q;
       update_t u;
       s = m.lock_state;
+      window_end = 1'b0;
       restart = d.flags.first || d.flags.reseed || !s.seen;
       skipped = d.flags.truncated || d.flags.invalid;
       s.seen = 1'b1;
@@ -919,6 +1080,7 @@ package csh_model_pkg;
         if (s.n == (1 << s.k)) begin
           window_done(s);
           send = 1'b1;
+          window_end = 1'b1;
           s.n = 0; s.si = 0; s.sq = 0; s.ns = 0; s.fc = 0; s.fd = 0;
         end
       end
@@ -933,7 +1095,8 @@ package csh_model_pkg;
         u.lock.carr_lock = s.flag[0];
         u.lock.freq_lock = s.flag[1];
         u.lock.code_lock = s.flag[2];
-        u.lock.sync = 1'b0;
+        // the dump manager's sync flag rides with the dump that completes a window
+        u.lock.sync = window_end && m.sy_synced;
         m.upd_lock.valid = 1'b1;
         m.upd_lock.upd = u;
       end
@@ -1009,7 +1172,11 @@ package csh_model_pkg;
                               m.chan, m.upd_int.upd.gen, r);
       end else begin
         m.pending_int_valid = 1'b1;
+        m.pending_int_len = m.upd_int.upd.intctl_vld;
         m.pending_int_periods = int'(m.upd_int.upd.int_periods);
+        m.pending_sec_valid = m.upd_int.upd.sec_vld;
+        m.pending_sec_index = int'(m.upd_int.upd.sec_index);
+        m.pending_sec_gen = m.upd_int.upd.gen;
       end
     endfunction
 
@@ -1059,6 +1226,10 @@ package csh_model_pkg;
       int post;
       longint wait_rounds;
       update_t u;
+      bit declare;
+      int sec_index;
+      bit sync_on;
+      int span;
       if (d.flags.first) begin
         m.dm_known = 1'b1;
         m.dm_len = 1;
@@ -1067,17 +1238,30 @@ package csh_model_pkg;
         m.dm_known = 1'b0;
       end
       m.dm_gen = d.gen;
+      sync_dump(m, d, declare, sec_index);
+      sync_on = (sync_cfg[m.chan].mode != 0);
+      span = sync_cfg[m.chan].len_m1 + 1;
       n = int_length[m.chan];
       phase = int_phase[m.chan];
-      if (!int_enable[m.chan]) return;
-      if (m.dm_known && m.dm_len == n && m.dm_phase == phase) return;
+      // with synchronization the target is one period until synced, on phase 0
+      if (sync_on) begin
+        phase = 0;
+        if (!m.sy_synced) n = 1;
+      end
       post = 0;
-      if (m.dm_known && m.dm_len == 1) begin
-        if (longint'(d.period_count) % n == (phase - 1 + n) % n) post = n;
+      if (!int_enable[m.chan] || (m.dm_known && m.dm_len == n && m.dm_phase == phase)) begin
+        post = 0;
+      end else if (m.dm_known && m.dm_len == 1) begin
+        if (sync_on) begin
+          if (m.sy_m == span - 1) post = n;
+        end else if (longint'(d.period_count) % n == (phase - 1 + n) % n) begin
+          post = n;
+        end
       end else begin
         post = 1;
       end
-      if (post == 0) return;
+      if (post == 0 && !declare) return;
+      if (post == 0 && !(sync_cfg[m.chan].mode == 1)) return;
       wait_rounds = longint'(d.samples) / 2;
       if (wait_rounds < 1) wait_rounds = 1;
       if (wait_rounds > 256) wait_rounds = 256;
@@ -1085,15 +1269,209 @@ package csh_model_pkg;
       u.chan = d.chan;
       u.gen = d.gen;
       u.apply_index = INDEX_W'(longint'(d.index) + wait_rounds);
-      u.intctl_vld = 1'b1;
-      u.int_periods = PERIODS_W'(post);
-      if (verbose) $display("model: channel %0d posts %0d periods, generation %0d, from dump %0d (pc %0d, flags %b)",
-                            m.chan, post, d.gen, d.index, d.period_count, d.flags);
+      if (post != 0) begin
+        u.intctl_vld = 1'b1;
+        u.int_periods = PERIODS_W'(post);
+      end
+      if (declare && sync_cfg[m.chan].mode == 1) begin
+        u.sec_vld = 1'b1;
+        u.sec_index = $bits(u.sec_index)'(sec_index);
+      end
+      if (verbose) $display("model: channel %0d posts %0d periods (sec %0d %0d), generation %0d, from dump %0d (pc %0d, flags %b)",
+                            m.chan, post, u.sec_vld, sec_index, d.gen, d.index, d.period_count, d.flags);
       m.upd_int.valid = 1'b1;
       m.upd_int.upd = u;
-      m.dm_known = 1'b1;
-      m.dm_len = post;
-      m.dm_phase = (post == 1) ? 0 : phase;
+      if (post != 0) begin
+        m.dm_known = 1'b1;
+        m.dm_len = post;
+        m.dm_phase = (post == 1) ? 0 : phase;
+      end
+    endfunction
+
+    // secondary-code and bit synchronization of one dump; the dump's forwarded
+    // sync flag is the state before this call
+    function void sync_dump(csh_chan_model m, dump_t d, output bit declare, output int sec_index);
+      csh_sync_cfg cfg;
+      int span;
+      int n;
+      bit b;
+      bit restart;
+      bit usable;
+      int j_first;
+      bit j_ok;
+      bit align_now;
+      cfg = sync_cfg[m.chan];
+      span = cfg.len_m1 + 1;
+      declare = 1'b0;
+      sec_index = 0;
+      b = d.acc[TapP].i[31];
+      n = d.flags.first ? 1 : int'(8'(d.period_count[7:0] - m.sy_pc));
+      restart = d.flags.first || !m.sy_seen || d.gen != m.sy_gen || m.sy_written;
+
+      // generator's secondary index of the dump's first period
+      if (d.flags.first || (m.sy_seen && d.gen != m.sy_gen)) begin
+        m.sy_j_known = 1'b1;
+        m.sy_j = 0;
+        m.sy_align_wait = 1'b0;
+      end else if (m.sy_written) begin
+        m.sy_j_known = 1'b0;
+        m.sy_align_wait = 1'b0;
+      end
+      j_first = m.sy_j;
+      j_ok = m.sy_j_known;
+      align_now = m.sy_align_wait;
+      m.sy_j = (span > 0) ? (j_first + n) % span : 0;
+      if (align_now) m.sy_j = m.sy_align_j;
+      m.sy_align_wait = 1'b0;
+      m.sy_seen = 1'b1;
+      m.sy_gen = d.gen;
+      m.sy_pc = d.period_count[7:0];
+      m.sy_written = 1'b0;
+      if (cfg.mode == 0) begin
+        m.sy_synced = 1'b0;
+        return;
+      end
+
+      usable = (n == 1) && !d.flags.invalid && !d.flags.truncated;
+      if (restart) begin
+        m.sy_synced = 1'b0;
+        m.sy_search_new = 1'b1;
+        m.sy_loss = 0;
+      end
+
+      // a synced channel checks its sign and moves its position
+      if (m.sy_synced) begin
+        int m_first;
+        bit rel;
+        m_first = m.sy_m;
+        m.sy_m = (m_first + n) % span;
+        if (!d.flags.invalid && !d.flags.truncated && !align_now) begin
+          rel = (cfg.mode == 1) ? (b ^ cfg.code[j_first % span] ^ cfg.code[m_first]) : b;
+          if ((cfg.mode == 2 || cfg.data) && m_first == 0) begin
+            m.sy_pol = rel;
+          end else if (rel != m.sy_pol) begin
+            m.sy_loss++;
+            if (m.sy_loss >= cfg.loss) begin
+              m.sy_synced = 1'b0;
+              m.sy_search_new = 1'b1;
+              m.sy_loss = 0;
+              sync_lost++;
+            end
+          end else if (m.sy_loss > 0) begin
+            m.sy_loss--;
+          end
+        end
+        m.sy_prev_usable = usable;
+        m.sy_prev_sign = b;
+        return;
+      end
+
+      if (cfg.mode == 1) begin
+        bit pos[128];
+        bit neg[128];
+        int left;
+        int last;
+        if (m.sy_search_new) begin
+          for (int k = 0; k < span; k++) begin
+            m.sy_pos[k] = 1'b1;
+            m.sy_neg[k] = 1'b1;
+          end
+          m.sy_search_new = 1'b0;
+        end
+        if (usable && j_ok) begin
+          bit r;
+          r = b ^ cfg.code[j_first % span];
+          for (int k = 0; k < span; k++) begin
+            if (cfg.code[k] != r) m.sy_pos[k] = 1'b0;
+            if (cfg.code[k] == r) m.sy_neg[k] = 1'b0;
+          end
+          for (int k = 0; k < span; k++) begin
+            pos[(k + 1) % span] = m.sy_pos[k];
+            neg[(k + 1) % span] = m.sy_neg[k];
+          end
+          if (cfg.data) begin
+            pos[0] = m.sy_pos[span - 1] | m.sy_neg[span - 1];
+            neg[0] = pos[0];
+          end
+          left = 0;
+          for (int k = 0; k < span; k++) begin
+            m.sy_pos[k] = pos[k];
+            m.sy_neg[k] = neg[k];
+            left += int'(pos[k]) + int'(neg[k]);
+            if (pos[k] || neg[k]) last = k;
+          end
+          if (left == 0) begin
+            for (int k = 0; k < span; k++) begin
+              m.sy_pos[k] = 1'b1;
+              m.sy_neg[k] = 1'b1;
+            end
+          end
+          if (restart) m.sy_confirm = 1;
+          else if (left == 1) m.sy_confirm = (m.sy_confirm < 15) ? m.sy_confirm + 1 : 15;
+          else m.sy_confirm = 0;
+          if (left == 1 && m.sy_confirm == cfg.confirm) begin
+            declare = 1'b1;
+            m.sy_synced = 1'b1;
+            m.sy_m = last;
+            m.sy_pol = m.sy_neg[last] && !m.sy_pos[last];
+            m.sy_loss = 0;
+            sec_index = (last + 1) % span;
+            m.sy_align_wait = 1'b1;
+            m.sy_align_j = sec_index;
+            sync_gained++;
+          end
+        end else begin
+          for (int k = 0; k < span; k++) begin
+            m.sy_pos[k] = 1'b1;
+            m.sy_neg[k] = 1'b1;
+          end
+          m.sy_confirm = restart ? 1 : 0;
+        end
+      end else begin
+        if (restart || !usable || m.sy_search_new) begin
+          m.sy_bins = '{default: 0};
+          m.sy_rounds = 0;
+          m.sy_p = 0;
+          m.sy_search_new = 1'b0;
+        end else begin
+          int at;
+          at = m.sy_p;
+          if (m.sy_prev_usable && m.sy_prev_sign != b && m.sy_bins[at] < 63) m.sy_bins[at]++;
+          m.sy_p = (at + 1) % span;
+          if (at == span - 1) begin
+            m.sy_rounds++;
+            if (m.sy_rounds >= cfg.bits) begin
+              int most;
+              int bit_edge;
+              bit clear_win;
+              most = -1;
+              bit_edge = 0;
+              for (int k = 0; k < span; k++) begin
+                if (m.sy_bins[k] > most) begin
+                  most = m.sy_bins[k];
+                  bit_edge = k;
+                end
+              end
+              clear_win = (most >= cfg.thresh);
+              for (int k = 0; k < span; k++) begin
+                if (k != bit_edge && 2 * m.sy_bins[k] > most) clear_win = 1'b0;
+              end
+              if (clear_win) begin
+                declare = 1'b1;
+                m.sy_synced = 1'b1;
+                m.sy_m = (span - bit_edge) % span;
+                m.sy_pol = b;
+                m.sy_loss = 0;
+                sync_gained++;
+              end
+              m.sy_bins = '{default: 0};
+              m.sy_rounds = 0;
+            end
+          end
+        end
+      end
+      m.sy_prev_usable = usable;
+      m.sy_prev_sign = b;
     endfunction
 
     // loop engine on one dump; its record applies T_APPLY rounds later
@@ -1271,13 +1649,19 @@ package csh_model_pkg;
         return;
       end
       m.period_count = m.period_count + 32'd1;
+      m.sec_prev = m.sec_period;
       m.sec_period = m.sec_period + 1;
       m.periods_in_int++;
       // an integration-control record due at this epoch is checked here, one due
       // earlier was checked at its own pass and waits in pending_int
       intctl_due(m, r);
-      intctl = m.pending_int_valid;
+      intctl = m.pending_int_valid && m.pending_int_len;
+      // an alignment of the secondary index holds only under the generation that sent it
+      if (m.pending_int_valid && m.pending_sec_valid && m.pending_sec_gen == m.gen) begin
+        m.sec_period = m.pending_sec_index;
+      end
       m.pending_int_valid = 1'b0;
+      m.pending_sec_valid = 1'b0;
       if (m.periods_in_int >= m.int_periods || apply_commit || intctl) begin
         close_dump(m, r, m.periods_in_int < m.int_periods);
       end
@@ -1298,6 +1682,7 @@ package csh_model_pkg;
       end
       m.active = m.commit_cfg;
       m.seq = new(m.active.code);
+      m.seq.load_memory(code_ram[m.chan]);
       m.sec_period = 0;
       m.first_chip_period = m.period_count;
       if (m.active.load_freq) begin
@@ -1315,66 +1700,32 @@ package csh_model_pkg;
       commit_cmd_e cmd;
       chan_cfg_t   cfg;
       longint      hs;
-      longint      bresp;
       longint      take;
-      longint      earliest;
-      earliest = m.not_before;
-      m.not_before = m.prev_not_before;
-      m.prev_not_before = earliest;
       valid = m.commit_valid; cmd = m.commit_cmd; cfg = m.commit_cfg;
-      hs = m.commit_hs; bresp = m.commit_bresp; take = m.take_round;
+      hs = m.commit_hs; take = m.take_round;
       m.commit_valid = m.prev_valid; m.commit_cmd = m.prev_cmd; m.commit_cfg = m.prev_cfg;
-      m.commit_hs = m.prev_hs; m.commit_bresp = m.prev_bresp; m.take_round = m.prev_take_round;
+      m.commit_hs = m.prev_hs; m.take_round = m.prev_take_round;
       m.prev_valid = valid; m.prev_cmd = cmd; m.prev_cfg = cfg;
-      m.prev_hs = hs; m.prev_bresp = bresp; m.prev_take_round = take;
-    endfunction
-
-    function bit decision_point(csh_chan_model m, longint r);
-      if (m.commit_cmd == CmdDisableNow) return 1'b1;
-      if (m.state == ChIdle || m.state == ChArmed)
-        return (r - longint'(m.commit_cfg.start_index)) >= 0;
-      return m.epoch_next;
+      m.prev_hs = hs; m.prev_take_round = take;
     endfunction
 
     // a replaced commit still applies at a pass where the lane has not taken its successor
     function void pass(csh_chan_model m, longint r, round_sample_t samples[MAX_BANDS],
                        ref csh_chan_model out[$]);
       bit swapped;
-      if (m.commit_valid && m.prev_valid) begin
-        int t;
-        t = taken(m, r);
-        if (t == 1) begin
-          m.prev_valid = 1'b0;
-        end else if (t == 2 && decision_point(m, r)) begin
-          csh_chan_model later;
-          later = m.clone("n");
-          later.forks++;
-          m.tag = {m.tag, "y"};
-          m.take_round = r;
-          m.prev_valid = 1'b0;
-          later.not_before = r + 1;
-          pass(later, r, samples, out);
-        end
-      end
+      if (m.commit_valid && m.prev_valid && taken(m, r)) m.prev_valid = 1'b0;
       swapped = 1'b0;
-      if (m.prev_valid && !(m.commit_valid && taken(m, r) == 1)) begin
+      if (m.prev_valid) begin
         swap_commits(m);
         swapped = 1'b1;
       end
       pass_body(m, r, samples, out);
-      if (swapped) begin
-        if (m.commit_valid) begin
-          swap_commits(m);
-        end else begin
-          swap_commits(m);
-          m.prev_valid = 1'b0;
-        end
-      end
+      // the replaced commit, consumed or not, goes back behind its successor
+      if (swapped) swap_commits(m);
     endfunction
 
     function void pass_body(csh_chan_model m, longint r, round_sample_t samples[MAX_BANDS],
                             ref csh_chan_model out[$]);
-      int t;
       round_sample_t s;
       bit epoch;
       longint code_sum;
@@ -1382,26 +1733,14 @@ package csh_model_pkg;
       longint extra;
       longint reduce;
 
-      // commit decisions that depend on when the lane took the commit
-      if (m.commit_valid) begin
-        t = taken(m, r);
-        if (t == 2 && decision_point(m, r)) begin
-          csh_chan_model later;
-          later = m.clone("n");
-          later.forks++;
-          m.tag = {m.tag, "y"};
-          m.take_round = r;
-          later.not_before = r + 1;
-          pass(later, r, samples, out);
-        end else if (t == 1 && (m.state == ChIdle) && m.commit_cmd == CmdCommit) begin
-          m.state = ChArmed;
-        end
+      if (m.commit_valid && taken(m, r) && m.state == ChIdle && m.commit_cmd == CmdCommit) begin
+        m.state = ChArmed;
       end
 
       // measurement latch shows the state at the start of the pass
       if (is_meas_epoch(r)) latch_entry(m, r);
 
-      if (m.commit_valid && taken(m, r) == 1 && m.commit_cmd == CmdDisableNow) begin
+      if (m.commit_valid && taken(m, r) && m.commit_cmd == CmdDisableNow) begin
         if (m.state == ChTracking && m.integrating) begin
           close_dump(m, r, 1'b1);
         end
@@ -1413,7 +1752,7 @@ package csh_model_pkg;
         discard_waiting(m);
       end
 
-      if (m.commit_valid && taken(m, r) == 1 && m.commit_cmd == CmdCommit &&
+      if (m.commit_valid && taken(m, r) && m.commit_cmd == CmdCommit &&
           (m.state == ChIdle || m.state == ChArmed)) begin
         m.state = ChArmed;
         if ((r - longint'(m.commit_cfg.start_index)) >= 0) start_channel(m, r);
@@ -1428,7 +1767,8 @@ package csh_model_pkg;
       epoch = m.epoch_next;
       m.epoch_next = 1'b0;
       if (epoch) begin
-        code_epoch(m, r, m.commit_valid && taken(m, r) == 1);
+        // an epoch at sample r takes a commit that the pass of sample r - 1 saw
+        code_epoch(m, r, m.commit_valid && taken(m, r - 1));
         if (m.state == ChIdle) begin
           apply_updates(m, r);
           out.push_back(m);
@@ -1499,18 +1839,16 @@ package csh_model_pkg;
     function void latch_entry(csh_chan_model m, longint r);
       meas_expect_t x;
       x.index = r;
-      x.entry = m.entry_now(r);
       x.has_alt = 1'b0;
-      // a code epoch on the same sample leaves open whether the entry shows
-      // the state before or after the epoch, so both are accepted
+      // the entry of the first sample of a code period shows the epoch already taken
       if (m.epoch_next && (m.state == ChTracking || m.state == ChPreroll)) begin
         csh_chan_model probe;
-        csh_chan_model sink[$];
         probe = m.clone("");
         probe.epoch_next = 1'b0;
-        code_epoch(probe, r, probe.commit_valid && taken(probe, r) == 1);
-        x.alt = probe.entry_now(r);
-        x.has_alt = 1'b1;
+        code_epoch(probe, r, probe.commit_valid && taken(probe, r - 1));
+        x.entry = probe.entry_now(r);
+      end else begin
+        x.entry = m.entry_now(r);
       end
       m.meas_q.push_back(x);
       m.blanked = 0;

@@ -2,19 +2,20 @@ module tb_pps_event;
   import csh_pkg::*;
   import csh_model_pkg::*;
   import csh_tb_pkg::*;
+  import csh_tb_regs_pkg::*;
   import csh_tb_env_pkg::*;
 
   localparam int Channels = 28;
 
-  localparam logic [19:0] TbCtrl = 20'h01008;
-  localparam logic [19:0] PpsFirstLo = 20'h01024;
-  localparam logic [19:0] PpsFirstHi = 20'h01028;
-  localparam logic [19:0] PpsSlot = 20'h0102C;
-  localparam logic [19:0] PpsPeriod = 20'h01030;
-  localparam logic [19:0] PpsWidth = 20'h01034;
-  localparam logic [19:0] EventStatus = 20'h01038;
-  localparam logic [19:0] EventLo = 20'h0103C;
-  localparam logic [19:0] EventHi = 20'h01040;
+  localparam logic [19:0] TbCtrl = 20'(CSH_TB_CTRL);
+  localparam logic [19:0] PpsFirstLo = 20'(CSH_TB_PPS_FIRST_LO);
+  localparam logic [19:0] PpsFirstHi = 20'(CSH_TB_PPS_FIRST_HI);
+  localparam logic [19:0] PpsSlot = 20'(CSH_TB_PPS_SLOT);
+  localparam logic [19:0] PpsPeriod = 20'(CSH_TB_PPS_PERIOD);
+  localparam logic [19:0] PpsWidth = 20'(CSH_TB_PPS_WIDTH);
+  localparam logic [19:0] EventStatus = 20'(CSH_TB_EVENT_STATUS);
+  localparam logic [19:0] EventLo = 20'(CSH_TB_EVENT_LO);
+  localparam logic [19:0] EventHi = 20'(CSH_TB_EVENT_HI);
 
   localparam int IrqPps = 10;
   localparam int IrqEventMark = 11;
@@ -174,22 +175,14 @@ module tb_pps_event;
   endtask
 
   initial begin
-    virtual csh_band_io band_vif[];
     logic [31:0] value;
     longint stamps[$];
     int first_pulses;
 
     #1;
-`ifdef VERILATOR
     env = new(u_harness.axil, u_harness.axi, 2, u_harness.misc, Channels);
     env.attach_band(0, u_harness.band_vif[0]);
     env.attach_band(1, u_harness.band_vif[1]);
-`else
-    band_vif = new[2];
-    band_vif[0] = u_harness.band_vif[0];
-    band_vif[1] = u_harness.band_vif[1];
-    env = new(u_harness.axil, u_harness.axi, band_vif, u_harness.misc, Channels);
-`endif
     env.watchdog_limit = 64'd2_000_000;
 
     u_harness.rst_n = 1'b0;

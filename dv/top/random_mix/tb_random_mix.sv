@@ -152,15 +152,13 @@ module tb_random_mix;
   endtask
 
   initial begin
-    virtual csh_band_io band_vif[];
     mix_event events[$];
     int count;
 
     #1;
-    band_vif = new[2];
-    band_vif[0] = u_harness.band_vif[0];
-    band_vif[1] = u_harness.band_vif[1];
-    env = new(u_harness.axil, u_harness.axi, band_vif, u_harness.misc, Channels);
+    env = new(u_harness.axil, u_harness.axi, 2, u_harness.misc, Channels);
+    env.attach_band(0, u_harness.band_vif[0]);
+    env.attach_band(1, u_harness.band_vif[1]);
     env.load_case();
     env.watchdog_limit = 64'd572_880 * (RunMs + 6);
     env.memory.b_delay.max_delay = 20;

@@ -19,7 +19,6 @@ module tb_reconfig;
   logic [7:0] old_gen[CommitCount];
 
   initial begin
-    virtual csh_band_io band_vif[];
     longint first;
     chan_cfg_t cfg[CommitCount];
     longint worst;
@@ -27,10 +26,9 @@ module tb_reconfig;
     logic [1:0] resp;
 
     #1;
-    band_vif = new[2];
-    band_vif[0] = u_harness.band_vif[0];
-    band_vif[1] = u_harness.band_vif[1];
-    env = new(u_harness.axil, u_harness.axi, band_vif, u_harness.misc, Channels);
+    env = new(u_harness.axil, u_harness.axi, 2, u_harness.misc, Channels);
+    env.attach_band(0, u_harness.band_vif[0]);
+    env.attach_band(1, u_harness.band_vif[1]);
     env.load_case();
     env.watchdog_limit = 64'd572_880 * 10;
     u_harness.rst_n = 1'b0;
@@ -58,8 +56,7 @@ module tb_reconfig;
       env.host.write(csh_regs::commit(), 32'(targets[k]), resp, 4'hF, 1'b1);
       check(resp == RESP_OKAY, "commit answered with an error");
       hs_cycle[k] = env.host.last_hs_cycle;
-      env.model.commit(targets[k], CmdCommit, cfg[k], env.host.last_hs_cycle - round0_cycle,
-                       env.host.last_resp_cycle - round0_cycle);
+      env.model.commit(targets[k], CmdCommit, cfg[k], env.host.last_hs_cycle - round0_cycle);
     end
     $display("round %0d: commits sent", round_now());
     env.poll_rings = 1'b1;

@@ -3,7 +3,7 @@ module tb_replace_commit;
   import csh_model_pkg::*;
   import csh_tb_pkg::*;
   import csh_tb_env_pkg::*;
-  import csh_tb_env2_pkg::*;
+  import csh_tb_regs_pkg::*;
 
   localparam int Channels = 28;
   localparam int Trials = 2;
@@ -17,7 +17,7 @@ module tb_replace_commit;
     .LargeBuild (1'b0)
   ) u_harness ();
 
-  csh_env2 env;
+  csh_env env;
   longint  strong_power;
 
   function automatic longint pass_cycle(int c, longint r);
@@ -53,7 +53,7 @@ module tb_replace_commit;
     for (int k = 0; k < TAPS; k++) second.code.tap_off[k] = TAP_OFF_W'(NewTaps[k]);
 
     env.pause_polling();
-    epoch = env.next_epoch(c, round_now() + 1500);
+    epoch = env.epoch_after(c, round_now() + 1500);
     env.wait_round(epoch - 2500);
     env.write_shadow(c, first);
     env.commit_write(c, first, CmdCommit, 1'b0);
@@ -132,14 +132,18 @@ module tb_replace_commit;
   endtask
 
   initial begin
-    virtual csh_band_io band_vif[];
     logic [31:0] status;
     int guard;
 
-    band_vif = new[2];
-    band_vif[0] = u_harness.band_io[0];
-    band_vif[1] = u_harness.band_io[1];
-    env = new(u_harness.axil, u_harness.axi, band_vif, u_harness.misc, Channels);
+    // the harness sets its band handles at time 0
+
+    #1;
+
+    env = new(u_harness.axil, u_harness.axi, 2, u_harness.misc, Channels);
+
+    env.prompts_may_drop = 1'b1;
+    env.attach_band(0, u_harness.band_vif[0]);
+    env.attach_band(1, u_harness.band_vif[1]);
     env.load_case();
     env.watchdog_limit = 64'd572_880 * 4;
 
@@ -168,7 +172,7 @@ module tb_replace_commit;
     check(env.prompt_matched >= 60 && env.board.meas_compared >= 300,
           "too few records compared with the model");
     check(env.prompt_missing == 0, $sformatf("%0d prompt records missing", env.prompt_missing));
-    finish();
+    finish_test();
     $finish;
   end
 endmodule

@@ -3,7 +3,7 @@ module tb_reset_domains;
   import csh_model_pkg::*;
   import csh_tb_pkg::*;
   import csh_tb_env_pkg::*;
-  import csh_tb_env2_pkg::*;
+  import csh_tb_regs_pkg::*;
 
   localparam int Channels = 28;
   localparam int Runs = 4;
@@ -13,9 +13,9 @@ module tb_reset_domains;
   localparam int BandResetEdges = 8;
   localparam logic [5:0] AgcReset = 6'h20;
   localparam logic [5:0] AgcValue[2] = '{6'h11, 6'h2B};
-  localparam logic [19:0] AddrAgc = 20'h02010;
-  localparam logic [19:0] AddrFaultCause = 20'h02008;
-  localparam logic [19:0] AddrTimebaseCtrl = 20'h01008;
+  localparam logic [19:0] AddrAgc = 20'(CSH_BAND_AGC(0));
+  localparam logic [19:0] AddrFaultCause = 20'(CSH_BAND_FAULT_CAUSE(0));
+  localparam logic [19:0] AddrTimebaseCtrl = 20'(CSH_TB_CTRL);
 
   // what one run leaves for the comparison between runs
   class run_result;
@@ -29,7 +29,7 @@ module tb_reset_domains;
     .LargeBuild (1'b0)
   ) u_harness ();
 
-  csh_env2   env;
+  csh_env   env;
   run_result results[Runs];
   bit        model_on;
   longint    last_poll_round;
@@ -128,7 +128,7 @@ module tb_reset_domains;
     env.read_value(csh_regs::ring(0, RING_CTRL), 32'd0, '1, "ring 0 CTRL after reset");
     env.read_value(csh_regs::ring(0, RING_WR), 32'd0, '1, "ring 0 WR after reset");
     env.read_value(csh_regs::ring(1, RING_WR), 32'd0, '1, "ring 1 WR after reset");
-    env.read_value(ADDR_DUMP_CTRL, 32'd0, '1, "DUMP_CTRL after reset");
+    env.read_value(20'(CSH_DUMP_CTRL), 32'd0, '1, "DUMP_CTRL after reset");
     env.read_value(AddrTimebaseCtrl, 32'd0, '1, "time base CTRL after reset");
     for (int b = 0; b < 2; b++) begin
       env.read_value(AddrAgc + 20'(32'h100 * b), 32'(AgcReset), '1, "AGC register after reset");
@@ -143,7 +143,7 @@ module tb_reset_domains;
           $sformatf("round index %0d after reset, testbench expects %0d", data, round_now()));
     check(env.memory.bursts == bursts_at_release, "the master wrote before any ring was set up");
 
-    env.enable_prompts();
+    env.set_prompts(1'b1);
     env.setup_ring(0, env.meas_ring);
     env.setup_ring(1, env.prompt_ring);
     env.host.write_ok(csh_regs::irq_enable(), 32'h3FFF);
@@ -253,7 +253,7 @@ module tb_reset_domains;
       check(u_harness.axil.bvalid && u_harness.axil.bresp == RESP_OKAY, "first-cycle write response");
     end else begin
       check(u_harness.axil.rvalid && u_harness.axil.rresp == RESP_OKAY &&
-            u_harness.axil.rdata == ID_VALUE,
+            u_harness.axil.rdata == CSH_ID_VALUE,
             $sformatf("first-cycle read of ID gave %h resp %0d", u_harness.axil.rdata,
                       u_harness.axil.rresp));
     end
@@ -356,8 +356,11 @@ module tb_reset_domains;
               $sformatf("band %0d fault counters moved during the reset of band %0d", k, b));
       end
     end
+    // the fault is counted at the pop but raised with the substitute it presents, 34 rounds
+    // later, and the pop falls at most two rounds after r0
+    while (round_now() < r0 + 2 + csh_model_mit_pkg::BAND_LATENCY + 2) env.wait_cycles(SLOTS);
     env.host.read_ok(csh_regs::irq_pending(), pending);
-    check(pending[IRQ_BAND_FAULT], "no band_fault interrupt after a band reset");
+    check(|(pending & CSH_IRQ_BAND_FAULT), "no band_fault interrupt after a band reset");
   endtask
 
   // header fault bits of one run
@@ -480,13 +483,17 @@ module tb_reset_domains;
   endfunction
 
   initial begin
-    virtual csh_band_io band_vif[];
     longint band_reset_round[Runs];
 
-    band_vif = new[2];
-    band_vif[0] = u_harness.band_io[0];
-    band_vif[1] = u_harness.band_io[1];
-    env = new(u_harness.axil, u_harness.axi, band_vif, u_harness.misc, Channels);
+    // the harness sets its band handles at time 0
+
+    #1;
+
+    env = new(u_harness.axil, u_harness.axi, 2, u_harness.misc, Channels);
+
+    env.prompts_may_drop = 1'b1;
+    env.attach_band(0, u_harness.band_vif[0]);
+    env.attach_band(1, u_harness.band_vif[1]);
     env.load_case();
     env.watchdog_limit = 64'd572_880 * 6;
     model_on = 1'b0;
@@ -532,7 +539,7 @@ module tb_reset_domains;
     $display("model: %0d prompt records and %0d measurement entries compared in all runs",
              total_prompts, total_entries);
     check(total_prompts >= 100 && total_entries >= 300, "too few records compared with the model");
-    finish();
+    finish_test();
     $finish;
   end
 endmodule

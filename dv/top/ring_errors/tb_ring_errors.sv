@@ -20,7 +20,7 @@ module tb_ring_errors;
     guard = 0;
     do begin
       env.run_rounds(200);
-      env.ring_reg(r, env.RING_STATUS, status);
+      env.ring_reg(r, RING_STATUS, status);
       if (++guard > 400) begin
         fail($sformatf("ring %0d never reached STOPPED = %0d", r, stopped));
         return;
@@ -50,31 +50,33 @@ module tb_ring_errors;
     check(status[2:1] == resp, $sformatf("ring %0d STATUS.RESP %0d, expected %0d", r,
                                          status[2:1], resp));
     check_irq(RingError, 1'b1);
-    env.ring_reg(r, env.RING_WR, wr_stopped);
+    env.ring_reg(r, RING_WR, wr_stopped);
     other_before = (r == 0) ? env.prompt_records : env.meas_records;
     env.run_rounds(40920);
-    env.ring_reg(r, env.RING_WR, wr_later);
+    env.ring_reg(r, RING_WR, wr_later);
     check(wr_later == wr_stopped, $sformatf("ring %0d WR moved while stopped", r));
     check(((r == 0) ? env.prompt_records : env.meas_records) > other_before,
           $sformatf("the other ring stalled while ring %0d was stopped", r));
     $display("ring %0d stopped with response %0d, the other ring went on", r, resp);
     env.memory.clear_errors();
-    env.host.write_ok(csh_regs::ring(r, env.RING_CTRL), 32'h3);
+    env.host.write_ok(csh_regs::ring(r, RING_CTRL), 32'h3);
     wait_stopped(r, 1'b0, status);
   endtask
 
   initial begin
-    virtual csh_band_io band_vif[];
     logic [31:0] drops[2];
     logic [31:0] skips;
     logic [31:0] epoch_count;
     logic [31:0] value;
     int full_before;
 
-    band_vif = new[2];
-    band_vif[0] = u_harness.band_io[0];
-    band_vif[1] = u_harness.band_io[1];
-    env = new(u_harness.axil, u_harness.axi, band_vif, u_harness.misc, Channels);
+    // the harness sets its band handles at time 0
+
+    #1;
+
+    env = new(u_harness.axil, u_harness.axi, 2, u_harness.misc, Channels);
+    env.attach_band(0, u_harness.band_vif[0]);
+    env.attach_band(1, u_harness.band_vif[1]);
     // small prompt ring, so that it fills while it is not read
     env.prompt_ring = new("prompt", 40'h20_0000_0F00, 8 * 45, 32);
     env.meas_ring = new("measurement", 40'h10_0000_0A00, 8 * 1200,
@@ -97,22 +99,23 @@ module tb_ring_errors;
     env.run_rounds(20000);
 
     // the prompt ring left unread fills up and drops
-    env.ring_reg(1, env.RING_DROPS, value);
+    env.ring_reg(1, RING_DROPS, value);
     full_before = int'(value);
     env.ring_read_on[1] = 1'b0;
     env.run_rounds(3 * 40920);
-    env.ring_reg(1, env.RING_DROPS, value);
+    env.ring_reg(1, RING_DROPS, value);
     check(int'(value) > full_before + 3,
           $sformatf("full prompt ring dropped %0d records", int'(value) - full_before));
     $display("full prompt ring dropped %0d records", int'(value) - full_before);
+    // reading again, long enough that the records compared reach the report's minimum
     env.ring_read_on[1] = 1'b1;
-    env.run_rounds(40920);
+    env.run_rounds(3 * 40920);
 
     // every record offered is written or dropped
     env.host.write_ok(csh_regs::tb_ctrl(), 32'd0);
     env.drain();
-    env.ring_reg(0, env.RING_DROPS, drops[0]);
-    env.ring_reg(1, env.RING_DROPS, drops[1]);
+    env.ring_reg(0, RING_DROPS, drops[0]);
+    env.ring_reg(1, RING_DROPS, drops[1]);
     env.host.read_ok(csh_regs::meas_skips(), skips);
     env.host.read_ok(csh_regs::epoch_count(), epoch_count);
     $display("measurement: %0d written, %0d dropped, %0d skipped, last epoch %0d",

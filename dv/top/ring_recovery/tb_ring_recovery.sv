@@ -3,18 +3,18 @@ module tb_ring_recovery;
   import csh_model_pkg::*;
   import csh_tb_pkg::*;
   import csh_tb_env_pkg::*;
-  import csh_tb_env2_pkg::*;
+  import csh_tb_regs_pkg::*;
 
   localparam int Channels = 28;
   localparam int PromptRingBytes = 512;
-  localparam logic [19:0] AddrMeasSkips = 20'h040C0;
-  localparam logic [19:0] AddrEpochCount = 20'h01020;
+  localparam logic [19:0] AddrMeasSkips = 20'(CSH_RING_MEAS_SKIPS);
+  localparam logic [19:0] AddrEpochCount = 20'(CSH_TB_EPOCH_COUNT);
 
   csh_tb_harness #(
     .LargeBuild (1'b0)
   ) u_harness ();
 
-  csh_env2 env;
+  csh_env env;
 
   task automatic ring_status(int r, output logic [31:0] status);
     env.host.read_ok(csh_regs::ring(r, RING_STATUS), status);
@@ -47,7 +47,7 @@ module tb_ring_recovery;
     end while (!status[0]);
     check(status[2:1] == resp, $sformatf("ring %0d STATUS.RESP %0d, expected %0d", r, status[2:1], resp));
     env.host.read_ok(csh_regs::irq_pending(), pending);
-    check(pending[IRQ_RING_ERROR], $sformatf("no ring_error interrupt for ring %0d", r));
+    check(|(pending & CSH_IRQ_RING_ERROR), $sformatf("no ring_error interrupt for ring %0d", r));
     check(u_harness.misc.irq[IrqErrors] === 1'b1, "irq_o of the error group low after a ring error");
 
     // the stopped ring writes nothing, the other goes on
@@ -89,7 +89,7 @@ module tb_ring_recovery;
     int guard;
 
     env.host.read_ok(csh_regs::ring(1, RING_DROPS), drops_before);
-    env.ring_read[1] = 1'b0;
+    env.ring_read_on[1] = 1'b0;
     guard = 0;
     do begin
       env.run_rounds(4092);
@@ -113,11 +113,10 @@ module tb_ring_recovery;
     check(drops > drops_before + 10, $sformatf("full prompt ring dropped %0d records", drops - drops_before));
     ring_status(1, status);
     check(!status[0], "full ring reported as stopped");
-    env.ring_read[1] = 1'b1;
+    env.ring_read_on[1] = 1'b1;
   endtask
 
   initial begin
-    virtual csh_band_io band_vif[];
     logic [31:0] status;
     logic [31:0] drops[2];
     logic [31:0] skips;
@@ -125,10 +124,15 @@ module tb_ring_recovery;
     logic [31:0] epoch_count;
     int guard;
 
-    band_vif = new[2];
-    band_vif[0] = u_harness.band_io[0];
-    band_vif[1] = u_harness.band_io[1];
-    env = new(u_harness.axil, u_harness.axi, band_vif, u_harness.misc, Channels);
+    // the harness sets its band handles at time 0
+
+    #1;
+
+    env = new(u_harness.axil, u_harness.axi, 2, u_harness.misc, Channels);
+
+    env.prompts_may_drop = 1'b1;
+    env.attach_band(0, u_harness.band_vif[0]);
+    env.attach_band(1, u_harness.band_vif[1]);
     env.prompt_ring = new("prompt", 40'h20_0000_0000, PromptRingBytes, 32);
     env.load_case();
     // measurement records lost to error responses are neither written nor skipped
@@ -159,7 +163,7 @@ module tb_ring_recovery;
     env.host.read_ok(AddrEpochCount, epoch_count);
     for (int r = 0; r < 2; r++) env.host.read_ok(csh_regs::ring(r, RING_DROPS), drops[r]);
     env.host.read_ok(AddrMeasSkips, skips);
-    env.host.read_ok(ADDR_PROMPT_DROPS, prompt_fifo_drops);
+    env.host.read_ok(20'(CSH_PROMPT_DROPS), prompt_fifo_drops);
     $display("epochs %0d: %0d records written, %0d dropped, %0d skipped", epoch_count + 1,
              env.meas_records, drops[0], skips);
     $display("prompt records: %0d written, %0d dropped by the ring, %0d at the dump manager, %0d missing against the model",
@@ -173,7 +177,7 @@ module tb_ring_recovery;
              env.prompt_matched, env.board.meas_compared, env.memory.bursts, env.memory.errors_sent);
     check(env.prompt_matched >= 80 && env.board.meas_compared >= 400,
           "too few records compared with the model");
-    finish();
+    finish_test();
     $finish;
   end
 endmodule
