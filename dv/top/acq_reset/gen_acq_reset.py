@@ -1,0 +1,12 @@
+#!/usr/bin/env python3
+"""Writes the core-reset test's sample files; it searches the signal of the ring test."""
+
+import subprocess
+import sys
+from pathlib import Path
+
+root = Path(sys.argv[1])
+seed = sys.argv[2]
+subprocess.run([sys.executable, str(root / "dv/top/gen/csh_acq_gen.py"),
+                "--case", str(root / "dv/tests/cases/acq_ring.json"),
+                "--seed", seed], check=True)
