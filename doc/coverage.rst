@@ -2,8 +2,9 @@ Coverage
 ========
 
 Line and branch coverage of the RTL is counted by Verilator, because the
-simulator counts none. Every test runs under Verilator as part of ``make test``
-(or alone with ``make test-<name> SIMULATOR=verilator``), built with
+simulator counts none. Every unit test runs under Verilator as part of
+``make test``, and every top-level test under ``make coverage`` (or alone with
+``make test-<name> SIMULATOR=verilator``). Each is built with
 assertions, timing, line coverage and user coverage, and writes
 ``coverage.dat`` into ``build/test/<name>/verilator/``. ``make coverage`` runs
 every test under Verilator and then ``scripts/coverage.py``, which merges the
