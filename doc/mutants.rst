@@ -92,10 +92,19 @@ run. M039 is killed by the assertion ``CaptureOnlyRunning`` of the measurement
 reader, and M041 by the reciprocal test ``loop_recip``, which was written for
 it and is now the row's test.
 
-The table below is the outcome of ``make mutants`` on the final design: 25
-killed, 3 proved equivalent and 2 waived, so 30 passed and 0 failed, in 143 s
-of wall time on 8 cores while other work shared the machine. Line numbers are
-those of the draw.
+The first 30 rows of the table below are the outcome of ``make mutants`` on the
+final design: 25 killed, 3 proved equivalent and 2 waived, so 30 passed and 0
+failed, in 143 s of wall time on 8 cores while other work shared the machine.
+Line numbers are those of the draw.
+
+A later draw over the mitigation, band interface, dump synchronization, lane
+code RAM and acquisition units added M042 to M056. M042 does not build and has
+left the table. M043 survived the mitigation test and is killed by the SWAP_HI
+reads added to it. M044, M046, M053, M054 and M055 survived and are proved
+equivalent. ``make mutants`` on these 14 rows alone gave 9 killed and 5 proved
+equivalent, so 14 passed and 0 failed, in 214 s of wall time on 6 jobs while
+other work shared the machine. The whole table was not run again after these
+rows were added.
 
 .. list-table::
    :header-rows: 1
@@ -349,6 +358,118 @@ those of the draw.
      - data
      - loop_recip
      - killed
+   * - M043
+     - csh_mit_regs
+     - csh_mit_regs.sv:229
+     - ``swap_hi_latch_q <= '0;``
+     - ``swap_hi_latch_q <= '1;``
+     - data
+     - mitigation
+     - killed (SWAP_HI read check)
+   * - M044
+     - csh_mit_blanker
+     - csh_mit_blanker.sv:163
+     - ``ptr_q         <= ptr_q + PRE_W'(1);``
+     - ``ptr_q         <= ptr_q - PRE_W'(1);``
+     - control
+     - mitigation
+     - proved equivalent
+   * - M045
+     - csh_mit_regs
+     - csh_mit_regs.sv:66
+     - ``if (off == '0) begin``
+     - ``if (!(off == '0)) begin``
+     - control
+     - mitigation
+     - killed (active bank read check)
+   * - M046
+     - csh_band_agc
+     - csh_band_agc.sv:200
+     - ``c_valid_q <= 1'b0;``
+     - ``c_valid_q <= 1'b1;``
+     - control
+     - band_if
+     - proved equivalent
+   * - M047
+     - csh_dump_sync
+     - csh_dump_sync.sv:431
+     - ``assign s3_alive = s3_pos_mask_q | s3_neg_mask_q;``
+     - ``assign s3_alive = s3_pos_mask_q & s3_neg_mask_q;``
+     - data
+     - dump_mgr
+     - killed (update check)
+   * - M048
+     - csh_dump_sync
+     - csh_dump_sync.sv:122
+     - ``s0_valid_q <= 1'b0;``
+     - ``s0_valid_q <= 1'b1;``
+     - control
+     - dump_mgr
+     - killed (assertion SyncResultInStep)
+   * - M049
+     - csh_dump_sync
+     - csh_dump_sync.sv:371
+     - ``if ((s2_ctx_q.cfg.mode == SyncBit || s2_ctx_q.cfg.data) ...``
+     - ``if ((s2_ctx_q.cfg.mode != SyncBit || s2_ctx_q.cfg.data) ...``
+     - control
+     - dump_mgr
+     - killed (sync update count check)
+   * - M050
+     - csh_lane_code_ram
+     - csh_lane_code_ram.sv:39
+     - ``assign req_offset = req_chan - chan_t'(ChanLo);``
+     - ``assign req_offset = req_chan + chan_t'(ChanLo);``
+     - control
+     - code_gen
+     - killed (code RAM answer check)
+   * - M051
+     - csh_lane_code_ram
+     - csh_lane_code_ram.sv:73
+     - ``pend_q <= 1'b1;``
+     - ``pend_q <= 1'b0;``
+     - data
+     - code_gen
+     - killed (code RAM answer check)
+   * - M052
+     - csh_lane_code_ram
+     - csh_lane_code_ram.sv:63
+     - ``assign allowed = idle_padded[pend_slot_q] && (...);``
+     - ``assign allowed = idle_padded[pend_slot_q] || (...);``
+     - control
+     - code_gen
+     - killed (code RAM write error check)
+   * - M053
+     - csh_acq_seq
+     - csh_acq_seq.sv:316
+     - ``read_frame_q <= '0;``
+     - ``read_frame_q <= '1;``
+     - data
+     - acq
+     - proved equivalent
+   * - M054
+     - csh_acq_seq
+     - csh_acq_seq.sv:114
+     - ``abs_drift_q <= '0;``
+     - ``abs_drift_q <= '1;``
+     - data
+     - acq
+     - proved equivalent
+   * - M055
+     - csh_acq_accum
+     - csh_acq_accum.sv:185
+     - ``s3_valid_q <= 1'b0;``
+     - ``s3_valid_q <= 1'b1;``
+     - control
+     - acq
+     - proved equivalent
+   * - M056
+     - csh_acq_accum
+     - csh_acq_accum.sv:47
+     - ``if (!rst_ni) begin``
+     - ``if (!(!rst_ni)) begin``
+     - control
+     - acq
+     - killed (assertion TagMissing)
 
 Ten of the thirty rows drawn have left the table. Seven were control lines,
 so 8 of the 20 rows now in it are control lines.
@@ -367,6 +488,7 @@ M026    control              Line gone, the integration-control pipeline moved t
                              csh_dump_intctl.sv
 M027    control              Line gone after the dump manager's register decode was retimed
 M029    control              Does not build, the fault leaves an expression as a statement
+M042    data                 Does not build, ``<<<`` becomes ``<=<<``
 ======  ===================  ===============================================================
 
 Equivalent mutants
@@ -381,6 +503,33 @@ again. Each proof was also run by hand on a copy with a real fault on the same
 or the next line (a start at bit 2 for M010, one bit fewer for M016 and an
 inverted shift bit for M002) at commit 0469a80, and each of those proofs
 failed.
+
+M044 walks the pre-guard delay line of the mitigation blanker downwards. The
+line holds exactly 2^PRE_W entries and each entry is read in the slot that
+writes it again, so a sample leaves the line MIT_DELAY rounds after it entered,
+whichever way the pointer turns. The proof leaves the line and its pointer
+unmatched and lets PDR find the invariant that pairs entry a of the design with
+entry -a of the copy. Both sides are mapped to single-bit cells first, so that
+each output bit is proved with its own column of the line.
+
+M046, M053, M054 and M055 set a register in reset that is either loaded again
+before it is read or read only together with a flag that still holds its own
+reset value. In M046 the step pipeline of the AGC is valid once after a reset,
+but ``c_loop_q`` is 0 then, so the integrator is left alone. In M053
+``read_frame_q`` is loaded on the first clock after reset, and the feed
+registers take it only while ``read_q`` is set, which resets to 0. In M054
+``abs_drift_q`` is read only in SetupScale, and the sequencer reaches that
+state only from Idle through the start that loads it. In M055 stage 4 is valid
+once after a reset while ``s4_keep_q`` is still 0, and every reader of the
+valid flag also needs the keep flag. Each proof leaves the changed register and
+the flags that decide whether it is read unmatched, so that one partition
+carries their reset values to the readers. The proof of M054 also takes the
+next-state logic of ``state_q`` into the partitions that read ``abs_drift_q``.
+Each of these five proofs was also run by hand on a copy with a real fault
+added at or next to the mutant, and each of those proofs failed: a pointer step
+of 2 for M044, stage d valid and looping with a step of -1 in reset for M046,
+``read_q`` set in reset for M053, no load of ``abs_drift_q`` at start for M054
+and ``s3_keep_q`` set in reset for M055.
 
 Waivers
 -------
@@ -399,7 +548,8 @@ whole lane was attempted.
 Tests written for survivors
 ---------------------------
 
-Two rows survived their first test and are now killed by tests of their own.
+Two rows survived their first test and are now killed by tests of their own,
+and a third is killed by a case added to its unit test.
 
 ``dv/unit/loop_engine_mutants`` (``make test-loop_engine_mutants``) takes
 2,005 updates through the output queue of the loop engine, with the round
@@ -417,3 +567,9 @@ slots past the slot, the disable-now request to be set by the command and
 cleared by the write-back, and the head read and the slot status to change
 only after the clock edge. The lane never writes back the slot it reads at the
 head, so the lane test cannot see M018.
+
+The mitigation test (``make test-mitigation``) writes SWAP_HI, reads it before
+and after a read of SWAP_LO, and reads it again after the reset in mid
+traffic. SWAP_HI is expected to return the high word that the last read of
+SWAP_LO latched, and 0 before any such read after a reset. The test read
+neither register before, which is why M043 survived there.

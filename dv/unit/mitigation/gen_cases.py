@@ -156,6 +156,12 @@ def build(seed, case):
     wr(26002, 0x04, 1)
     rd(28100, 0x00)
 
+    # the high word of SWAP_INDEX as latched by a read of the low word
+    wr(28200, 0x0C, 0x5A5A)
+    rd(28201, 0x0C)
+    rd(28202, 0x08)
+    rd(28203, 0x0C)
+
     # reset in mid traffic, then blank mode again from a fresh start
     op(FIRST_RESET, "reset")
     op(30001, "requant", 5, 9, 14)
@@ -163,6 +169,7 @@ def build(seed, case):
     wr(30003, 0x40, 0x0001)
     wr(30004, 0x08, 100)
     wr(30005, 0x04, 1)
+    rd(30006, 0x0C)
     rd(30200, 0x00)
     rd(30201, 0x18)
     if case == "cascade":

@@ -138,6 +138,7 @@ class Model:
         self.armed = 0
         self.late = 0
         self.swap_index = 0
+        self.swap_hi = 0
         self.swaps = 0
         self.live = self.banks[0].copy()
         # K of each notch before and after its adaptation in this round and the last, for K_LIVE
@@ -217,7 +218,10 @@ class Model:
         if off == 0x04:
             return self.armed, 0
         if off == 0x08:
+            self.swap_hi = (self.swap_index >> 32) & 0xFFFF
             return self.swap_index & 0xFFFFFFFF, 0
+        if off == 0x0C:
+            return self.swap_hi, 0
         if off == 0x10:
             return self.mult | (self.full << 8) | (self.floor_shift << 16), 0
         if off == 0x14:
