@@ -154,11 +154,16 @@ were not rerun.
   listed in `syn/README.rst`. Place and route, hold timing, equivalence of
   netlists and the small build's synthesis have not been run.
 - Top-level tests run in Verilator only under `make coverage`, outside CI,
-  because each takes one to three minutes to build and several times its
-  simulator time to run there. Not every top-level test has been run in
-  Verilator yet, and `make coverage` has not completed on the present tree,
-  so the line and branch figures against the 90 % goal are not measured
-  (`doc/coverage.rst`).
+  because each takes minutes to build there and Verilator evaluates the idle
+  acquisition engine every cycle, so a run takes five to seven times its
+  simulator time. Eight top-level tests have passed in Verilator
+  (`acq_e6_full`, `disable_cases`, `irq_and_regs`, `model_codes`, `pps_event`,
+  `replace_commit`, `reset_domains`, `ring_recovery`). Six acquisition tests
+  reach the test script's 1,800 s limit there, `acq_reset` and
+  `mit_band_reset` trip FIFO and handshake assertions at the start of the run
+  in Verilator only (`dv/known_failures.txt`), and the others have not been run
+  there. `make coverage` has not completed on the present tree, so the line and
+  branch figures against the 90 % goal are not measured (`doc/coverage.rst`).
 - Top-level tests start Verilator from all ones rather than from a random
   state, because a reset synchronizer whose output starts low gives the flops
   behind it no reset edge there; their random start state is run in the
@@ -183,5 +188,11 @@ were not rerun.
 - A handoff taken just after a disable-now of an idle channel is answered as
   started but dropped by the lane (`doc/acquisition.rst`).
 - The acquisition record has no room for the second peak's Doppler bin.
+- `sync_bits` fails two of its own checks (an integration of 20 ms off the
+  data bits, and a channel with random data that never declares bit sync)
+  while the block and the model agree on every record; not diagnosed.
+- The top-level tests accept either side of an epoch for the `band_fault`
+  flag of the epoch's own invalid sample (`doc/test_plan.rst`, assumptions)
+  instead of a stated rule.
 - The tests that fail and stay in the suite, each with its reason, are listed
   in `dv/known_failures.txt`.
