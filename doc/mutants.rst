@@ -103,8 +103,10 @@ left the table. M043 survived the mitigation test and is killed by the SWAP_HI
 reads added to it. M044, M046, M053, M054 and M055 survived and are proved
 equivalent. ``make mutants`` on these 14 rows alone gave 9 killed and 5 proved
 equivalent, so 14 passed and 0 failed, in 214 s of wall time on 6 jobs while
-other work shared the machine. The whole table was not run again after these
-rows were added.
+other work shared the machine. The whole table of 44 rows then ran in CI on a
+clean clone (``make ci``): 34 killed, 8 proved equivalent and 2 waived, so 44
+passed and 0 failed, in 261 s of wall time on 8 jobs. The rows of the later
+draw were run once before the commit that holds them.
 
 .. list-table::
    :header-rows: 1
