@@ -116,7 +116,11 @@ takes it, so the record reaches the lanes well inside the two rounds.
 The four counters add the events of all lanes in each cycle, so events of
 several lanes in one cycle are all counted. The sums are registered before
 they are added, so a counter shows an event two cycles after it. Each interrupt output is high in
-the cycle after any lane reported its event.
+the cycle after any lane reported its event. A counter adds in two 16-bit
+halves. The upper half's next two values are held in registers, so the carry of
+the lower half only selects, and at most six events a cycle keep two carries
+more than a cycle apart (assertions ``CountCarriesApart`` and
+``CountHighStepReady``).
 
 Update arbiter
 --------------
@@ -142,8 +146,22 @@ every illegal access, 145 commits (every channel at least once) for the lane,
 slot, command and row and for an answer only after the lane took the commit
 (the longest answer was 38 cycles), the status of every channel, 150 host
 slews across the 2^24 index carry, the four counters and three interrupts
-against random lane events, and a core reset while a commit waits. Commit
-latency and replacing commits with a real lane are tested at the top level.
+against random lane events, and a core reset while a commit waits.
+
+Alongside, the same testbench joins the host interface, a one-lane channel
+manager and a real lane, and sweeps two COMMIT writes to a tracking channel.
+Each handshake is swept over 28 consecutive cycles (two rounds) before the
+head cycle of the channel's pass on a code epoch. With the second handshake
+after the first around that pass, every pair runs once with both commits
+sending the same row and once with a new code length written to the shadow
+row between them (756 pairs). With the second handshake around the pass of
+the following epoch, at every other cycle, the new length is always written
+between them (392 pairs). The testbench computes the take cycle, the first pass that sees
+each commit and the epoch where it applies from the handshake and response
+cycles on the AXI4-Lite port by the rule of the interface chapter, and
+compares the index, generation and sample count of every dump of the channel.
+Every pair matched, replacements and commits applied one after the other
+alike.
 
 The update arbiter testbench (``make test-update_arb``) runs both builds with
 random traffic from all four sources and a reset in mid traffic. Every record

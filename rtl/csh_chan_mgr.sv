@@ -425,22 +425,26 @@ module csh_chan_mgr
       slew_gen_q     <= '0;
       index_low_q    <= '0;
       index_high_q   <= '0;
-    end else if (idle_q && handoff_take) begin
-      chan_q <= handoff_i.chan;
-      lane_q <= lane_of(handoff_i.chan);
-      slot_q <= slot_of(handoff_i.chan);
-      cmd_q  <= CmdCommit;
-      op_q   <= OpHandoff;
     end else if (idle_q) begin
-      chan_q         <= in_shadow_page ? shadow_chan : in_chan_page && off[11:10] == SlewPage ?
-          reg_chan : commit_chan;
-      lane_q <= lane_of(commit_chan);
-      slot_q <= slot_of(commit_chan);
+      // Only the fields a handoff shares with a commit follow handoff_take. The host fields are
+      // taken anyway, because an enable from the request valid would reach every one of them.
+      if (handoff_take) begin
+        chan_q <= handoff_i.chan;
+        lane_q <= lane_of(handoff_i.chan);
+        slot_q <= slot_of(handoff_i.chan);
+        cmd_q  <= CmdCommit;
+        op_q   <= OpHandoff;
+      end else begin
+        chan_q <= in_shadow_page ? shadow_chan : in_chan_page && off[11:10] == SlewPage ?
+            reg_chan : commit_chan;
+        lane_q <= lane_of(commit_chan);
+        slot_q <= slot_of(commit_chan);
+        cmd_q <= commit_cmd_e'(wdata_strobed[CommitCmdBit]);
+        op_q <= in_shadow_page ? (is_write ? OpShadowWrite : OpShadowRead) : OpCommit;
+      end
       word_q <= shadow_word;
       wdata_q <= reg_req_i.wdata;
       wstrb_q <= reg_req_i.wstrb;
-      cmd_q <= commit_cmd_e'(wdata_strobed[CommitCmdBit]);
-      op_q <= in_shadow_page ? (is_write ? OpShadowWrite : OpShadowRead) : OpCommit;
       slew_carrier_q <= off[2];
       slew_gen_q <= status_sel.gen;
       index_low_q <= {1'b0, round_i.index[IndexSplit-1:0]} + (IndexSplit + 1)'(2);
@@ -522,7 +526,8 @@ module csh_chan_mgr
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       handoff_q <= '0;
-    end else if (handoff_take) begin
+    end else if (idle_q && handoff_valid_i) begin
+      // the request is held until answered, so it is taken again while a host access goes first
       handoff_q <= handoff_i;
     end
   end
@@ -605,10 +610,11 @@ module csh_chan_mgr
   end
 
   // the counters add the registered sums, a cycle after the events, in two halves with the
-  // upper half's increment kept ready, so that no carry runs through all 32 bits in one cycle
+  // upper half's next two values kept ready, so no carry runs through all 32 bits in one cycle
   localparam int unsigned CountHalfW = 16;
 
   logic [3:0][CountHalfW-1:0] count_high_inc_q;
+  logic [3:0][CountHalfW-1:0] count_high_inc2_q;
   logic [3:0][  CountHalfW:0] count_low;
 
   for (genvar k = 0; k < 4; k++) begin : g_count
@@ -616,6 +622,13 @@ module csh_chan_mgr
 
     `CSH_ASSERT(CountHighIncrement,
                 count_high_inc_q[k] == count_q[k][31:CountHalfW] + CountHalfW'(1), clk_i, rst_ni)
+    // at most NumLanes events a cycle, so two carries are always more than a cycle apart
+    `CSH_ASSERT(CountCarriesApart, count_low[k][CountHalfW] |=> !count_low[k][CountHalfW], clk_i,
+                rst_ni)
+    `CSH_ASSERT(
+        CountHighStepReady,
+        count_low[k][CountHalfW] |-> count_high_inc2_q[k] == count_high_inc_q[k] + CountHalfW'(1),
+        clk_i, rst_ni)
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -623,6 +636,7 @@ module csh_chan_mgr
       event_sum_q         <= '0;
       count_q             <= '0;
       count_high_inc_q    <= '{default: CountHalfW'(1)};
+      count_high_inc2_q   <= '{default: CountHalfW'(2)};
       irq_commit_error_q  <= 1'b0;
       irq_loop_late_q     <= 1'b0;
       irq_dump_overflow_q <= 1'b0;
@@ -633,8 +647,10 @@ module csh_chan_mgr
           count_low[k][CountHalfW] ? count_high_inc_q[k] : count_q[k][31:CountHalfW],
           count_low[k][CountHalfW-1:0]
         };
+        // the step is formed from flops a cycle ahead, so the carry only selects
+        count_high_inc2_q[k] <= count_high_inc_q[k] + 1'b1;
         if (count_low[k][CountHalfW]) begin
-          count_high_inc_q[k] <= count_high_inc_q[k] + 1'b1;
+          count_high_inc_q[k] <= count_high_inc2_q[k];
         end
       end
       irq_commit_error_q  <= event_sum[0] != '0;

@@ -1,6 +1,21 @@
 +incdir+rtl
 rtl/csh_pkg.sv
+rtl/csh_corr_lane_pkg.sv
 rtl/prim/csh_ram_sp_macro.sv
 rtl/prim/csh_ram_sp.sv
+rtl/prim/csh_regfile.sv
 rtl/csh_chan_mgr.sv
+rtl/csh_host_if.sv
+rtl/csh_lane_carrier_table.sv
+rtl/csh_lane_ctrl.sv
+rtl/csh_lane_update.sv
+rtl/csh_lane_nco.sv
+rtl/csh_lane_corr.sv
+rtl/csh_lane_meas.sv
+rtl/csh_lane_dump_fifo.sv
+rtl/csh_lane_code_ram.sv
+rtl/csh_code_gen.sv
+rtl/csh_lane_decide.sv
+rtl/csh_corr_lane.sv
+dv/unit/chan_handoff/handoff_disable.sv
 dv/unit/chan_handoff/tb_chan_handoff.sv

@@ -5,7 +5,7 @@ module tb_chan_handoff;
 
   localparam int unsigned NumLanes = 2;
   localparam int unsigned NumChannels = NumLanes * SLOTS;
-  localparam int unsigned Watchdog = 200000;
+  localparam int unsigned Watchdog = 4000000;
   localparam int unsigned RowWords = 19;
   localparam int unsigned RowW = $bits(chan_cfg_t);
   localparam logic [19:0] Commit = 20'h08000;
@@ -62,6 +62,18 @@ module tb_chan_handoff;
   int unsigned passed = 0;
   int unsigned failed = 0;
   longint      cycle = 0;
+
+  // handoffs behind a disable now, on a real lane, run alongside the checks below
+  bit          disable_done;
+  int unsigned disable_passed;
+  int unsigned disable_failed;
+
+  handoff_disable u_disable (
+      .clk   (clk),
+      .done  (disable_done),
+      .passed(disable_passed),
+      .failed(disable_failed)
+  );
 
   task automatic check(bit ok, string what);
     if (ok) begin
@@ -311,6 +323,9 @@ module tb_chan_handoff;
           $sformatf("the waiting read is answered after the handoff (%0d, %0d)", answer_cycle,
                     ho_answer_cycle));
 
+    wait (disable_done);
+    passed += disable_passed;
+    failed += disable_failed;
     $display("chan_handoff: %0d checks passed, %0d failed", passed, failed);
     if (failed == 0) $display("TEST PASSED");
     else $display("TEST FAILED");

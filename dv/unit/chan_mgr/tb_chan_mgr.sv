@@ -5,7 +5,7 @@ module tb_chan_mgr;
 
   localparam int unsigned NumLanes = 6;
   localparam int unsigned NumChannels = NumLanes * SLOTS;
-  localparam int unsigned Watchdog = 400000;
+  localparam int unsigned Watchdog = 12000000;
   localparam int unsigned RowW = $bits(chan_cfg_t);
   localparam int unsigned CommitBound = 40;
   localparam int unsigned MaxLaneDelay = 34;
@@ -66,6 +66,19 @@ module tb_chan_mgr;
   int unsigned passed;
   int unsigned failed;
   longint      cycle;
+
+  // replacing commits on a real lane, run alongside the checks below
+  bit          sweep_done;
+  int unsigned sweep_passed;
+  int unsigned sweep_failed;
+
+  commit_sweep u_sweep (
+    .clk    (clk),
+    .start  (1'b1),
+    .done   (sweep_done),
+    .passed (sweep_passed),
+    .failed (sweep_failed)
+  );
 
   task automatic check(bit ok, string what);
     if (ok) begin
@@ -535,9 +548,9 @@ module tb_chan_mgr;
       slew_channel($urandom_range(NumChannels - 1), $urandom_range(1), $urandom());
     end
 
-    // lane event counters and interrupts
+    // lane event counters and interrupts, long enough for each counter to carry into its upper half
     events_on = 1'b1;
-    repeat (3000) @(posedge clk);
+    repeat (100000) @(posedge clk);
     @(negedge clk);
     events_on = 1'b0;
     repeat (3) @(posedge clk);
@@ -553,6 +566,9 @@ module tb_chan_mgr;
     read_reg(LateUpdate, value);
     check(value == event_counts[3], $sformatf("LATE_UPDATE %0d, expected %0d", value,
                                               event_counts[3]));
+    for (int k = 0; k < 4; k++) begin
+      check(event_counts[k] > 65536, $sformatf("counter %0d reached only %0d", k, event_counts[k]));
+    end
     check(irq_seen[0] == irq_expected[0] && irq_seen[1] == irq_expected[1] &&
           irq_seen[2] == irq_expected[2], $sformatf("interrupt cycles %0d %0d %0d, expected %0d %0d %0d",
           irq_seen[0], irq_seen[1], irq_seen[2], irq_expected[0], irq_expected[1],
@@ -589,6 +605,9 @@ module tb_chan_mgr;
              commits_checked, commits_refused, updates_taken.size(), longest_commit);
     check(commits_refused > 5 && commits_refused < commits_checked / 2,
           "both refused and accepted commits were exercised");
+    wait (sweep_done);
+    passed += sweep_passed;
+    failed += sweep_failed;
     $display("%0d passed, %0d failed", passed, failed);
     if (failed == 0) begin
       $display("TEST PASSED");
