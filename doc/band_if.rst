@@ -138,6 +138,12 @@ When a condition has held at more than ``RECENTRE.LIMIT`` consecutive round
 starts (64 with the reset value of 63), the band is recentred. That round gets
 a substitute, the read side goes to Wait, discards every entry it holds, and
 then waits as after a reset until the FIFO holds 8 entries at a round start.
+The discard pops one entry in every cycle from the cycle after the recentring
+round start on, entries written meanwhile included, and ends in the first cycle
+in which the read side sees the FIFO empty. The read side sees an entry from
+the third core clock edge after the band clock edge that wrote it, because the
+write pointer crosses through three flops. Outside round starts, Wait then pops
+one entry a cycle while it sees more than 8.
 Emptying the FIFO first also removes the gap left by samples dropped while the
 band waited at the top. The expected tag keeps advancing during the wait.
 
@@ -331,9 +337,10 @@ Slot   Step
        SLIP
 2      Power ``I^2 + Q^2``, START_INDEX moved by a recentring
 3      Window sums, AGC sample taken
-4      AGC window sums, window end
-5, 6   Lockout decision, floor seed (slot 6)
-7..9   AGC error, step and integrator
+4      AGC window sums, window end, lockout decision
+5, 6   Target times count in four parts of the count, floor seed (slot 6)
+7..9   AGC error (the parts summed in a low and a high half in slot 7, the
+       carry and the shift in slot 8), step and integrator
 13     Padding and fault delay advance, ``sample_o`` and ``fault_o`` loaded
 =====  ===========================================================
 
@@ -356,11 +363,12 @@ estimate of the laid-out path.
 ==============  =============  ========  ======  =========  ========
 Top             Netlist slack  Estimate  Cells   Registers  Area um2
 ==============  =============  ========  ======  =========  ========
-csh_band_if     63.3 ps        85 ps     8,776   2,198      1,409.6
+csh_band_if     147.4 ps       175 ps    9,064   2,260      1,452.5
 ==============  =============  ========  ======  =========  ========
 
 The STAT_WINDOW write and the STAT_SEQ read are decoded from the incoming
 request and registered beside it, because they enable wide registers of the
 statistics. The power sum adds only its low 17 bits in the cycle of a sample
 and takes the high bits from a copy incremented in advance, which is ready
-because a sample comes at most once a round.
+because a sample comes at most once a round. The window count of STAT_SEQ is
+incremented in advance in the same way, so the window end only selects it.

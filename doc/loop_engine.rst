@@ -82,7 +82,9 @@ CORDIC iteration     One cycle, steered by ten registered copies of the sign of
                      ``y``, one for each 5-bit group of the ``x`` and ``y``
                      adders, one for ``z`` and one for the shifted ``y``. The
                      ``x`` and ``y`` adds form their upper halves for both
-                     carries and select one
+                     carries and select one, with the halves kept apart in
+                     synthesis. The ``z`` add is formed both ways and the
+                     sign selects one
 ===================  ================================================================
 
 The discriminators take 30 cycles. The prompt angle and the five magnitudes

@@ -32,9 +32,11 @@ by the record length and wraps at SIZE. A record that cannot be admitted is
 dropped and counted in DROPS. Nothing is ever written over data between RD and
 WR. A record can wrap at the ring end and continues at the base.
 
-The free space is computed in two pipeline stages from registered offsets.
-After any change of the reservation, RD or SIZE of a ring, that ring admits
-nothing for two cycles.
+The free space and the next reservation are computed in two pipeline stages
+from registered offsets. Every sum is split into a low part of 15 bits and a
+high part, which the first stage adds apart, and the second stage resolves the
+carry of the low part. After any change of the reservation, RD or SIZE of a
+ring, that ring admits nothing for two cycles.
 
 Software reads records from RD up to WR, then writes RD past them. RD must only
 move forward over records that the ring has written.

@@ -37,6 +37,7 @@ module csh_band_if
   // the write side sees pops a few band clocks late and drops from about 14 entries on
   localparam logic [PtrW-1:0] TopLevel = PtrW'(Depth - 4);
   localparam int unsigned HalfIndexW = INDEX_W / 2;
+  localparam int unsigned ThirdW = INDEX_W / 3;
   localparam slot_t LastSlot = slot_t'(SLOTS - 1);
   // rounds between this unit's round output and the lanes, the rest of BAND_LATENCY
   localparam int unsigned PadRounds = BAND_LATENCY - 1;
@@ -302,17 +303,23 @@ module csh_band_if
   logic                         move_valid_q;
   index_t                       move_q;
   logic                         sum_valid_q;
-  logic        [  HalfIndexW:0] sum_low_q;
-  logic        [HalfIndexW-1:0] sum_high_q;
+  logic        [      ThirdW:0] sum_low_q;
+  logic        [      ThirdW:0] sum_mid_q;
+  logic        [    ThirdW-1:0] sum_high_q;
+  logic                         carry_mid;
+  logic                         carry_high;
   index_t                       start_index_q;
   logic        [    SLIP_W-1:0] slip_q;
   logic signed [      SLIP_W:0] shift_negated;
 
   assign shift_negated = -$signed({shift_q[SLIP_W-1], shift_q});
+  assign carry_mid     = sum_low_q[ThirdW];
+  assign carry_high    = sum_mid_q[ThirdW] || (&sum_mid_q[ThirdW-1:0] && carry_mid);
 
-  // the shift is registered, negated in its own width and added in two halves before it is
-  // applied, to keep the tag compare and a 48-bit carry out of one cycle; the first index is
-  // the round index plus the rest of the band latency, added in two halves as well
+  // the shift is registered, negated in its own width and added in three parts before it is
+  // applied, to keep the tag compare and a 48-bit carry out of one cycle; the carries of the
+  // parts are resolved in the cycle that applies the sum. the first index is the round index
+  // plus the rest of the band latency, added in two halves
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       seed_q        <= 1'b0;
@@ -325,6 +332,7 @@ module csh_band_if
       move_q        <= '0;
       sum_valid_q   <= 1'b0;
       sum_low_q     <= '0;
+      sum_mid_q     <= '0;
       sum_high_q    <= '0;
       start_index_q <= '0;
       slip_q        <= '0;
@@ -350,11 +358,14 @@ module csh_band_if
         slip_q <= add_saturated(slip_q, shift_q);
       end
       sum_valid_q <= move_valid_q;
-      sum_low_q   <= {1'b0, start_index_q[HalfIndexW-1:0]} + {1'b0, move_q[HalfIndexW-1:0]};
-      sum_high_q  <= start_index_q[INDEX_W-1:HalfIndexW] + move_q[INDEX_W-1:HalfIndexW];
+      sum_low_q   <= {1'b0, start_index_q[ThirdW-1:0]} + {1'b0, move_q[ThirdW-1:0]};
+      sum_mid_q   <= {1'b0, start_index_q[ThirdW+:ThirdW]} + {1'b0, move_q[ThirdW+:ThirdW]};
+      sum_high_q  <= start_index_q[INDEX_W-1:2*ThirdW] + move_q[INDEX_W-1:2*ThirdW];
       if (sum_valid_q) begin
         start_index_q <= {
-          sum_high_q + HalfIndexW'(sum_low_q[HalfIndexW]), sum_low_q[HalfIndexW-1:0]
+          sum_high_q + ThirdW'(carry_high),
+          sum_mid_q[ThirdW-1:0] + ThirdW'(carry_mid),
+          sum_low_q[ThirdW-1:0]
         };
       end
     end

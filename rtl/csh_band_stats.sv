@@ -104,6 +104,17 @@ module csh_band_stats
     end
   end
 
+  // the sequence count is incremented in advance as well, so the window end only selects it
+  logic [31:0] stat_seq_inc_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stat_seq_inc_q <= 32'd1;
+    end else begin
+      stat_seq_inc_q <= stat_seq_q + 32'd1;
+    end
+  end
+
   assign pow_low_sum = {1'b0, pow_acc_q[PowerW-1:0]} + {1'b0, power_q};
   assign mag_next = mag_acc_q + MAG_SUM_W'(mag_c_q);
   assign pow_next = {
@@ -135,7 +146,7 @@ module csh_band_stats
         mag_done_q   <= mag_next;
         pow_done_q   <= pow_next;
         full_done_q  <= full_next;
-        stat_seq_q   <= stat_seq_q + 32'd1;
+        stat_seq_q   <= stat_seq_inc_q;
         mag_acc_q    <= '0;
         pow_acc_q    <= '0;
         full_acc_q   <= '0;
@@ -165,5 +176,6 @@ module csh_band_stats
   `CSH_ASSERT(PowHighReady,
               stat_valid_c_q |-> pow_high_inc_q == pow_acc_q[POW_SUM_W-1:PowerW] + PowHighW'(1),
               clk_i, rst_ni)
+  `CSH_ASSERT(SeqIncrementReady, window_end |-> stat_seq_inc_q == stat_seq_q + 32'd1, clk_i, rst_ni)
 
 endmodule

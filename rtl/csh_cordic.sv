@@ -79,7 +79,9 @@ module csh_cordic
   // The adds and subtracts are written as an add of the operand XOR its group's sign copy, plus
   // the sign as carry in, which is the same sum. Each add is split in two halves with the upper
   // half formed for both carries, because synthesis otherwise builds one ripple chain whose end
-  // is the sign that the next iteration needs first.
+  // is the sign that the next iteration needs first. The halves are kept wires, since synthesis
+  // folds the choice back into the carry of one chain otherwise. The angle is formed both ways
+  // and picked by the sign, so the sign copy does not load the start of that chain.
   for (genvar i = 0; i < CORDIC_ITERS; i++) begin : g_iter
     logic signed [CORDIC_W-1:0] y_shift;
     logic signed [CORDIC_W-1:0] x_shift;
@@ -87,13 +89,15 @@ module csh_cordic
     logic        [CORDIC_W-1:0] y_flip;
     logic        [CORDIC_W-1:0] x_operand;
     logic        [CORDIC_W-1:0] y_operand;
-    logic        [      LowW:0] x_low;
-    logic        [      LowW:0] y_low;
-    logic        [   HighW-1:0] x_high    [2];
-    logic        [   HighW-1:0] y_high    [2];
+    (* keep *)logic        [      LowW:0] x_low;
+    (* keep *)logic        [      LowW:0] y_low;
+    (* keep *)logic        [   HighW-1:0] x_high    [2];
+    (* keep *)logic        [   HighW-1:0] y_high    [2];
     logic signed [CORDIC_W-1:0] x_next;
     logic signed [CORDIC_W-1:0] y_next;
     logic        [ ANGLE_W-1:0] z_next;
+    (* keep *)logic        [ ANGLE_W-1:0] z_plus;
+    (* keep *)logic        [ ANGLE_W-1:0] z_minus;
 
     always_comb begin
       y_shift = y_q[i] >>> i;
@@ -115,9 +119,11 @@ module csh_cordic
         y_high[c] = y_q[i][CORDIC_W-1:LowW] + y_operand[CORDIC_W-1:LowW] + HighW'(c);
       end
 
-      x_next = {x_high[x_low[LowW]], x_low[LowW-1:0]};
-      y_next = {y_high[y_low[LowW]], y_low[LowW-1:0]};
-      z_next = neg_z_q[i] ? z_q[i] - AtanTable[i] : z_q[i] + AtanTable[i];
+      x_next  = {x_high[x_low[LowW]], x_low[LowW-1:0]};
+      y_next  = {y_high[y_low[LowW]], y_low[LowW-1:0]};
+      z_plus  = z_q[i] + AtanTable[i];
+      z_minus = z_q[i] - AtanTable[i];
+      z_next  = neg_z_q[i] ? z_minus : z_plus;
     end
 
     always_ff @(posedge clk_i) begin

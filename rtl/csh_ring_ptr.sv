@@ -46,7 +46,6 @@ module csh_ring_ptr
 );
 
   localparam int unsigned InflightW = 6;
-  localparam int unsigned Reserve = RecBytes + 8;
 
   logic [AXI_ADDR_W-1:0] base_q;
   logic [          31:0] size_q;
@@ -70,68 +69,169 @@ module csh_ring_ptr
   assign retire   = resp_ok && resp_last_i && !stopped_q;
   assign restart  = clear_pending_q && inflight_q == '0;
 
-  // free space, two stages from the pointers, in 8-byte words because every offset is aligned
+  // free space and the next reservation, two stages from the pointers, in 8-byte words
+  // because every offset is aligned
   localparam int unsigned WordW = 29;
-  localparam int unsigned LowW = 10;
-  localparam int unsigned MidW = 10;
-  localparam int unsigned HighW = WordW - LowW - MidW;
-  localparam logic [WordW:0] RecWords = (WordW + 1)'(RecBytes / 8);
-  localparam logic [WordW+1:0] ReserveWords = (WordW + 2)'(Reserve / 8);
+  localparam int unsigned LowW = 15;
+  localparam int unsigned HighW = WordW - LowW;
+  localparam int unsigned LowSumW = LowW + 2;
+  localparam int unsigned HighSumW = HighW + 2;
+  localparam int unsigned CarryW = LowSumW - LowW;
+  localparam logic [WordW-1:0] RecWords = WordW'(RecBytes / 8);
 
-  // each upper segment is formed with and without a borrow and picked by the borrow below,
-  // to keep the carry chain short
-  function automatic logic [WordW:0] subtract(logic [WordW-1:0] a, logic [WordW-1:0] b);
-    logic [ LowW:0] low;
-    logic [ MidW:0] mid;
-    logic [ MidW:0] mid_borrow;
-    logic [HighW:0] high;
-    logic [HighW:0] high_borrow;
-    logic           mid_out;
-    low         = {1'b0, a[LowW-1:0]} - {1'b0, b[LowW-1:0]};
-    mid         = {1'b0, a[LowW+:MidW]} - {1'b0, b[LowW+:MidW]};
-    mid_borrow  = {1'b0, a[LowW+:MidW]} + {1'b1, ~b[LowW+:MidW]};
-    high        = {1'b0, a[WordW-1:LowW+MidW]} - {1'b0, b[WordW-1:LowW+MidW]};
-    high_borrow = {1'b0, a[WordW-1:LowW+MidW]} + {1'b1, ~b[WordW-1:LowW+MidW]};
-    mid_out     = low[LowW] ? mid_borrow[MidW] : mid[MidW];
-    return {
-      mid_out ? high_borrow : high,
-      low[LowW] ? mid_borrow[MidW-1:0] : mid[MidW-1:0],
-      low[LowW-1:0]
-    };
+  // with the record added (s = resv + RecWords), the ring takes the record where
+  //   resv < rd:  s < rd
+  //   otherwise:  s < rd + size
+  // and the next reservation is s - size where s >= size, else s.
+  // every sum is split in a low and a high part; the first stage adds the parts apart and
+  // keeps the carry of the low part, and the second stage resolves that carry, to keep each
+  // stage's carry chain short
+  logic [ LowW-1:0] resv_low;
+  logic [ LowW-1:0] rd_low;
+  logic [ LowW-1:0] size_low;
+  logic [ LowW-1:0] rec_low;
+  logic [HighW-1:0] resv_high;
+  logic [HighW-1:0] rd_high;
+  logic [HighW-1:0] size_high;
+  logic [HighW-1:0] rec_high;
+
+  assign {resv_high, resv_low} = resv_q[31:3];
+  assign {rd_high, rd_low}     = rd_q[31:3];
+  assign {size_high, size_low} = size_q[31:3];
+  assign {rec_high, rec_low}   = RecWords;
+
+  function automatic logic signed [LowSumW-1:0] low_sum(
+      logic [LowW-1:0] plus_a, logic [LowW-1:0] plus_b, logic [LowW-1:0] minus_a,
+      logic [LowW-1:0] minus_b);
+    return $signed({2'b00, plus_a}) + $signed({2'b00, plus_b}) - $signed({2'b00, minus_a}) -
+        $signed({2'b00, minus_b});
   endfunction
 
-  logic signed [  WordW:0] diff_q;
-  logic signed [WordW+1:0] limit_q;
-  logic        [  WordW:0] sum_q;
-  logic                    fits_q;
-  logic        [     31:0] next_resv_q;
-  logic        [  WordW:0] wrapped;
-  logic                    changed;
-  logic        [      1:0] changed_q;
+  function automatic logic signed [HighSumW-1:0] high_sum(
+      logic [HighW-1:0] plus_a, logic [HighW-1:0] plus_b, logic [HighW-1:0] minus_a,
+      logic [HighW-1:0] minus_b);
+    return $signed({2'b00, plus_a}) + $signed({2'b00, plus_b}) - $signed({2'b00, minus_a}) -
+        $signed({2'b00, minus_b});
+  endfunction
+
+  // stage 1, low parts
+  logic signed [LowSumW-1:0] behind_low;
+  logic signed [LowSumW-1:0] room_wrapped_low;
+  logic signed [LowSumW-1:0] room_linear_low;
+  logic signed [LowSumW-1:0] over_low;
+  logic signed [LowSumW-1:0] ahead_low;
+
+  assign behind_low       = low_sum(resv_low, '0, rd_low, '0);
+  assign room_wrapped_low = low_sum(resv_low, rec_low, rd_low, '0);
+  assign room_linear_low  = low_sum(resv_low, rec_low, rd_low, size_low);
+  assign over_low         = low_sum(resv_low, rec_low, size_low, '0);
+  assign ahead_low        = low_sum(resv_low, rec_low, '0, '0);
+
+  logic signed [  CarryW-1:0] behind_carry_q;
+  logic signed [  CarryW-1:0] room_wrapped_carry_q;
+  logic signed [  CarryW-1:0] room_linear_carry_q;
+  logic signed [  CarryW-1:0] over_carry_q;
+  logic signed [  CarryW-1:0] ahead_carry_q;
+  logic signed [HighSumW-1:0] behind_high_q;
+  logic signed [HighSumW-1:0] room_wrapped_high_q;
+  logic signed [HighSumW-1:0] room_linear_high_q;
+  logic signed [HighSumW-1:0] over_high_q;
+  logic        [   HighW-1:0] over_down_q;
+  logic        [   HighW-1:0] over_even_q;
+  logic        [   HighW-1:0] over_up_q;
+  logic        [   HighW-1:0] ahead_even_q;
+  logic        [   HighW-1:0] ahead_up_q;
+  logic        [    LowW-1:0] over_rest_q;
+  logic        [    LowW-1:0] ahead_rest_q;
+
+  // stage 2, carries into the high parts; a sign is found by comparing the high part with
+  // the few values that the carry can turn over, so it does not wait for the carry chain
+  function automatic logic below_zero(logic signed [HighSumW-1:0] high,
+                                      logic signed [CarryW-1:0] carry);
+    unique case (carry)
+      -2'sd2:  return high < 0 || high == 0 || high == 1;
+      -2'sd1:  return high < 0 || high == 0;
+      2'sd0:   return high < 0;
+      default: return high < 0 && high != -1;
+    endcase
+  endfunction
+
+  logic [HighW-1:0] over_value;
+  logic [HighW-1:0] ahead_value;
+  logic             behind;
+  logic             wraps;
+  logic             fits_wrapped;
+  logic             fits_linear;
+
+  assign behind       = below_zero(behind_high_q, behind_carry_q);
+  assign wraps        = !below_zero(over_high_q, over_carry_q);
+  assign fits_wrapped = below_zero(room_wrapped_high_q, room_wrapped_carry_q);
+  assign fits_linear  = below_zero(room_linear_high_q, room_linear_carry_q);
+
+  // the high part of a value is formed for every carry in the first stage and picked by
+  // the carry here; an add after the carry would be merged with the pick of the result
+  always_comb begin
+    unique case (over_carry_q)
+      -2'sd1:  over_value = over_down_q;
+      2'sd0:   over_value = over_even_q;
+      default: over_value = over_up_q;
+    endcase
+  end
+
+  assign ahead_value = ahead_carry_q == 2'sd1 ? ahead_up_q : ahead_even_q;
+
+  // the sign sums keep only their carries
+  logic unused_bits;
+  assign unused_bits = ^{behind_low[LowW-1:0], room_wrapped_low[LowW-1:0],
+                         room_linear_low[LowW-1:0]};
+
+  logic        fits_q;
+  logic [31:0] next_resv_q;
+  logic        changed;
+  logic [ 1:0] changed_q;
 
   assign changed = admit_i || rd_we_i || size_we_i || restart;
-  assign wrapped = subtract(sum_q[WordW-1:0], size_q[31:3]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      diff_q      <= '0;
-      limit_q     <= '0;
-      sum_q       <= '0;
-      fits_q      <= 1'b0;
-      next_resv_q <= '0;
-      changed_q   <= 2'b11;
+      behind_carry_q       <= '0;
+      room_wrapped_carry_q <= '0;
+      room_linear_carry_q  <= '0;
+      over_carry_q         <= '0;
+      ahead_carry_q        <= '0;
+      behind_high_q        <= '0;
+      room_wrapped_high_q  <= '0;
+      room_linear_high_q   <= '0;
+      over_high_q          <= '0;
+      over_down_q          <= '0;
+      over_even_q          <= '0;
+      over_up_q            <= '0;
+      ahead_even_q         <= '0;
+      ahead_up_q           <= '0;
+      over_rest_q          <= '0;
+      ahead_rest_q         <= '0;
+      fits_q               <= 1'b0;
+      next_resv_q          <= '0;
+      changed_q            <= 2'b11;
     end else begin
-      diff_q  <= $signed(subtract(resv_q[31:3], rd_q[31:3]));
-      limit_q <= $signed({2'b00, size_q[31:3]} - ReserveWords);
-      sum_q   <= {1'b0, resv_q[31:3]} + RecWords;
-      if (diff_q < 0) begin
-        fits_q <= diff_q <= -$signed(ReserveWords[WordW:0]);
-      end else begin
-        fits_q <= (WordW + 2)'(diff_q) <= limit_q;
-      end
-      next_resv_q <= {
-        wrapped[WordW] && !sum_q[WordW] ? sum_q[WordW-1:0] : wrapped[WordW-1:0], 3'b000
-      };
+      behind_carry_q <= behind_low[LowSumW-1:LowW];
+      room_wrapped_carry_q <= room_wrapped_low[LowSumW-1:LowW];
+      room_linear_carry_q <= room_linear_low[LowSumW-1:LowW];
+      over_carry_q <= over_low[LowSumW-1:LowW];
+      ahead_carry_q <= ahead_low[LowSumW-1:LowW];
+      behind_high_q <= high_sum(resv_high, '0, rd_high, '0);
+      room_wrapped_high_q <= high_sum(resv_high, rec_high, rd_high, '0);
+      room_linear_high_q <= high_sum(resv_high, rec_high, rd_high, size_high);
+      over_high_q <= high_sum(resv_high, rec_high, size_high, '0);
+      over_down_q <= resv_high + rec_high - size_high - HighW'(1);
+      over_even_q <= resv_high + rec_high - size_high;
+      over_up_q <= resv_high + rec_high - size_high + HighW'(1);
+      ahead_even_q <= resv_high + rec_high;
+      ahead_up_q <= resv_high + rec_high + HighW'(1);
+      over_rest_q <= over_low[LowW-1:0];
+      ahead_rest_q <= ahead_low[LowW-1:0];
+      fits_q <= behind ? fits_wrapped : fits_linear;
+      next_resv_q <= {wraps ? over_value : ahead_value, wraps ? over_rest_q : ahead_rest_q, 3'b000};
       changed_q <= {changed_q[0], changed};
     end
   end
@@ -261,6 +361,9 @@ module csh_ring_ptr
   endfunction
 `endif
 
+  `CSH_ASSERT(BehindCarry, behind_carry_q != 2'sd1, clk_i, rst_ni)
+  `CSH_ASSERT(RoomCarry, room_wrapped_carry_q != -2'sd2, clk_i, rst_ni)
+  `CSH_ASSERT(ValueCarries, over_carry_q != -2'sd2 && ahead_carry_q >= 0, clk_i, rst_ni)
   `CSH_ASSERT(AdmitOnlyWhenWritable, admit_i |-> admit_ok_o && writable_o, clk_i, rst_ni)
   `CSH_ASSERT(NoOverwriteOfUnread, admit_i |-> used_after_admit(resv_q, rd_q, size_q
                                    ) + 33'd8 <= 33'(size_q), clk_i, rst_ni)
