@@ -131,7 +131,8 @@ is clear. ``hyp_first`` and ``hyp_count_m1`` must both be below ``spms``.
 Snapshot layout and sample width
 --------------------------------
 
-``cap_start_i`` sets the captured count ``K`` to 0. Every later cycle with
+``cap_start_i`` sets the captured count ``K`` to 0 and takes ``snap_narrow``,
+which sets the storage width of the capture. Every later cycle with
 ``cap_valid_i`` stores ``cap_sample_i`` as snapshot sample ``K`` and
 increments ``K``. A sample offered in the cycle of ``cap_start_i`` is dropped.
 The core takes one sample in every cycle, so any spacing of at least one cycle
@@ -323,20 +324,88 @@ fan-out alone, before any repair), and no timing exception applies to the core.
 =========================  ==========================================
 Figure                     Result
 =========================  ==========================================
-Worst slack                +18.5 ps
-Failing data endpoints     0 of 70,700
-Cells                      250,467
-Registers                  57,744
-Area                       93,844 um2, of which 56,505 um2 in 63 macros
+Worst slack                +39.9 ps
+Failing data endpoints     0 of 75,016
+Cells                      259,834
+Registers                  62,060
+Area                       95,791 um2, of which 56,505 um2 in 63 macros
 =========================  ==========================================
 
-The FFT forms its twiddle products and its power from parts of 7 to 10 bits
-over several stages, and splits its complex sums at bit 17. The drift products
-are formed from halves of the drift, and the peak search sums its cells in
-16-bit segments. Operands that load many gates (the FFT twiddles and positions,
+The FFT forms each twiddle product from sub-products of a 9 or 10-bit data
+half by unsigned parts of the twiddle (two 4-bit nibbles and the next 6 bits),
+one stage for the sub-products and one for their sums, in which the twiddle's
+sign bit subtracts a shifted copy of the data half. It splits the complex sums
+at bit 17 with the carry of the lower part added a stage later. The power is formed from
+partial products of 9-bit halves by 4 or 5-bit parts, summed in the next stage. The drift products
+are formed from halves of the drift, the new sum of a cell is formed in two
+16-bit halves with the upper one ready for both carries, and the peak search
+sums its cells in 16-bit segments and makes its wide compares in 16-bit digits
+that are joined afterwards. The snapshot holds the slot of the next sample
+one-hot, so placing a sample in the staged word needs no decode of the count. Operands that load many gates (the FFT twiddles and positions,
 the cells and bins entering the peak search, its block end flags) are
 registered in copies that carry the ``keep`` attribute, because synthesis would
 otherwise join equal registers and restore the load.
+
+Clock gating
+------------
+
+The search core and the capture run on gated clocks, so their registers and
+memories see no clock edge while the engine is idle. Each clock comes from a
+``csh_clock_gate`` on the core clock. Its enable is sampled while the clock is
+low, so a register behind a gate takes the edge at the end of a cycle exactly
+when the enable is high in that cycle.
+
+=================  ===========================================  ===============================================
+Clock              Registers and memories                       Enabled in a cycle in which
+=================  ===========================================  ===============================================
+Core clock         MAC array, row memory, FFT pipelines,        ``search_start_i``, ``abort_i`` or ``busy_o``
+                   accumulation banks, peak search              is high, ``rst_ni`` is low, or the cycle is
+                                                                one of the 255 after ``busy_o`` falls or
+                                                                ``rst_ni`` rises
+Snapshot clock     Snapshot banks, staged word, captured        the core clock is enabled, or ``cap_start_i``
+                   count, storage width, slot                   or ``cap_valid_i`` is high
+Capture clock      All of ``csh_acq_capture`` except the        the capture is armed by a START, waiting or
+                   round pipeline                               active, ``rst_ni`` is low, or the cycle is
+                                                                one of the 15 after the capture stops or
+                                                                ``rst_ni`` rises
+=================  ===========================================  ===============================================
+
+The registers, the engine's state, its configuration and results, the search
+sequencer (which takes ``search_start_i``), the code memory, the detection, the
+handoff, the round pipeline of the capture (the step counter behind each round
+start) and the counters that hold each clock on after its unit goes idle all
+run on the free core clock.
+
+The 255 cycles after a search or an abort are longer than the deepest path
+through the core's pipelines, the 174 cycles of the FFT and its power and the
+accumulation and peak stages behind them. The 15 cycles after a capture cover
+the steps that follow the last round's decision and the output registers.
+Every register behind a gate has therefore reached the value that it would
+hold with a free clock before its clock stops, and it keeps that value while
+the inputs of the unit are still. The exceptions are pipeline registers that
+copy the configuration or the captured count in every cycle (the window limits
+of the MAC array, for example). They may hold older values while the clock is
+stopped and are loaded again in the set-up cycles of the next search, before
+any item enters the MAC array. The snapshot changes only on a capture strobe
+or a read of the MAC array, and its clock runs in every such cycle. The
+outputs and results of the core and the capture are the same, cycle for cycle,
+as with free clocks.
+
+A round that starts while the capture clock is stopped is not loaded into the
+round sample registers. Their old contents are never compared, because only
+rounds that start after the START are compared, and those are loaded. An
+ABORT in state 1 or 2 clears the capture's record that a round started after
+the START, so the rule holds for a START that follows in the same round.
+
+``csh_acq_search`` and ``csh_acq_capture`` each have a ``test_en_i`` input that
+holds their gated clocks on. ``csh_acq`` ties both to 0, because the block has
+no scan chains.
+
+Synthesis builds each gate from its model, a latch open while the clock is low
+and an AND gate, because the synthesis settings bar the kit's integrated clock
+gate cells. The gated clocks need no constraint of their own, since timing
+follows the core clock through the AND gate, and the registers behind the gates
+and the latch inputs are timed against it.
 
 Code epochs inside the coherent window
 --------------------------------------
@@ -483,6 +552,14 @@ pending (see the channel manager chapter). The shadow row itself is not
 changed. The channel then starts in pre-roll at ``start_index`` with those
 values, as any commit does, and its carrier phase is not written.
 
+The channel's state and pending flag are checked in a cycle that the interface
+chapter fixes (Configuration banks and commits), and the answer always agrees
+with the lane. A handoff answered started is taken by the lane after every
+pass that carries out an earlier disable now, so it arms the channel and
+starts it. A handoff answered busy or refused sends nothing. A disable now of
+an idle channel changes nothing, so a handoff that follows it starts the
+channel.
+
 Errors, aborts and resets
 -------------------------
 
@@ -543,6 +620,17 @@ the ring DMA are stand-ins in the testbench that answer after random waits.
 The 2,046-chip and 5,115-chip cases, DRIFT and noncoherent sums beyond three
 milliseconds are not run by this test.
 
+The search core's testbenches (``make test-acq_search`` on the large build and
+``make test-acq_search_small`` on the small one) check every result field
+against the model for each case. Beside the core under test, whose clocks are
+gated, they run a second core with ``test_en_i`` high, whose clocks never stop,
+on the same inputs, and compare ``busy_o``, ``done_o`` and ``result_o`` of the
+two in every cycle. They fail on any difference, and also when the core clock
+of the first never stopped. ``make test-acq`` runs a second capture in the
+same way, with ``test_en_i`` high and the engine's own arm, stop and
+configuration, and compares every output of the two captures in every cycle,
+with the same two failures.
+
 The channel manager's side of the handoff has its own testbench (``make
 test-chan_handoff``). With fake lanes that take commits after 0 to 12 cycles,
 it checks handoffs to idle channels in both lanes (the committed row equals
@@ -551,4 +639,13 @@ lane takes the commit, and the shadow row reads back unchanged), busy answers
 for channels in each other state and with a commit pending, refused answers
 for a start chip past the code and a code rate of 2^31, a row never written,
 a host COMMIT and a handoff in the same cycle (the COMMIT goes first), and a
-host read that arrives during a handoff and is served after it.
+host read that arrives during a handoff and is served after it. Alongside, it
+joins the host interface, a one-lane channel manager and a real lane. A disable
+now of an idle, an armed and a tracking channel is written at handshake cycles
+spread over two rounds before the channel's pass, and a handoff to the same
+channel is offered 2 to 30 cycles after each, 450 cases in all. The answer is
+compared with the one that the check cycle and the status rule of the
+interface chapter give, and the channel's state and generation afterwards with
+the answer. Every idle case started, and the armed and tracking cases were
+answered busy when checked before the status change (108 each) and started
+after it (42 each), always as the lane did.

@@ -112,6 +112,7 @@ module csh_acq
   ) u_capture (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
+      .test_en_i   (1'b0),
       .round_i     (round_i),
       .samples_i   (samples_i),
       .arm_i       (start),
@@ -154,6 +155,7 @@ module csh_acq
   ) u_search (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
+      .test_en_i      (1'b0),
       .code_wr_valid_i(code_wr_valid),
       .code_wr_addr_i (code_wr_addr),
       .code_wr_data_i (code_wr_data),

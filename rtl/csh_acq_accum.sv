@@ -375,10 +375,29 @@ module csh_acq_accum
     end
   end
 
+  // the upper half of the sum is formed for both carries of the lower half
+  localparam int unsigned HalfMagW = ACQ_MAG_W / 2;
+
+  logic [HalfMagW:0] sum_low[NumFft];
+  logic [HalfMagW-1:0] sum_high[NumFft];
+  logic [HalfMagW-1:0] sum_high_carry[NumFft];
+
+  always_comb begin
+    for (int q = 0; q < NumFft; q++) begin
+      sum_low[q] = (HalfMagW + 1)'(h_rdata_q[q][HalfMagW-1:0]) +
+          (HalfMagW + 1)'(h_power_q[q][HalfMagW-1:0]);
+      sum_high[q] = h_rdata_q[q][ACQ_MAG_W-1:HalfMagW] + h_power_q[q][ACQ_MAG_W-1:HalfMagW];
+      sum_high_carry[q] = h_rdata_q[q][ACQ_MAG_W-1:HalfMagW] +
+          h_power_q[q][ACQ_MAG_W-1:HalfMagW] + 1'b1;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     for (int q = 0; q < NumFft; q++) begin
       w_addr_q[q] <= h_addr_q[q];
-      w_sum_q[q]  <= h_init_q[q] ? h_power_q[q] : h_rdata_q[q] + h_power_q[q];
+      w_sum_q[q]  <= h_init_q[q] ? h_power_q[q] : {
+        sum_low[q][HalfMagW] ? sum_high_carry[q] : sum_high[q], sum_low[q][HalfMagW-1:0]
+      };
       w_unit_q[q] <= h_unit_q[q];
     end
     for (int q = 0; q < NumFft; q++) begin

@@ -10,6 +10,7 @@ module csh_acq_capture
 ) (
     input  logic                           clk_i,
     input  logic                           rst_ni,
+    input  logic                           test_en_i,
     input  round_t                         round_i,
     input  sample3_t        [NumBands-1:0] samples_i,
     input  logic                           arm_i,
@@ -51,6 +52,35 @@ module csh_acq_capture
     end
   end
 
+  // Everything but the round pipeline runs on a clock that stops 15 edges after the capture ends,
+  // once the last sample has left. The round pipeline stays on the free clock, so a capture armed
+  // in mid-round never sees the steps of a round that started while the clock was stopped.
+  localparam int unsigned DrainEdges = 15;
+  localparam int unsigned DrainW = $clog2(DrainEdges + 1);
+
+  logic [DrainW-1:0] drain_q;
+  logic              clk_en;
+  logic              cap_clk;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drain_q <= DrainW'(DrainEdges);
+    end else if (arm_i || waiting_q || active_q) begin
+      drain_q <= DrainW'(DrainEdges);
+    end else if (drain_q != '0) begin
+      drain_q <= drain_q - 1'b1;
+    end
+  end
+
+  assign clk_en = arm_i || waiting_q || active_q || drain_q != '0;
+
+  csh_clock_gate u_gate (
+      .clk_i    (clk_i),
+      .en_i     (clk_en),
+      .test_en_i(test_en_i),
+      .clk_o    (cap_clk)
+  );
+
   // round sample of the selected band
   sample3_t sample_q;
   logic     bad_q;
@@ -61,14 +91,14 @@ module csh_acq_capture
   logic     unused_valid;
   assign unused_valid = sample_q.valid;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge cap_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       sample_q      <= '0;
       bad_q         <= 1'b0;
       index_q       <= '0;
       round_armed_q <= 1'b0;
     end else if (round_i.start) begin
-      round_armed_q <= waiting_q && !arm_i;
+      round_armed_q <= waiting_q && !arm_i && !stop_i;
       sample_q <= '0;
       bad_q    <= 1'b1;
       for (int b = 0; b < NumBands; b++) begin
@@ -78,6 +108,8 @@ module csh_acq_capture
         end
       end
       index_q <= round_i.index;
+    end else if (stop_i) begin
+      round_armed_q <= 1'b0;
     end
   end
 
@@ -91,7 +123,7 @@ module csh_acq_capture
   assign diff_high = index_q[INDEX_W-1:IndexHalf] - cfg_i.start_index[INDEX_W-1:IndexHalf] -
       IndexHalf'(diff_low_q[IndexHalf]);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge cap_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       diff_low_q <= '0;
       go_q       <= 1'b0;
@@ -131,7 +163,7 @@ module csh_acq_capture
   logic last_round;
   assign last_round = last_sub && last_samp && last_ms;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge cap_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       waiting_q <= 1'b0;
       active_q  <= 1'b0;
@@ -163,7 +195,7 @@ module csh_acq_capture
   // capture status
   acq_cap_status_t status_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge cap_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       status_q <= '0;
     end else if (arm_i) begin
@@ -203,7 +235,7 @@ module csh_acq_capture
   logic signed [TRIG_W-1:0] cos_q;
   logic signed [TRIG_W-1:0] sin_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge cap_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       use_q     <= 1'b0;
       zero_q    <= 1'b0;
@@ -230,7 +262,7 @@ module csh_acq_capture
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge cap_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       phase_q <= '0;
     end else if (arm_i) begin
@@ -248,7 +280,7 @@ module csh_acq_capture
   wipe_t iw_q;
   wipe_t qw_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge cap_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       ic_q <= '0;
       qs_q <= '0;
@@ -282,7 +314,7 @@ module csh_acq_capture
   logic dump_valid_q;
   logic dump_last_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge cap_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       sum_i_q      <= '0;
       sum_q_q      <= '0;
@@ -326,7 +358,7 @@ module csh_acq_capture
 
   assign half = cfg_i.shift == '0 ? '0 : req_t'(1) <<< (cfg_i.shift - ACQ_SHIFT_W'(1));
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge cap_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       shift_i_q <= '0;
       shift_q_q <= '0;
@@ -345,7 +377,7 @@ module csh_acq_capture
   acq_sample_t cap_sample_q;
   logic        cap_start_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge cap_clk or negedge rst_ni) begin
     if (!rst_ni) begin
       cap_valid_q  <= 1'b0;
       done_q       <= 1'b0;
@@ -379,6 +411,9 @@ module csh_acq_capture
   `CSH_ASSERT(SamplesSpaced, cap_valid_o |=> !cap_valid_o [* 27], clk_i, rst_ni)
   `CSH_ASSERT(BandInBuild, (waiting_q || active_q) |-> 32'(cfg_i.band) < NumBands, clk_i, rst_ni)
   `CSH_ASSERT(NotArmedTwice, arm_i |-> !waiting_q && !active_q, clk_i, rst_ni)
+  `CSH_ASSERT(QuietWhenGated,
+              !clk_en |-> !use_q && !dump_valid_q && !cap_valid_o && !cap_start_o && !done_o,
+              clk_i, rst_ni)
   `CSH_ASSERT_KNOWN(CapValidKnown, {cap_start_o, cap_valid_o, done_o}, clk_i, rst_ni)
 
 endmodule

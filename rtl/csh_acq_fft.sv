@@ -49,34 +49,53 @@ module csh_acq_fft
 
   // Power from three products of 9-bit halves of each part (high by high, high by low, low by
   // low), summed over both parts, then joined in two steps, so no carry runs over more than
-  // about 20 bits.
+  // about 20 bits. Each product is registered as two partial products, of the low and the high
+  // bits of its second operand, and the pair sums add all four, because a whole 9-bit product
+  // and its carry chain do not fit one cycle.
   localparam int unsigned PartW = ACQ_FFT_W / 2;
   localparam int unsigned ProductW = 2 * PartW;
   localparam int unsigned PairW = ProductW + 1;
   localparam int unsigned JoinW = PairW + PartW + 1;
   localparam int unsigned Latency = 5;
+  localparam int unsigned HighSplit = 4;
+  localparam int unsigned LowSplit = 5;
+  localparam int unsigned HalfW = PartW + LowSplit + 1;
+
+  typedef logic signed [HalfW-1:0] half_t;
 
   typedef struct packed {
-    logic [ProductW-1:0]        high;
-    logic signed [ProductW-1:0] mixed;
-    logic [ProductW-1:0]        low;
+    half_t high_low;
+    half_t high_high;
+    half_t mixed_low;
+    half_t mixed_high;
+    half_t low_low;
+    half_t low_high;
   } parts_t;
 
   // each product reads its own registered copy of the value, kept apart in synthesis
   function automatic parts_t parts_of(logic signed [ACQ_FFT_W-1:0] value[3]);
     parts_t parts;
     logic signed [PartW-1:0] upper;
+    logic signed [PartW-HighSplit-1:0] upper_top;
     logic signed [PartW-1:0] upper_mixed;
-    logic signed [PartW:0] lower_mixed;
-    logic signed [PartW:0] lower;
+    logic [PartW-1:0] lower_mixed;
+    logic [PartW-1:0] lower;
     upper = value[0][ACQ_FFT_W-1:PartW];
+    upper_top = value[0][ACQ_FFT_W-1:PartW+HighSplit];
     upper_mixed = value[1][ACQ_FFT_W-1:PartW];
-    lower_mixed = {1'b0, value[1][PartW-1:0]};
-    lower = {1'b0, value[2][PartW-1:0]};
-    parts.high = ProductW'(upper * upper);
-    parts.mixed = ProductW'(upper_mixed * lower_mixed);
-    parts.low = ProductW'(lower * lower);
+    lower_mixed = value[1][PartW-1:0];
+    lower = value[2][PartW-1:0];
+    parts.high_low = HalfW'(upper * $signed({1'b0, upper[HighSplit-1:0]}));
+    parts.high_high = HalfW'(upper * upper_top);
+    parts.mixed_low = HalfW'(upper_mixed * $signed({1'b0, lower_mixed[LowSplit-1:0]}));
+    parts.mixed_high = HalfW'(upper_mixed * $signed({1'b0, lower_mixed[PartW-1:LowSplit]}));
+    parts.low_low = HalfW'($signed({1'b0, lower}) * $signed({1'b0, lower[LowSplit-1:0]}));
+    parts.low_high = HalfW'($signed({1'b0, lower}) * $signed({1'b0, lower[PartW-1:LowSplit]}));
     return parts;
+  endfunction
+
+  function automatic logic signed [PairW-1:0] whole(half_t low, half_t high, int unsigned split);
+    return PairW'(low) + (PairW'(high) <<< split);
   endfunction
 
   (* keep *) logic signed [ACQ_FFT_W-1:0] value_re_q[3];
@@ -100,9 +119,21 @@ module csh_acq_fft
     end
     parts_re_q <= parts_of(value_re_q);
     parts_im_q <= parts_of(value_im_q);
-    high_q <= PairW'(parts_re_q.high) + PairW'(parts_im_q.high);
-    mixed_q <= PairW'(parts_re_q.mixed) + PairW'(parts_im_q.mixed);
-    low_q <= PairW'(parts_re_q.low) + PairW'(parts_im_q.low);
+    high_q <= whole(
+        parts_re_q.high_low, parts_re_q.high_high, HighSplit
+    ) + whole(
+        parts_im_q.high_low, parts_im_q.high_high, HighSplit
+    );
+    mixed_q <= whole(
+        parts_re_q.mixed_low, parts_re_q.mixed_high, LowSplit
+    ) + whole(
+        parts_im_q.mixed_low, parts_im_q.mixed_high, LowSplit
+    );
+    low_q <= whole(
+        parts_re_q.low_low, parts_re_q.low_high, LowSplit
+    ) + whole(
+        parts_im_q.low_low, parts_im_q.low_high, LowSplit
+    );
     join_high_q <= high_q;
     join_low_q <= JoinW'(low_q) + (JoinW'(mixed_q) <<< (PartW + 1));
     power_q <= ACQ_MAG_W'(power_sum >> ACQ_POW_SHIFT);

@@ -88,26 +88,27 @@ module csh_acq_fft_stage
   assign twiddle_index = second_half ? 6'd0 : 6'(32'(index) << Stage);
   assign twiddle = acq_twiddle(twiddle_index);
 
-  // Each of the four products (rr, ii, ri, ir) is formed from four sub-products of 9-bit data
-  // halves by 8-bit and 7-bit twiddle parts. Every sub-product reads its own copy of the twiddle
-  // and every product its own copy of the data, kept apart in synthesis, so that no operand bit
-  // steers more than one row of partial products.
+  // Each of the four products (rr, ii, ri, ir) is formed from sub-products of the data halves
+  // (10-bit low with a zero sign, 9-bit high) by unsigned twiddle parts, each at its own width:
+  // the low 8 twiddle bits in two nibbles and the next 6 bits whole. The twiddle's sign bit, of
+  // weight -2^14, selects a copy of the data half that the next stage subtracts. A product of a
+  // data half by a wider or signed twiddle part and its carry chain do not fit one cycle. Every
+  // product reads its own copy of the data, and data half d its own copy of the twiddle, kept
+  // apart in synthesis, so that no operand bit steers more than one row of partial products.
   localparam int unsigned Products = 4;
-  localparam int unsigned Subs = 4;
   localparam int unsigned DataLowW = ACQ_FFT_W / 2;
-  localparam int unsigned PartW = DataLowW + 1;
-  localparam int unsigned SubW = 2 * PartW;
+  localparam int unsigned DataHighW = ACQ_FFT_W - DataLowW;
+  localparam int unsigned NibbleW = TwLowW / 2;
+  localparam int unsigned NibbleSubW = DataLowW + NibbleW + 1;
+  localparam int unsigned HighMagW = TwHighW - 1;
+  localparam int unsigned HighSubW = DataLowW + HighMagW + 1;
 
-  typedef logic signed [PartW-1:0] part_t;
-  typedef logic signed [SubW-1:0] sub_t;
-
-  function automatic part_t data_part(data_t data, logic high);
-    return high ? part_t'(data >>> DataLowW) : part_t'({1'b0, data[DataLowW-1:0]});
-  endfunction
-
-  function automatic part_t weight_part(twiddle_t weight, logic high);
-    return high ? part_t'(weight >>> TwLowW) : part_t'({1'b0, weight[TwLowW-1:0]});
-  endfunction
+  typedef logic signed [DataLowW:0] data_low_t;
+  typedef logic signed [DataHighW-1:0] data_high_t;
+  typedef logic signed [NibbleW:0] nibble_t;
+  typedef logic signed [HighMagW:0] weight_high_t;
+  typedef logic signed [NibbleSubW-1:0] nibble_sub_t;
+  typedef logic signed [HighSubW-1:0] high_sub_t;
 
   (* keep *) data_t b1_data_q[Products];
   (* keep *) twiddle_t b1_weight_q[Products][2];
@@ -122,25 +123,62 @@ module csh_acq_fft_stage
     end
   end
 
-  // sub-product j takes data half j % 2 and twiddle part j / 2
-  sub_t m2_q[Products][Subs];
+  // nibble sub-product 2*d + n is data half d by low nibble n, high sub-product d by the high part
+  data_low_t data_low[Products];
+  data_high_t data_high[Products];
+  nibble_t nibble[Products][2][2];
+  weight_high_t weight_high[Products][2];
+  nibble_sub_t nibble_sub[Products][4];
+  high_sub_t high_sub[Products][2];
+  data_low_t sign_low[Products];
+  data_high_t sign_high[Products];
+
+  always_comb begin
+    for (int k = 0; k < Products; k++) begin
+      data_low[k]  = {1'b0, b1_data_q[k][DataLowW-1:0]};
+      data_high[k] = b1_data_q[k][ACQ_FFT_W-1:DataLowW];
+      for (int d = 0; d < 2; d++) begin
+        for (int n = 0; n < 2; n++) begin
+          nibble[k][d][n] = {1'b0, b1_weight_q[k][d][NibbleW*n+:NibbleW]};
+        end
+        weight_high[k][d] = {1'b0, b1_weight_q[k][d][ACQ_TW_W-2:TwLowW]};
+      end
+      for (int n = 0; n < 2; n++) begin
+        nibble_sub[k][n]   = data_low[k] * nibble[k][0][n];
+        nibble_sub[k][2+n] = data_high[k] * nibble[k][1][n];
+      end
+      high_sub[k][0] = data_low[k] * weight_high[k][0];
+      high_sub[k][1] = data_high[k] * weight_high[k][1];
+      sign_low[k] = b1_weight_q[k][0][ACQ_TW_W-1] ? data_low[k] : '0;
+      sign_high[k] = b1_weight_q[k][1][ACQ_TW_W-1] ? data_high[k] : '0;
+    end
+  end
+
+  nibble_sub_t m2_low_q[Products][4];
+  high_sub_t m2_high_q[Products][2];
+  data_low_t m2_sign_low_q[Products];
+  data_high_t m2_sign_high_q[Products];
   logic signed [LowW-1:0] m3_low_q[Products];
   logic signed [HighW-1:0] m3_high_q[Products];
-  logic signed [ProductW-1:0] m4_q[Products];
-  // The complex sums are split at bit 17, with the rounding half added to the low part, so that
-  // no carry runs over more than 21 bits. The high part takes the carry of the low one when the
-  // result is formed.
+
+  // The sum of the two parts is split at bit 17 as it is formed. The low word keeps its carry in
+  // bit 17 and the high word leaves it out, so no carry runs over more than 18 bits; the next
+  // stage adds the carries into the high sums.
   localparam int unsigned SplitW = 17;
   localparam int unsigned SplitLowW = SplitW + 3;
   localparam int unsigned SplitHighW = ProductW - SplitW + 1;
   localparam int unsigned RoundW = SplitHighW + SplitW - ACQ_TW_FRAC;
+  localparam int unsigned HighLowW = SplitW - TwLowW;
+
+  logic [SplitW:0] m4_low_q[Products];
+  logic signed [SplitHighW-1:0] m4_high_q[Products];
 
   function automatic logic signed [SplitLowW-1:0] low_of(logic [SplitW-1:0] bits);
     return SplitLowW'({1'b0, bits});
   endfunction
 
-  function automatic logic signed [SplitHighW-1:0] high_of(logic signed [ProductW-1:0] value);
-    return SplitHighW'(value >>> SplitW);
+  function automatic logic signed [SplitHighW-1:0] carry_of(logic [SplitW:0] low);
+    return SplitHighW'({1'b0, low[SplitW]});
   endfunction
 
   function automatic data_t join_of(logic signed [SplitHighW-1:0] high,
@@ -157,18 +195,31 @@ module csh_acq_fft_stage
 
   always_ff @(posedge clk_i) begin
     for (int k = 0; k < Products; k++) begin
-      for (int j = 0; j < Subs; j++) begin
-        m2_q[k][j] <= sub_t'(data_part(b1_data_q[k], j % 2 == 1)) *
-            sub_t'(weight_part(b1_weight_q[k][j%2], j >= 2));
-      end
-      m3_low_q[k] <= (LowW'(m2_q[k][1]) <<< DataLowW) + LowW'(m2_q[k][0]);
-      m3_high_q[k] <= (HighW'(m2_q[k][3]) <<< DataLowW) + HighW'(m2_q[k][2]);
-      m4_q[k] <= (ProductW'(m3_high_q[k]) <<< TwLowW) + ProductW'(m3_low_q[k]);
+      m2_low_q[k] <= nibble_sub[k];
+      m2_high_q[k] <= high_sub[k];
+      m2_sign_low_q[k] <= sign_low[k];
+      m2_sign_high_q[k] <= sign_high[k];
+      m3_low_q[k] <= LowW'(m2_low_q[k][0]) + (LowW'(m2_low_q[k][1]) <<< NibbleW) +
+          (LowW'(m2_low_q[k][2]) <<< DataLowW) + (LowW'(m2_low_q[k][3]) <<< (DataLowW + NibbleW));
+      m3_high_q[k] <= HighW'(m2_high_q[k][0]) + (HighW'(m2_high_q[k][1]) <<< DataLowW) -
+          (HighW'(m2_sign_low_q[k]) <<< HighMagW) -
+          (HighW'(m2_sign_high_q[k]) <<< (DataLowW + HighMagW));
+      m4_low_q[k] <= (SplitW + 1)'({m3_high_q[k][HighLowW-1:0], TwLowW'(0)}) +
+          (SplitW + 1)'(m3_low_q[k][SplitW-1:0]);
+      m4_high_q[k] <= SplitHighW'(m3_high_q[k] >>> HighLowW) + SplitHighW'(m3_low_q[k] >>> SplitW);
     end
-    a5_re_low_q <= low_of(m4_q[0][SplitW-1:0]) - low_of(m4_q[1][SplitW-1:0]) + SplitLowW'(Half);
-    a5_im_low_q <= low_of(m4_q[2][SplitW-1:0]) + low_of(m4_q[3][SplitW-1:0]) + SplitLowW'(Half);
-    a5_re_high_q <= high_of(m4_q[0]) - high_of(m4_q[1]);
-    a5_im_high_q <= high_of(m4_q[2]) + high_of(m4_q[3]);
+    a5_re_low_q <= low_of(
+        m4_low_q[0][SplitW-1:0]
+    ) - low_of(
+        m4_low_q[1][SplitW-1:0]
+    ) + SplitLowW'(Half);
+    a5_im_low_q <= low_of(
+        m4_low_q[2][SplitW-1:0]
+    ) + low_of(
+        m4_low_q[3][SplitW-1:0]
+    ) + SplitLowW'(Half);
+    a5_re_high_q <= m4_high_q[0] - m4_high_q[1] + carry_of(m4_low_q[0]) - carry_of(m4_low_q[1]);
+    a5_im_high_q <= m4_high_q[2] + m4_high_q[3] + carry_of(m4_low_q[2]) + carry_of(m4_low_q[3]);
     r6_re_q <= join_of(a5_re_high_q, a5_re_low_q);
     r6_im_q <= join_of(a5_im_high_q, a5_im_low_q);
   end

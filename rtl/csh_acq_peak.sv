@@ -45,6 +45,28 @@ module csh_acq_peak
     return {mag, ~pos, ~offset};
   endfunction
 
+  // Wide compares are made in 16-bit digits, each digit's greater and equal found on its own and
+  // then joined, so no compare runs as one chain over the whole word.
+  localparam int unsigned DigitW = 16;
+
+  function automatic logic greater_of(logic [KeyW-1:0] a, logic [KeyW-1:0] b, int unsigned width);
+    logic greater;
+    logic equal;
+    logic [DigitW-1:0] a_digit;
+    logic [DigitW-1:0] b_digit;
+    greater = 1'b0;
+    equal   = 1'b1;
+    for (int d = (KeyW + DigitW - 1) / DigitW - 1; d >= 0; d--) begin
+      if (d * DigitW < width) begin
+        a_digit = DigitW'(a >> (d * DigitW));
+        b_digit = DigitW'(b >> (d * DigitW));
+        greater = greater || (equal && a_digit > b_digit);
+        equal   = equal && a_digit == b_digit;
+      end
+    end
+    return greater;
+  endfunction
+
   // Alternate units of a pipeline compare against two registered copies of its cell, and keep
   // stops synthesis from joining the copies, because the bin would otherwise load every compare
   // of the profile.
@@ -127,7 +149,7 @@ module csh_acq_peak
   always_comb begin
     for (int u = 0; u < NumHyp; u++) begin
       take[u] = hit_q[u] && (close_q[u] || !profile_valid_q[u] ||
-                             RankW'(cell_q[u%Copies]) > RankW'(profile_q[u]));
+                             greater_of(KeyW'(cell_q[u%Copies]), KeyW'(profile_q[u]), RankW));
     end
   end
 
@@ -313,9 +335,15 @@ module csh_acq_peak
         end
         InsCompare: begin
           for (int t = 0; t < ACQ_TOP; t++) begin
-            greater_q[t] <= cand_q.valid &&
-                (!list_q[t].valid || key_of(cand_q.mag, cand_q.pos, cand_q.bin) >
-                 key_of(list_q[t].mag, list_q[t].pos, list_q[t].bin));
+            greater_q[t] <= cand_q.valid && (!list_q[t].valid || greater_of(
+                key_of(
+                    cand_q.mag, cand_q.pos, cand_q.bin
+                ),
+                key_of(
+                    list_q[t].mag, list_q[t].pos, list_q[t].bin
+                ),
+                KeyW
+            ));
           end
           ins_state_q <= InsShift;
         end

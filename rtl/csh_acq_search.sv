@@ -9,6 +9,7 @@ module csh_acq_search
 ) (
     input  logic                                  clk_i,
     input  logic                                  rst_ni,
+    input  logic                                  test_en_i,
     input  logic                                  code_wr_valid_i,
     input  logic            [ACQ_CODE_ADDR_W-1:0] code_wr_addr_i,
     input  logic            [               31:0] code_wr_data_i,
@@ -34,6 +35,45 @@ module csh_acq_search
   logic [ACQ_SEG_CHUNKS_W-1:0] seg_chunks;
   logic [ACQ_CAP_W-1:0] cap_count;
 
+  // The core clock keeps running for 255 edges after busy falls or reset ends, more than the
+  // 174-cycle depth of the FFT and its power, so every pipeline has settled to its idle values
+  // before the clock stops.
+  localparam int unsigned DrainEdges = 255;
+  localparam int unsigned DrainW = $clog2(DrainEdges + 1);
+
+  logic [DrainW-1:0] drain_q;
+  logic core_clk_en;
+  logic snap_clk_en;
+  logic core_clk;
+  logic snap_clk;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drain_q <= DrainW'(DrainEdges);
+    end else if (search_start_i || busy) begin
+      drain_q <= DrainW'(DrainEdges);
+    end else if (drain_q != '0) begin
+      drain_q <= drain_q - 1'b1;
+    end
+  end
+
+  assign core_clk_en = search_start_i || abort_i || busy || drain_q != '0;
+  assign snap_clk_en = core_clk_en || cap_start_i || cap_valid_i;
+
+  csh_clock_gate u_core_gate (
+      .clk_i    (clk_i),
+      .en_i     (core_clk_en),
+      .test_en_i(test_en_i),
+      .clk_o    (core_clk)
+  );
+
+  csh_clock_gate u_snap_gate (
+      .clk_i    (clk_i),
+      .en_i     (snap_clk_en),
+      .test_en_i(test_en_i),
+      .clk_o    (snap_clk)
+  );
+
   // snapshot and code memories
   logic snap_rd_en;
   logic [ACQ_SNAP_ADDR_W-1:0] snap_rd_word;
@@ -43,7 +83,7 @@ module csh_acq_search
   logic [ACQ_CHUNK-1:0] replica;
 
   csh_acq_snapshot u_snapshot (
-      .clk_i       (clk_i),
+      .clk_i       (snap_clk),
       .rst_ni      (rst_ni),
       .cap_start_i (cap_start_i),
       .cap_valid_i (cap_valid_i),
@@ -86,7 +126,7 @@ module csh_acq_search
   csh_acq_mac #(
       .NumHyp(NumHyp)
   ) u_mac (
-      .clk_i          (clk_i),
+      .clk_i          (core_clk),
       .rst_ni         (rst_ni),
       .flush_i        (flush),
       .narrow_i       (cfg_i.snap_narrow),
@@ -114,7 +154,7 @@ module csh_acq_search
       .Depth(2 * ACQ_SEGMENTS),
       .Width(RowW)
   ) u_rows (
-      .clk_i  (clk_i),
+      .clk_i  (core_clk),
       .rst_ni (rst_ni),
       .we_i   (row_we),
       .waddr_i(row_waddr),
@@ -173,7 +213,7 @@ module csh_acq_search
 
   for (genvar p = 0; p < NumFft; p++) begin : g_fft
     csh_acq_fft u_fft (
-        .clk_i  (clk_i),
+        .clk_i  (core_clk),
         .rst_ni (rst_ni),
         .flush_i(flush),
         .re_i   (fft_re[p]),
@@ -198,7 +238,7 @@ module csh_acq_search
       .NumHyp(NumHyp),
       .NumFft(NumFft)
   ) u_accum (
-      .clk_i       (clk_i),
+      .clk_i       (core_clk),
       .rst_ni      (rst_ni),
       .flush_i     (flush),
       .span_i      (span),
@@ -219,7 +259,7 @@ module csh_acq_search
       .NumHyp(NumHyp),
       .NumFft(NumFft)
   ) u_peak (
-      .clk_i       (clk_i),
+      .clk_i       (core_clk),
       .rst_ni      (rst_ni),
       .flush_i     (flush),
       .clear_i     (clear),
@@ -241,6 +281,9 @@ module csh_acq_search
   assign done_o = peak_done;
 
   `CSH_ASSERT(DoneOnlyBusy, done_o |-> busy_o, clk_i, rst_ni)
+  `CSH_ASSERT(CoreQuietWhenGated,
+              !core_clk_en |-> !mac_busy && !mac_done && !row_we && !done_o && !snap_rd_en, clk_i,
+              rst_ni)
   `CSH_ASSERT_KNOWN(BusyKnown, busy_o, clk_i, rst_ni)
   `CSH_ASSERT_KNOWN(DoneKnown, done_o, clk_i, rst_ni)
   `CSH_ASSERT_STATIC(HypothesesFill, NumHyp % NumFft == 0 && NumHyp <= 32 && NumHyp >= 2)

@@ -28,27 +28,72 @@ module csh_acq_snapshot
   logic [ACQ_CAP_W-1:0] capacity;
   logic write;
   logic [ACQ_SNAP_ADDR_W-1:0] write_word;
-  logic [NarrowSlotW-1:0] slot;
   logic [BankAddrW-1:0] bank_addr[2];
   logic [ACQ_SNAP_WORD_W-1:0] bank_rdata[2];
   logic bank_en[2];
   logic bank_we[2];
   logic odd_q;
 
+  // The storage width is taken with cap_start_i, so the write decode starts at registers rather
+  // than at the configuration. The limit and the word address read their own copies, kept apart
+  // in synthesis.
+  localparam int unsigned NarrowCopies = 2;
+
+  (* keep *) logic narrow_q[NarrowCopies];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int c = 0; c < NarrowCopies; c++) begin
+        narrow_q[c] <= 1'b0;
+      end
+    end else if (cap_start_i && !hold_i) begin
+      for (int c = 0; c < NarrowCopies; c++) begin
+        narrow_q[c] <= narrow_i;
+      end
+    end
+  end
+
   // capture write, one sample a cycle at most
-  assign capacity = narrow_i ? ACQ_CAP_W'(ACQ_NARROW_CAPACITY) : ACQ_CAP_W'(ACQ_WIDE_CAPACITY);
+  assign capacity = narrow_q[0] ? ACQ_CAP_W'(ACQ_NARROW_CAPACITY) : ACQ_CAP_W'(ACQ_WIDE_CAPACITY);
   assign write = cap_valid_i && !cap_start_i && !hold_i && count_q < capacity;
-  assign write_word = narrow_i ? count_q[NarrowSlotW+:ACQ_SNAP_ADDR_W] :
+  assign write_word = narrow_q[1] ? count_q[NarrowSlotW+:ACQ_SNAP_ADDR_W] :
       count_q[WideSlotW+:ACQ_SNAP_ADDR_W];
-  assign slot = narrow_i ? count_q[NarrowSlotW-1:0] : NarrowSlotW'(count_q[WideSlotW-1:0]);
+
+  // The slot of the next sample is held one-hot for each storage width and moved on by every
+  // write, so placing a sample in the staged word takes no decode of the count.
+  localparam int unsigned WideBits = 2 * ACQ_SAMP_W;
+
+  logic [ACQ_WIDE_PER_WORD-1:0] wide_hot_q;
+  logic [ACQ_NARROW_PER_WORD-1:0] narrow_hot_q;
+  logic [WideBits-1:0] wide_bits;
+  logic [1:0] narrow_bits;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wide_hot_q   <= ACQ_WIDE_PER_WORD'(1);
+      narrow_hot_q <= '0;
+    end else if (cap_start_i && !hold_i) begin
+      wide_hot_q   <= narrow_i ? '0 : ACQ_WIDE_PER_WORD'(1);
+      narrow_hot_q <= narrow_i ? ACQ_NARROW_PER_WORD'(1) : '0;
+    end else if (write) begin
+      wide_hot_q   <= {wide_hot_q[ACQ_WIDE_PER_WORD-2:0], wide_hot_q[ACQ_WIDE_PER_WORD-1]};
+      narrow_hot_q <= {narrow_hot_q[ACQ_NARROW_PER_WORD-2:0], narrow_hot_q[ACQ_NARROW_PER_WORD-1]};
+    end
+  end
 
   // the staged word carries the earlier samples of the word, so no read is needed
+  assign wide_bits   = {cap_sample_i.i, cap_sample_i.q};
+  assign narrow_bits = {cap_sample_i.i[ACQ_SAMP_W-1], cap_sample_i.q[ACQ_SAMP_W-1]};
+
   always_comb begin
-    word_d = word_q;
-    if (narrow_i) begin
-      word_d[2*slot+:2] = {cap_sample_i.i[ACQ_SAMP_W-1], cap_sample_i.q[ACQ_SAMP_W-1]};
-    end else begin
-      word_d[2*ACQ_SAMP_W*slot[WideSlotW-1:0]+:2*ACQ_SAMP_W] = {cap_sample_i.i, cap_sample_i.q};
+    for (int b = 0; b < ACQ_SNAP_WORD_W; b++) begin
+      word_d[b] = word_q[b];
+      if (wide_hot_q[b/WideBits]) begin
+        word_d[b] = wide_bits[b%WideBits];
+      end
+      if (narrow_hot_q[b/2]) begin
+        word_d[b] = narrow_bits[b%2];
+      end
     end
   end
 
@@ -115,5 +160,10 @@ module csh_acq_snapshot
   assign rd_data_o = odd_q ? {bank_rdata[0], bank_rdata[1]} : {bank_rdata[1], bank_rdata[0]};
 
   `CSH_ASSERT_NEVER(ReadDuringCapture, rd_en_i && write, clk_i, rst_ni)
+  `CSH_ASSERT(NarrowCopiesEqual, narrow_q[0] == narrow_q[1], clk_i, rst_ni)
+  `CSH_ASSERT(
+      HotSlots,
+      wide_hot_q == (narrow_q[0] ? '0 : ACQ_WIDE_PER_WORD'(1) << count_q[WideSlotW-1:0]) && narrow_hot_q == (narrow_q[0] ? ACQ_NARROW_PER_WORD'(1) << count_q[NarrowSlotW-1:0] : '0),
+      clk_i, rst_ni)
 
 endmodule

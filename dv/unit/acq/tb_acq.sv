@@ -83,6 +83,49 @@ module tb_acq;
       .irq_handoff_o   (irq_handoff)
   );
 
+  // A second capture, its clock held on by the test enable and driven like the engine's own,
+  // must give the same outputs in every cycle, so the gating of the engine's capture changes
+  // nothing that can be seen.
+  logic free_cap_start;
+  logic free_cap_valid;
+  acq_sample_t free_cap_sample;
+  logic free_cap_done;
+  csh_acq_ctrl_pkg::acq_cap_status_t free_cap_status;
+  int unsigned capture_gated = 0;
+  int unsigned capture_mismatches = 0;
+
+  csh_acq_capture #(
+      .NumBands(NumBands)
+  ) u_free_capture (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .test_en_i   (1'b1),
+      .round_i     (round),
+      .samples_i   (samples),
+      .arm_i       (dut.start),
+      .stop_i      (dut.capture_stop),
+      .cfg_i       (dut.cfg_q.cap),
+      .dec_i       (dut.dec_q),
+      .cap_start_o (free_cap_start),
+      .cap_valid_o (free_cap_valid),
+      .cap_sample_o(free_cap_sample),
+      .done_o      (free_cap_done),
+      .status_o    (free_cap_status)
+  );
+
+  always @(negedge clk) begin
+    if (!dut.u_capture.clk_en) begin
+      capture_gated++;
+    end
+    if ({dut.cap_start, dut.cap_valid, dut.cap_sample, dut.cap_done, dut.cap_status} !==
+        {free_cap_start, free_cap_valid, free_cap_sample, free_cap_done, free_cap_status}) begin
+      if (capture_mismatches < 10) begin
+        $error("gated capture differs from the free-running one at cycle %0d", cycle);
+      end
+      capture_mismatches++;
+    end
+  end
+
   int unsigned passed = 0;
   int unsigned failed = 0;
 
@@ -844,6 +887,11 @@ module tb_acq;
     run_search(s);
 
     check_reset();
+
+    $display("capture: %0d cycles with the capture clock stopped, %0d cycles differ",
+             capture_gated, capture_mismatches);
+    check(capture_gated > 0, "the capture clock stopped at some time");
+    check(capture_mismatches == 0, "the gated capture equals the free-running one");
 
     $display("acq: %0d checks passed, %0d failed", passed, failed);
     if (failed == 0) $display("TEST PASSED");

@@ -6,7 +6,8 @@ module acq_search_bench
     parameter int unsigned NumHyp = 32,
     parameter int unsigned NumFft = 4,
     parameter int unsigned CycleLimit = 0,
-    parameter bit Detect = 1'b0
+    parameter bit Detect = 1'b0,
+    parameter bit Reference = 1'b0
 );
 
   localparam int unsigned Watchdog = 3_000_000;
@@ -35,6 +36,7 @@ module acq_search_bench
   ) u_dut (
       .clk_i          (clk),
       .rst_ni         (rst_n),
+      .test_en_i      (1'b0),
       .code_wr_valid_i(code_wr_valid),
       .code_wr_addr_i (code_wr_addr),
       .code_wr_data_i (code_wr_data),
@@ -51,6 +53,51 @@ module acq_search_bench
 
   int errors;
   int cases_run;
+
+  // A second core with its clocks held on by the test enable must give the same outputs in every
+  // cycle, so the gating of the first changes nothing that can be seen.
+  int gated_cycles;
+  int mismatches;
+
+  if (Reference) begin : g_reference
+    logic free_busy;
+    logic free_done;
+    acq_result_t free_result;
+
+    csh_acq_search #(
+        .NumHyp(NumHyp),
+        .NumFft(NumFft)
+    ) u_free (
+        .clk_i          (clk),
+        .rst_ni         (rst_n),
+        .test_en_i      (1'b1),
+        .code_wr_valid_i(code_wr_valid),
+        .code_wr_addr_i (code_wr_addr),
+        .code_wr_data_i (code_wr_data),
+        .cap_start_i    (cap_start),
+        .cap_valid_i    (cap_valid),
+        .cap_sample_i   (cap_sample),
+        .cfg_i          (cfg),
+        .search_start_i (search_start),
+        .abort_i        (abort),
+        .busy_o         (free_busy),
+        .done_o         (free_done),
+        .result_o       (free_result)
+    );
+
+    always @(negedge clk) begin
+      if (!u_dut.core_clk_en) begin
+        gated_cycles++;
+      end
+      if ({busy, done, result} !== {free_busy, free_done, free_result}) begin
+        if (mismatches < 10) begin
+          $error("gated core differs from the free-running one: busy %b/%b done %b/%b result %h/%h",
+                 busy, free_busy, done, free_done, result, free_result);
+        end
+        mismatches++;
+      end
+    end
+  end
   int fd;
   string name;
   int narrow;
@@ -279,6 +326,8 @@ module acq_search_bench
     end
     errors = 0;
     cases_run = 0;
+    gated_cycles = 0;
+    mismatches = 0;
     rst_n = 1'b0;
     idle_inputs();
     cfg = '0;
@@ -354,6 +403,15 @@ module acq_search_bench
     $fclose(fd);
     if (Detect) begin
       detection_summary();
+    end
+    if (Reference) begin
+      $display("reference: %0d cycles with the core clock stopped, %0d cycles differ", gated_cycles,
+               mismatches);
+      if (gated_cycles == 0) begin
+        $error("the core clock never stopped, so the comparison checked no gating");
+        errors++;
+      end
+      errors += mismatches;
     end
     if (errors == 0 && cases_run == count && count > 0) begin
       $display("TEST PASSED");

@@ -6,6 +6,7 @@ rtl/prim/csh_ram_sp_macro.sv
 rtl/prim/csh_ram_sp.sv
 rtl/prim/csh_ram_1r1w_macro.sv
 rtl/prim/csh_ram_1r1w.sv
+rtl/prim/csh_clock_gate.sv
 rtl/csh_acq_snapshot.sv
 rtl/csh_acq_code.sv
 rtl/csh_acq_mac.sv

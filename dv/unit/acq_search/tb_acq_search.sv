@@ -3,8 +3,9 @@
 module tb_acq_search;
 
   acq_search_bench #(
-      .NumHyp(32),
-      .NumFft(4)
+      .NumHyp   (32),
+      .NumFft   (4),
+      .Reference(1'b1)
   ) u_bench ();
 
 endmodule

@@ -3,8 +3,9 @@
 module tb_acq_search_small;
 
   acq_search_bench #(
-      .NumHyp(8),
-      .NumFft(1)
+      .NumHyp   (8),
+      .NumFft   (1),
+      .Reference(1'b1)
   ) u_bench ();
 
 endmodule
