@@ -23,11 +23,17 @@ The merge takes these steps.
    test that passed under Verilator.
 3. Points outside ``rtl/``, points of the kit macro models in
    ``rtl/prim/models/`` and points inside the ranges of
-   ``dv/coverage_exclusions.txt`` are removed, and the hierarchy key of each
-   point is dropped, so that a point counts once over all instances and tests.
+   ``dv/coverage_exclusions.txt`` are removed. The hierarchy key of each
+   point and the parameter suffix of its module name (``csh_corr_lane__L1``)
+   are dropped, so that a point counts once over all instances, parameter
+   sets and tests. Without the second step the large build's copies in the
+   census could never be covered by the top-level tests, which run the small
+   build.
 4. ``verilator_coverage --annotate`` counts the line and branch points and
    writes the annotated sources to ``build/coverage/annotated``. Its summary
-   is kept in ``build/coverage/summary.txt``.
+   is kept in ``build/coverage/summary.txt``, and the points hit and missed
+   in each file in ``build/coverage/by_file.txt``. With ``TEST_OUT`` set, the
+   test results are read from there and ``coverage`` is written beside it.
 
 Verilator's line points are statement blocks, case items and if or else arms
 without a branch pair. Its branch points are both arms of an if/else and of a
@@ -37,6 +43,72 @@ point, and concurrent assertions make none.
 The run fails when a test has no passing Verilator run, the census does not
 build, an exclusion is malformed or matches no point, the tool prints no
 figure, or either figure is below 90%.
+
+Verilator runs
+--------------
+
+``scripts/run_test.py`` builds each test with ``--timing``, ``--assert``,
+``--coverage-line``, ``--coverage-user``, ``--x-initial unique`` and
+``--x-assign unique``. The code that runs every cycle is compiled at ``-O1``
+and the start-up code at ``-O0``, two compile jobs a test
+(``VERILATOR_JOBS``). Extra Verilator options can be given in
+``VERILATOR_FLAGS``. Where ``ccache`` is installed, the C++ is compiled
+through a cache in ``build/ccache``. The runner writes the wall-clock and CPU
+seconds of the build and of the run to ``times`` in the test's Verilator
+folder.
+
+``--x-assign unique`` is kept. The RTL assigns no ``'x`` of its own, so the
+option acts where Verilator itself makes an unknown value, such as a read past
+the end of an array, and gives each seed its own value there. A design that
+depends on such a value then fails on some seed, where a fixed value would
+hide the fault. Its cost is small: Verilator's random number generator took
+0.02% of the samples of a profile of ``main_path``.
+
+The wall-clock limit of a run is only a guard against a hang, because the
+cycle watchdog of every testbench ends a stuck test. It is 1,800 s, and
+14,400 s for a top-level test under Verilator (``TEST_WALL_LIMIT`` sets
+both).
+
+The times below are CPU seconds from the ``times`` files of
+``make test-<name> SIMULATOR=verilator`` and from ``time`` around
+``make test-<name>`` for the simulator, which compiles and runs in one step.
+They were taken while the machine carried a load of 40 to 55 on eight cores,
+so wall-clock times were three to six times longer than the CPU times.
+
+===============  ===============  =============  =================
+Test             Verilator build  Verilator run  Simulator, in all
+===============  ===============  =============  =================
+``full_load``    212              257            76
+``main_path``    191              544            90
+``random_mix``   217              426            not measured
+``late_update``  221              204            not measured
+===============  ===============  =============  =================
+
+The Verilator run alone takes 3.4 (``full_load``) to 6.0 (``main_path``) times
+the simulator's CPU time, and 6.2 to 8.1 times with its build, so the
+top-level tests stay out of ``make test``. A top-level build costs 190 to
+260 s of CPU time whatever the test, about two minutes of wall-clock time on
+an idle machine. Of the run, a profile of
+``main_path`` puts about three quarters in the block's own logic, spread
+over every unit with no single hot spot (the lanes 15%, the idle acquisition
+engine 13%, the RAM macro models 13%, the loop engine 12%), 11% in
+Verilator's scheduler and assertion checks, and 6% in the testbench's
+classes. ``-fno-inline`` cuts the build by about a quarter but slows the run
+of ``main_path`` by more than 40%, so the runner keeps Verilator's inlining.
+``-O2`` on the per-cycle code made the build of ``full_load`` 3.4 times as
+costly (728 s of CPU) for a run only 5% shorter (244 s), so it stays at
+``-O1``. Threads were not tried, because every core of the machine was
+already busy with other runs.
+
+A top-level build compiles the whole block together with its testbench, and
+this cost is not shared between tests. Verilator's hierarchical build of
+``csh_gnss`` is refused with ``--timing`` ("--lib-create with --timing and
+delays"), because the block's concurrent assertions with ``|=>`` and ``##``
+are scheduled as timed processes. A compiler cache cannot hit across tests
+either, because every generated file includes the symbol table, which names
+the testbench's classes. The cache does hit for Verilator's own runtime
+objects, which every test compiles, and for a test rebuilt on an unchanged
+tree.
 
 Exclusions
 ----------
@@ -55,6 +127,50 @@ csh_ram_1r1w.sv lines 21-80     The same functions of the 1R1W wrapper
 Results
 -------
 
-No complete run of ``make coverage`` has been made on the present tree. The
-design and its testbenches were changing while the run was attempted, and the
-figures will be entered here from the first run that completes.
+``make coverage`` has not completed on the present tree. Its test runs were
+started as the result targets of ``make coverage`` in a separate
+``TEST_OUT`` folder, four at a time, unit tests and short top-level tests
+first, with ``-fno-inline`` in ``VERILATOR_FLAGS`` to shorten the builds, while
+the team was still changing the RTL. The unit tests ``acq``, ``chan_mgr``,
+``loop_recip`` and ``prim_reset`` were run alone with the runner's own
+options to reach them sooner. ``scripts/coverage.py``, the last step of
+``make coverage``, then merged the tests that had passed by then.
+
+======================  ==========================  ==========================
+Tests merged            Lines                       Branches
+======================  ==========================  ==========================
+31 of 74                97.6% (1,873 of 1,919)      98.2% (2,007 of 2,044)
+======================  ==========================  ==========================
+
+Both figures are over the goal of 90%, but the run still fails, because 43
+tests have no passing Verilator run. The merged tests are every unit test
+and the top-level tests ``model_codes`` and ``pps_event``. No other
+top-level test was merged, so the figures count what the unit tests reach,
+and the top-level tests can only raise them. A merge of the first 26 of these
+tests (without ``acq``, ``chan_mgr``, ``loop_recip``, ``prim_reset`` and
+``pps_event``) gave 89.1% of the lines and 88.9% of the branches, most of the
+difference in the acquisition engine.
+
+Every merged run passed. ``ring_dma`` passed with the runner's own options,
+while its build with ``-fno-inline`` stops on ``HoldRisesAfterAdmit`` of
+``csh_ring_meas`` at 349,453 ns with seed 1. The testbench draws its random
+ready and fault stimulus with ``$urandom_range`` from several ``always``
+blocks, so a change in the order in which Verilator runs them would change
+the stimulus. That is the likely cause, not a confirmed one, and whether the
+assertion or the block is at fault has not been looked at. The case is open.
+
+The files with the most missed points are these
+(``build/coverage/by_file.txt``).
+
+======================  ===========  ===========
+File                    Lines        Branches
+======================  ===========  ===========
+``csh_band_agc.sv``     32 of 36     80 of 86
+``csh_band_regs.sv``    28 of 33     33 of 36
+``csh_mit_notch.sv``    52 of 55     65 of 68
+``csh_acq_regs.sv``     43 of 47     39 of 40
+``csh_host_if.sv``      68 of 71     78 of 80
+``csh_ring_ptr.sv``     13 of 17     33 of 34
+``csh_dump_sync.sv``    44 of 46     96 of 98
+``csh_lock_detect.sv``  12 of 14     18 of 20
+======================  ===========  ===========

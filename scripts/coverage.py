@@ -4,26 +4,31 @@
 usage: coverage.py [--goal PERCENT] NAME...
 
 Every named test must have passed under Verilator and written coverage.dat in
-build/test/<name>/verilator/ (make coverage runs them first). A census build of
+build/test/<name>/verilator/ (make coverage runs them first; TEST_OUT moves that folder,
+and the results then go beside it instead of build/coverage). A census build of
 the large build's top, run without a clock, adds every point of the product at
 a count of zero. The data is merged with verilator_coverage, the points are
 kept only for files of rtl/ outside rtl/prim/models/ and outside the ranges of
-dv/coverage_exclusions.txt, and the hierarchy key is dropped so that a point
-counts once over its instances. verilator_coverage then counts the line and
+dv/coverage_exclusions.txt, and the hierarchy key and the parameter suffix of the
+module name (csh_corr_lane__L1) are dropped so that a point counts once over its
+instances and parameter sets. verilator_coverage then counts the line and
 branch points. The run fails on a missing test result, a census that does not
 build, an exclusion that is malformed or matches nothing, or a figure under the goal.
 """
 import argparse
+import os
 import re
+import shlex
 import subprocess
 import sys
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
-OUT = ROOT / "build/coverage"
 EXCLUSIONS = ROOT / "dv/coverage_exclusions.txt"
 sys.path.insert(0, str(ROOT / "scripts"))
 import run_test  # noqa: E402  build options and file lists shared with make test
+
+OUT = run_test.TEST_OUT.parent / "coverage"
 
 
 def exclusions():
@@ -47,16 +52,39 @@ def census():
     models = [f"-v {m}" for m in sorted((run_test.RTL_ROOT / "prim/models").glob("*.sv"))]
     (folder / "files.f").write_text("\n".join(files + models) + "\n")
     flags = [f for f in run_test.VERILATOR_BUILD if f != "--assert"]
+    flags += shlex.split(os.environ.get("VERILATOR_FLAGS", ""))
     build = [run_test.VERILATOR] + flags + [f"-I{run_test.RTL_ROOT}", "--top-module", "csh_gnss", "-Mdir", "obj",
                                            "-f", "files.f"]
-    if run_test.run(build, folder, folder / "build.log") != 0:
-        sys.exit("coverage: FAILED: the census does not build, see build/coverage/census/build.log")
+    if run_test.run(build, folder, folder / "build.log", env=run_test.compiler_cache()) != 0:
+        sys.exit(f"coverage: FAILED: the census does not build, see {folder / 'build.log'}")
     data = folder / "coverage.dat"
     run_test.run([str(folder / "obj/Vcsh_gnss"), "+verilator+rand+reset+0",
                   f"+verilator+coverage+file+{data}"], folder, folder / "sim.log")
     if not data.is_file():
         sys.exit("coverage: FAILED: the census wrote no coverage data")
     return data
+
+
+def by_file(rtl_data):
+    """Line and branch points per file of rtl/, most missed first, into by_file.txt."""
+    counts = {}
+    for raw in rtl_data.read_text(errors="replace").splitlines():
+        if not raw.startswith("C '"):
+            continue
+        keys = dict(f.split("\x02", 1) for f in raw[3:raw.rindex("'")].split("\x01") if "\x02" in f)
+        kind = keys.get("t", "")
+        if kind not in ("line", "branch"):
+            continue
+        entry = counts.setdefault(Path(keys["f"]).name, {"line": [0, 0], "branch": [0, 0]})
+        entry[kind][1] += 1
+        entry[kind][0] += int(raw[raw.rindex("'") + 1:].strip() or 0) > 0
+    rows = sorted(counts.items(), key=lambda item: -sum(v[1] - v[0] for v in item[1].values()))
+    lines = [f"{'file':32} {'lines hit/all':>15} {'branches hit/all':>17} {'missed':>7}"]
+    for name, entry in rows:
+        missed = sum(v[1] - v[0] for v in entry.values())
+        lines.append(f"{name:32} {entry['line'][0]:>7}/{entry['line'][1]:<7} {entry['branch'][0]:>8}/"
+                     f"{entry['branch'][1]:<8} {missed:>7}")
+    (OUT / "by_file.txt").write_text("\n".join(lines) + "\n")
 
 
 def main():
@@ -91,16 +119,18 @@ def main():
         if rule:
             rule[3] += 1
             continue
-        kept.append(re.sub("\x01h\x02[^\x01']*", "", raw))
+        point = re.sub("\x01h\x02[^\x01']*", "", raw)
+        kept.append(re.sub("(\x01page\x02[^\x01/]*/[^\x01']*?)__[^\x01']*", r"\1", point))
     problems += [f"{EXCLUSIONS.name}:{r[4]}: the exclusion matches no point" for r in rules if r[3] == 0]
     rtl_data = OUT / "rtl.dat"
     rtl_data.write_text("# SystemC::Coverage-3\n" + "\n".join(kept) + "\n")
-    # rewriting merges the points that were equal but for their hierarchy
+    # rewriting merges the points that were equal but for their hierarchy and parameters
     subprocess.run(["verilator_coverage", "--write", str(rtl_data), str(rtl_data)], check=True)
 
     done = subprocess.run(["verilator_coverage", "--annotate", str(OUT / "annotated"), "--annotate-min", "1",
                            str(rtl_data)], capture_output=True, text=True, check=True)
     (OUT / "summary.txt").write_text(done.stdout)
+    by_file(rtl_data)
     figures = {}
     for kind in ("line", "branch"):
         match = re.search(rf"^\s*{kind}\s*:\s*([\d.]+)%\s*\(\s*(\d+)/\s*(\d+)\)", done.stdout, re.M)
@@ -113,7 +143,7 @@ def main():
         print(f"FAILED: {problem}")
     print(f"coverage of rtl/: lines {figures['line'][0]:.1f}% ({figures['line'][1]}/{figures['line'][2]}), "
           f"branches {figures['branch'][0]:.1f}% ({figures['branch'][1]}/{figures['branch'][2]}), "
-          f"{len(data) - 1} of {len(args.names)} tests; annotated sources in build/coverage/annotated")
+          f"{len(data) - 1} of {len(args.names)} tests; annotated sources in {OUT / 'annotated'}")
     sys.exit(1 if problems else 0)
 
 

@@ -7,14 +7,20 @@ usage: run_test.py DIR [SIMULATOR]   (DIR is dv/unit/<name> or dv/top/<name>; SI
 The simulator's command comes from the environment (SIM_TEMPLATE and its parts, set
 by tools/tools.mk through make) and writes build/test/<name>/. Verilator builds the
 testbench with assertions and line and branch coverage in build/test/<name>/verilator/
-and writes its coverage data there. Both start the design under test from a random
-state drawn from the test's seed (Verilator randomizes every variable that has no
-initial value, testbench included). A test passes when the simulator exits 0, the
-log holds "TEST PASSED" and no line reports an error.
+(through ccache where installed, with the extra options of VERILATOR_FLAGS) and writes
+its coverage data there, and the wall-clock and CPU seconds of build and run in times.
+Both start the design under test from a random state drawn from the test's seed
+(Verilator randomizes every variable that has no initial value, testbench included;
+top-level tests start it from all ones, see below). TEST_OUT moves build/test and
+TEST_WALL_LIMIT sets the wall-clock limit. A test passes when the simulator exits 0,
+the log holds "TEST PASSED" and no line reports an error.
 """
 import os
 import re
+import resource
 import shlex
+import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -25,7 +31,11 @@ ROOT = Path(__file__).resolve().parent.parent
 RTL_ROOT = Path(os.environ.get("RTL_ROOT", ROOT / "rtl")).resolve()
 TEST_OUT = Path(os.environ.get("TEST_OUT", ROOT / "build/test")).resolve()
 DEFAULT_SEED = 1
+# The wall-clock limits guard against a hang and are no target, because each testbench's cycle
+# watchdog ends a stuck test. A top-level test under Verilator compiles the whole block and runs
+# several times its simulator time, and a loaded machine stretches that to hours.
 WALL_LIMIT_S = int(os.environ.get("TEST_WALL_LIMIT", "1800"))
+TOP_VERILATOR_LIMIT_S = int(os.environ.get("TEST_WALL_LIMIT", "14400"))
 
 VERILATOR = os.environ.get("VERILATOR", "verilator")
 # only the code that runs every cycle is optimized, because the start-up code is large and runs once
@@ -80,14 +90,33 @@ def first_match(text, pattern):
     return next((l.strip() for l in text.splitlines() if re.search(pattern, l)), "")
 
 
-def run(cmd, cwd, log, shell=False):
+def child_cpu():
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    return usage.ru_utime + usage.ru_stime
+
+
+def run(cmd, cwd, log, shell=False, env=None, limit=WALL_LIMIT_S):
     """Exit code of one command with its output in log, or None after the wall-clock limit."""
-    try:
-        with open(log, "w") as handle:
-            return subprocess.run(cmd, shell=shell, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT,
-                                  timeout=WALL_LIMIT_S).returncode
-    except subprocess.TimeoutExpired:
-        return None
+    # the command runs in a session of its own, so a time-out stops the simulator behind a shell too
+    with open(log, "w") as handle:
+        proc = subprocess.Popen(cmd, shell=shell, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT,
+                                env=env, start_new_session=True)
+        try:
+            return proc.wait(timeout=limit)
+        except subprocess.TimeoutExpired:
+            os.killpg(proc.pid, signal.SIGKILL)
+            proc.wait()
+            return None
+
+
+def compiler_cache():
+    """Environment of a Verilator build: ccache, where installed, compiles the C++ through a cache in build/."""
+    env = dict(os.environ)
+    if shutil.which("ccache") and "OBJCACHE" not in env:
+        env["OBJCACHE"] = "ccache"
+        env.setdefault("CCACHE_DIR", str(ROOT / "build/ccache"))
+        env.setdefault("CCACHE_MAXSIZE", "8G")
+    return env
 
 
 def main():
@@ -144,12 +173,13 @@ def main():
         cmd = os.environ["SIM_TEMPLATE"].format(incdir=RTL_ROOT, files=abs_list, top=top,
                                                 seed=seed, random_init=random_init)
         (out / "command").write_text(cmd + "\n")
+        limit = WALL_LIMIT_S
         code = run(cmd, out, log, shell=True)
         error_re, build_re = os.environ["SIM_ERROR_RE"], os.environ["SIM_BUILD_ERROR_RE"]
     else:
         abs_list.write_text("\n".join(files + [f"-v {m}" for m in models]) + "\n")
-        build = [VERILATOR] + VERILATOR_BUILD + [f"-I{RTL_ROOT}", "--top-module", top, "-Mdir", "obj",
-                                                "-f", str(abs_list)]
+        build = [VERILATOR] + VERILATOR_BUILD + shlex.split(os.environ.get("VERILATOR_FLAGS", "")) + [
+            f"-I{RTL_ROOT}", "--top-module", top, "-Mdir", "obj", "-f", str(abs_list)]
         # The top-level tests start Verilator from all ones rather than a random image: a reset
         # synchronizer output that starts low sees no falling edge, and Verilator then leaves the
         # flops behind it in their random state until the first clock edge, where the block's
@@ -158,16 +188,22 @@ def main():
         sim = [str(out / "obj" / f"V{top}"), f"+verilator+seed+{seed}", f"+verilator+rand+reset+{reset_fill}",
                "+verilator+error+limit+100", f"+verilator+coverage+file+{out / 'coverage.dat'}"]
         (out / "command").write_text(shlex.join(build) + "\n" + shlex.join(sim) + "\n")
-        code = run(build, out, out / "build.log")
+        limit = TOP_VERILATOR_LIMIT_S if test_dir.parent.name == "top" else WALL_LIMIT_S
+        build_start, build_cpu = time.time(), child_cpu()
+        code = run(build, out, out / "build.log", env=compiler_cache(), limit=limit)
+        build_took, build_cpu = time.time() - build_start, child_cpu() - build_cpu
         if code is None:
-            finish("FAIL", f"Verilator build over the wall-clock limit of {WALL_LIMIT_S} s")
+            finish("FAIL", f"Verilator build over the wall-clock limit of {limit} s")
         if code != 0:
             text = (out / "build.log").read_text(errors="replace")
             finish("FAIL", f"build error: {first_match(text, r'%Error') or f'exit {code}'}")
-        code = run(sim, out, log)
+        start, run_cpu = time.time(), child_cpu()
+        code = run(sim, out, log, limit=limit)
+        (out / "times").write_text(f"build {build_took:.1f} s wall, {build_cpu:.1f} s cpu\n"
+                                   f"run {time.time() - start:.1f} s wall, {child_cpu() - run_cpu:.1f} s cpu\n")
         error_re, build_re = VERILATOR_ERROR_RE, r"^%Error"
     if code is None:
-        finish("FAIL", f"wall-clock limit of {WALL_LIMIT_S} s")
+        finish("FAIL", f"wall-clock limit of {limit} s")
     took = time.time() - start
     text = log.read_text(errors="replace")
     errors = [l for l in text.splitlines() if re.search(error_re, l)]
@@ -184,6 +220,8 @@ def main():
     if simulator == "verilator" and not (out / "coverage.dat").is_file():
         finish("FAIL", "no coverage data written")
     note = "" if duts or simulator == "verilator" else ", no random start state"
+    if simulator == "verilator":
+        note = f" after a build of {build_took:.1f} s"
     finish("PASS", f"seed {seed}, {took:.1f} s{note}")
 
 

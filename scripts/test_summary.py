@@ -8,10 +8,12 @@ A line of dv/known_failures.txt names a test, or a test in one simulator as
 NAME/verilator or NAME/ and the simulator's name, then the reason.
 """
 import argparse
+import os
 import sys
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
+TEST_OUT = Path(os.environ.get("TEST_OUT", ROOT / "build/test")).resolve()
 
 
 def known_failures():
@@ -47,7 +49,7 @@ def main():
         pairs = [(name, simulator) for name in args.names for simulator in args.simulators.split()]
     for name, simulator in pairs:
         if True:
-            folder = ROOT / "build/test" / name / ("verilator" if simulator == "verilator" else "")
+            folder = TEST_OUT / name / ("verilator" if simulator == "verilator" else "")
             label = f"{name} [{simulator}]"
             reason_known = known.get(f"{name}/{simulator}", known.get(name))
             verdict, reason = "FAIL", "no result written"
@@ -62,7 +64,9 @@ def main():
                 lines.append(f"KNOWN FAIL  {label}: {reason} [known issue: {reason_known}]")
             else:
                 failed += 1
-                lines.append(f"FAIL        {label}: {reason}  (log: {(folder / 'sim.log').relative_to(ROOT)})")
+                log = folder / "sim.log"
+                log = log.relative_to(ROOT) if log.is_relative_to(ROOT) else log
+                lines.append(f"FAIL        {label}: {reason}  (log: {log})")
     if known_failed:
         lines.append(f"{known_failed} known failures, listed in dv/known_failures.txt, do not fail the run")
     if not args.closing_only:
