@@ -24,7 +24,12 @@ ResetValue  ``'0``     value of both stages in reset
 ``csh_rst_sync`` asserts its output asynchronously with ``rst_ni`` and releases
 it on the second rising edge of ``clk_i`` after ``rst_ni`` rises. The block's
 core reset passes through one of these, so it is released two core cycles
-after ``rst_ni`` rises.
+after ``rst_ni`` rises. The output is the AND of the second flop and
+``rst_ni``, so it is low whenever ``rst_ni`` is low, also before the first
+clock edge and whatever state the flops start in. A synchronizer fed by
+another one (the FIFO and the handshake synchronizer behind the core reset)
+therefore holds its domain in reset as soon as the first one's input falls,
+in a simulation that starts from a random state as in silicon.
 
 =========  =====  =========================================
 Port       Dir    Meaning
@@ -328,8 +333,17 @@ prim_sync    ``csh_handshake_sync`` data integrity and order at core-to-band, ba
              each reset. Source resets 0 to 5 destination clocks after an accept at two
              clock ratios, each leaving the last word or delivering the accepted one
              whole. Every output checked to change only at its own clock edges or own
-             reset.
+             reset. Sixteen chained pairs of ``csh_rst_sync`` under a reset held low from
+             time zero: both outputs low before the first clock edge and while their
+             input is low, and each released on exactly the second edge of its own clock
+             after its input rises.
+prim_reset   Sixteen copies of the band path's crossings, each behind its own core reset
+             synchronizer as in the block: a ``csh_async_fifo`` from a 40.92 MHz band
+             clock that starts 3.1 ns late and a ``csh_handshake_sync`` to it. The
+             outputs of each side in reset are checked at every edge of its clock, no
+             wrapper assertion may fire, and after the releases 24 words pass each FIFO
+             in order and one word each handshake.
 ===========  ================================================================================
 
-The register file, the synchronizers and the clock gate have no test of their
-own. They are exercised through the units that use them.
+The register file and the clock gate have no test of their own. They are
+exercised through the units that use them.

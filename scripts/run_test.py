@@ -10,9 +10,8 @@ testbench with assertions and line and branch coverage in build/test/<name>/veri
 (through ccache where installed, with the extra options of VERILATOR_FLAGS) and writes
 its coverage data there, and the wall-clock and CPU seconds of build and run in times.
 Both start the design under test from a random state drawn from the test's seed
-(Verilator randomizes every variable that has no initial value, testbench included;
-top-level tests start it from all ones, see below). TEST_OUT moves build/test and
-TEST_WALL_LIMIT sets the wall-clock limit. A test passes when the simulator exits 0,
+(Verilator randomizes every variable that has no initial value, testbench included).
+TEST_OUT moves build/test and TEST_WALL_LIMIT sets the wall-clock limit. A test passes when the simulator exits 0,
 the log holds "TEST PASSED" and no line reports an error.
 """
 import os
@@ -180,12 +179,7 @@ def main():
         abs_list.write_text("\n".join(files + [f"-v {m}" for m in models]) + "\n")
         build = [VERILATOR] + VERILATOR_BUILD + shlex.split(os.environ.get("VERILATOR_FLAGS", "")) + [
             f"-I{RTL_ROOT}", "--top-module", top, "-Mdir", "obj", "-f", str(abs_list)]
-        # The top-level tests start Verilator from all ones rather than a random image: a reset
-        # synchronizer output that starts low sees no falling edge, and Verilator then leaves the
-        # flops behind it in their random state until the first clock edge, where the block's
-        # assertions already sample them. Their random start state is run in the simulator.
-        reset_fill = "1" if test_dir.parent.name == "top" else "2"
-        sim = [str(out / "obj" / f"V{top}"), f"+verilator+seed+{seed}", f"+verilator+rand+reset+{reset_fill}",
+        sim = [str(out / "obj" / f"V{top}"), f"+verilator+seed+{seed}", "+verilator+rand+reset+2",
                "+verilator+error+limit+100", f"+verilator+coverage+file+{out / 'coverage.dat'}"]
         (out / "command").write_text(shlex.join(build) + "\n" + shlex.join(sim) + "\n")
         limit = TOP_VERILATOR_LIMIT_S if test_dir.parent.name == "top" else WALL_LIMIT_S

@@ -10,9 +10,9 @@ module csh_tb_harness #(
   logic clk;
   logic rst_n;
 
-  // the core starts in reset with a falling edge ahead of the first clock edge, so that
-  // every asynchronous reset fires whatever state the simulator starts the flops in;
-  // tests release it
+  // The core starts in reset with a falling edge ahead of the first clock edge, and tests
+  // release it. A flop behind a reset synchronizer whose output starts low sees no edge and
+  // takes its reset value at its first clock edge, while its assertions are still disabled.
   initial begin
     rst_n = 1'b1;
     #(0.1);

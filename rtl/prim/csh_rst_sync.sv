@@ -19,7 +19,10 @@ module csh_rst_sync (
     end
   end
 
-  assign rst_no = sync_q;
+  // The output is also cleared straight from the input. A flop whose reset input starts low
+  // sees no falling edge in simulation, so a synchronizer fed by another one would otherwise
+  // keep its start state until its first clock edge, where silicon holds it cleared.
+  assign rst_no = sync_q & rst_ni;
 
   `CSH_ASSERT(ReleaseAfterTwo, $rose(rst_no) |-> $past(rst_ni), clk_i, rst_ni)
   `CSH_ASSERT(FollowsInput, !$past(rst_ni) |-> !rst_no, clk_i, rst_ni)

@@ -157,6 +157,73 @@ module tb_prim_sync;
     end
   end
 
+  // Chained reset synchronizers under a reset that is low from time zero, so no flop in them
+  // sees a falling edge. Each output must be low before the first clock edge, whatever state
+  // the flops start in, must stay low while its input is low, and must rise on exactly the
+  // second edge of its own clock after its input rises. The release waits for two edges of
+  // both clocks, because a flop that has seen neither a reset edge nor a clock edge keeps its
+  // start state in simulation.
+  localparam int unsigned Chains = 16;
+  logic              chain_rst_n = 1'b0;
+  logic [Chains-1:0] chain_first;
+  logic [Chains-1:0] chain_second;
+  bit                chain_done = 1'b0;
+
+  for (genvar c = 0; c < Chains; c++) begin : g_chain
+    csh_rst_sync u_first (
+        .clk_i (src_clk),
+        .rst_ni(chain_rst_n),
+        .rst_no(chain_first[c])
+    );
+
+    csh_rst_sync u_second (
+        .clk_i (dst_clk),
+        .rst_ni(chain_first[c]),
+        .rst_no(chain_second[c])
+    );
+  end
+
+  task automatic check_chain(string where, logic [Chains-1:0] first, logic [Chains-1:0] second);
+    if (chain_first !== first || chain_second !== second) begin
+      fail($sformatf("chained resets %s: first %h second %h, expected %h and %h", where,
+                     chain_first, chain_second, first, second));
+    end
+  endtask
+
+  initial begin
+    #0.05ns;
+    check_chain("before any clock edge", '0, '0);
+    repeat (2) begin
+      @(posedge dst_clk);
+      #0.01ns;
+      check_chain("while the input is low", '0, '0);
+    end
+
+    // release between source edges, count source edges, then destination edges
+    @(negedge src_clk);
+    chain_rst_n = 1'b1;
+    @(posedge src_clk);
+    #0.01ns;
+    check_chain("one source edge after release", '0, '0);
+    @(posedge src_clk);
+    #0.01ns;
+    check_chain("two source edges after release", '1, '0);
+    @(posedge dst_clk);
+    #0.01ns;
+    check_chain("one destination edge after the first level rose", '1, '0);
+    @(posedge dst_clk);
+    #0.01ns;
+    check_chain("two destination edges after the first level rose", '1, '1);
+
+    // a reset asserted between clock edges reaches both levels at once
+    @(negedge dst_clk);
+    #0.1ns;
+    chain_rst_n = 1'b0;
+    #0.01ns;
+    check_chain("right after the input fell", '0, '0);
+    chain_done = 1'b1;
+  end
+
   int unsigned cycles = 0;
   always @(posedge src_clk) begin
     cycles++;
@@ -290,6 +357,7 @@ module tb_prim_sync;
     for (int k = 0; k < 6; k++) source_reset_in_flight(k);
     if (late_delivered == 0) fail("no word in flight was delivered after a source reset");
 
+    if (!chain_done) fail("chained reset checks did not finish");
     if (received < 1000) fail($sformatf("only %0d words received", received));
     if (sent != received + lost)
       fail($sformatf("%0d sent, %0d received, %0d lost in resets", sent, received, lost));
