@@ -251,3 +251,51 @@ the test or run that covers it. A row whose test does not exist says so.
        before they fan out, and wide adds and multiplies are split over
        stages.
      - ``make synth``; the design still misses, see the known issues
+   * - 28
+     - Commits of the commit sweep run back to back (channel 9, handshakes 19
+       and then 18 cycles before the epoch pass) looked as if a replacing
+       commit taken in the two slots before the epoch pass applied at that
+       epoch, one epoch before the commit rule.
+     - none
+     - None needed. The first commit is seen by the pass that starts a period
+       and applies at the end of it, and the second, taken after that pass,
+       applies at the next epoch. The hand run had read the generation before
+       the first commit applied, so it counted the first commit's change for
+       the second. The block follows the rule for every pair of handshakes.
+     - ``make test-chan_mgr`` (host interface, channel manager and a lane:
+       1,148 pairs of COMMIT handshakes over two rounds around the epoch pass,
+       and around the next epoch's pass for the second, with and without a
+       new row between them, every dump compared with the rule)
+   * - 29
+     - A handoff just after a disable now of an idle channel was said to be
+       answered started and then dropped by the lane.
+     - none
+     - None needed. The lane takes a commit only in the two cycles before a
+       head cycle of its channel, so a handoff sent after a disable now is
+       taken after the pass that carries it out. The interface chapter now
+       gives the cycle of the handoff check and the cycle in which a pass
+       changes the status, so busy or started is known in advance.
+     - ``make test-chan_handoff`` (disable now of an idle, armed and tracking
+       channel swept over two rounds, a handoff 2 to 30 cycles after it, the
+       answer compared with the rule and the channel's state and generation
+       with the answer)
+   * - 30
+     - A reset synchronizer fed by another one (the sample FIFO and the AGC
+       handshake behind the core reset) was cleared only by its flops'
+       edge-triggered reset. Started from a random state, the upstream output can
+       be low from time zero with no falling edge, so the downstream output
+       kept its start value while its input was low, and the FIFO's and the
+       handshake's assertions sampled random pointers at the first clock
+       edge. Silicon clears these flops by level, so only simulation saw it.
+     - medium
+     - The synchronizer's output is the AND of its second flop and its input,
+       so it is low whenever the input is low.
+     - ``make test-prim_sync`` (16 chained pairs under a reset held low from
+       time zero: both levels low before the first clock edge and while the
+       input is low, and released on exactly the second edge of their own
+       clock), and ``make test-prim_reset`` (sixteen FIFOs and handshakes
+       behind their own core reset synchronizers from a random start, where
+       ``RdGrayMatchesBin`` fired at the first core edge in Verilator before
+       the fix). ``acq_reset``, ``mit_band_reset``, ``reset_domains``,
+       ``main_path`` and ``irq_and_regs`` pass in Verilator from a random
+       start state (``+verilator+rand+reset+2``)

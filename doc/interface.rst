@@ -127,8 +127,10 @@ holds 8 entries at a round start. The shift in samples, positive when the band
 had run ahead, is added to the band's read-only ``SLIP`` register (16-bit two's
 complement, saturating at -32768 and +32767). It is also subtracted from
 ``START_INDEX`` and counted as a fault. Every fault event raises the
-``band_fault`` interrupt source, and every invalid sample sets the band's bit in
-the next measurement header.
+``band_fault`` interrupt source. Invalid samples are reported in the band's bit
+of the measurement header's ``band_fault``, in the entry flag ``band_fault`` of
+the channels that take them and in the dump flag ``invalid`` (see Measurement
+entries and Code epochs and dumps).
 
 Round samples are requantized to 3 bits. The three bits ``{s, m1, m0}`` stand
 for the value ``(s ? -1 : 1) * (2 * m + 1)``, so the levels are ±1, ±3, ±5 and
@@ -242,7 +244,12 @@ An armed commit applies as follows.
   pre-roll, and tracking starts there under the new bank without a dump.
 
 A second commit to a channel whose first commit has not applied replaces it.
-The first never applies and the generation increments once. The standby bank
+The first never applies and the generation increments once. A commit to a
+pre-roll or tracking channel is applied by the pass that ends the code period
+before its epoch (the pass of sample ``r`` for the epoch of sample ``r + 1``).
+A second commit that the lane takes after the head cycle of that pass is
+therefore a commit of its own: the first applies at that epoch, and the second
+is seen by the pass of sample ``r + 1`` and applies at the epoch after. The standby bank
 is never written while a pass of the same slot is in the lane pipeline, so a
 bank is never half one commit and half another.
 
@@ -262,6 +269,23 @@ and changes nothing. The channel manager serves host accesses and handoffs one
 at a time, a host request first when both wait in the same cycle, so a host
 access that arrives while a handoff is served waits for it, at most 16 core
 cycles. That wait adds to the 40 cycles of a COMMIT answer.
+
+The check is made in cycle ``k + 2``, where ``k`` is the first cycle in which
+``handoff_valid`` is high, the channel manager serves nothing and no host
+request is new. A host access launched in cycle ``L`` is new in cycle
+``L + 1``. It is served up to the cycle in which the channel manager answers
+it, two cycles before its earliest response handshake, and a COMMIT is
+answered in the cycle in which the lane takes it. The check reads the state and pending flag that ``CHAN_STATUS`` shows in that
+cycle. A commit or disable now taken by the lane in cycle ``t`` sets the
+pending flag (commits only) from cycle ``t + 1``, and a pass changes the state
+and clears the pending flag from the twelfth cycle after its head cycle. The
+lane takes a commit or disable now only in the two cycles before a head cycle
+of its channel, so a commit or handoff sent after a disable now is always taken
+after the pass that carries out the disable now, and never dropped by it. A
+disable now of an idle channel therefore changes nothing, and a handoff checked
+after it starts the channel. After a disable now of an armed, pre-roll or
+tracking channel, a handoff checked before the twelfth cycle after that pass's
+head cycle is answered busy, and one checked later starts the channel.
 
 The generation is an 8-bit counter per channel, reset to 0, incremented by
 every applied commit. It is stamped into every dump, update and measurement
@@ -369,6 +393,13 @@ the number of periods reaches ``int_periods``, when a commit applies there, when
 an integration-control update applies there, or when the channel is disabled.
 The dump's index is the sample index of the epoch (the first sample that is not
 part of the dump), so a dump of samples ``a`` to ``r`` has index ``r + 1``.
+The flags ``invalid`` and ``slew`` and the count ``samples`` cover exactly
+these samples. The last sample of a code period belongs to the dump closed at
+the epoch that follows it, and the epoch's own sample is the first sample of
+the next integration. The samples of pre-roll, including the start sample and
+the sample that ends pre-roll, belong to no dump, and a disable now takes no
+sample at its pass, so its truncated dump with index ``r`` ends at sample
+``r - 1``.
 
 ===============  ===========================================================================
 Dump field       Meaning
@@ -407,12 +438,23 @@ int_periods, sec_index    Apply at the first code epoch at or after the apply in
                           (``intctl_vld`` and ``sec_vld`` each valid alone, see Synchronization)
 ========================  ==================================================================
 
-A record applies at the channel's pass in round ``apply_index``. A record that
-reaches the lane after that pass applies at the next pass and sets the
-measurement flag ``late_update``, and the ``loop_late`` interrupt is raised.
+A record applies at the channel's first pass in a round whose index is
+``apply_index`` or later. A record that reaches the lane after the channel's
+pass in such a round applies at the next pass and sets the measurement flag
+``late_update``, and the ``loop_late`` interrupt is raised. A record that waits
+at the lane while a preset of the round index skips its apply round is
+therefore applied at the first pass after the preset and is not late.
 Integration-control fields wait for a code epoch, so they are never late.
 The loop engine and the lock unit set ``apply_index`` to the dump index plus
-T_apply, and T_apply is 256 rounds.
+T_apply, and T_apply is 256 rounds. A host write to ``CODE_SLEW`` or
+``CARR_SLEW`` builds a record with ``host`` set and ``apply_index`` equal to
+the round index of the cycle that presents the write request plus 2, and the
+record reaches the lane after that request and before the write response.
+
+A preset of the round index (time base chapter, Preset) changes the index of
+the later rounds only. Waiting records keep their apply indices, and the epoch
+and 1PPS schedules count rounds, so the epoch after a preset falls
+``EPOCH_PERIOD`` rounds after the one before it.
 
 Every applied carrier or code slew increments the channel's 8-bit slew count.
 A code slew is carried out through the code NCO, so the code phase never steps
@@ -432,9 +474,11 @@ channel's reseed flag. Every dump carries the flag, and it is cleared when a
 dump that is not truncated has been produced, because that is the dump from
 which the loop engine re-seeds its integrators. A record with ``host`` low whose
 generation is older than the reseed generation (8-bit modular compare) is
-discarded whole and counted. The generation of a record is checked at its
-apply pass, and that of an integration-control record at its apply pass too,
-after which its length waits for the epoch. A record waiting for a channel that
+discarded whole and counted. The generation of every waiting record is checked
+at every pass of a running channel, whether or not the record is due, so a
+record of an old generation is discarded at the first such pass at which it
+waits and the reseed generation is newer than its own. An integration-control record is checked the same way until its apply
+pass, after which its length waits for the epoch. A record waiting for a channel that
 is idle or
 armed at one of its passes, or whose pass starts it or disables it now, is
 discarded at that pass whether or not it is due. Commits without those bits leave the loop running, and its updates are
@@ -607,6 +651,21 @@ own sample counts toward the next one), and the flags are those seen since the
 last latched epoch. A skipped epoch is not latched, so its counts and flags
 carry over to the next entry.
 
+The entry flag ``band_fault`` is set by an invalid sample taken at a pass in
+pre-roll or tracking, from the band of the bank that the pass uses. The pass
+that starts a channel takes its sample from the new bank's band, and so does
+the first pass of the period where a commit applies. The pass that ends the
+old period uses the old bank. Like ``blanked``, an epoch round's own sample
+counts toward the next entry. Every other pass of an idle or armed channel,
+and a pass that disables the channel now, take no sample.
+
+The header's ``band_fault`` bit of band ``b`` covers every round from the
+previous epoch that was not skipped up to this epoch, both epoch rounds
+included. An invalid sample in the round of an epoch that is not skipped is
+therefore reported in the header of that epoch and again in the header of the
+next epoch that is not skipped. The first epoch after a core reset covers every
+round from round 0, and a dropped record's epoch counts as not skipped.
+
 Registers
 ---------
 
@@ -752,9 +811,9 @@ rtype        0       63:56      0x01
 skipped      1       15:0       Epochs skipped while the previous record was read, since the
                                 last admitted record (records dropped at a full, disabled or
                                 stopped ring count in that ring's DROPS instead)
-band_fault   1       23:16      Bit b set when band b had a fault or delivered an invalid
-                                sample since the last epoch that was not skipped, the sample
-                                of this epoch round included
+band_fault   1       23:16      Bit b set when band b delivered an invalid sample in a round
+                                from the previous epoch that was not skipped to this one, both
+                                included (see Measurement entries)
 channels     1       31:24      Number of entries
 epoch_count  1       63:32      Number of the epoch, counting from 0
 ===========  ======  =========  ================================================
@@ -902,7 +961,9 @@ A handoff and a host COMMIT to the same channel                Served in turn. A
 A handoff and a shadow write to the same channel               Served in turn. A write served first is part of the row the
                                                                handoff sends. A write served later belongs to the next
                                                                commit. The handoff never writes the shadow row.
-A disable now of an idle channel, then a handoff that the      That pass drops the handoff's commit, as it drops any commit
-lane takes before the channel's next pass                      armed while a disable now waits.
+A disable now, then a handoff or COMMIT of the same channel    The second is taken after the pass that carries out the
+                                                               disable now and is never dropped by it. A handoff is busy or
+                                                               starts the channel by the status at its check (see
+                                                               Configuration banks and commits).
 A START or a CODE_MEM write while a search runs                SLVERR, nothing changes.
 =============================================================  ==============================================================

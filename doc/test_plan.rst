@@ -19,7 +19,9 @@ Test                 Scope
 ===================  ===================================================================
 prim_fifo            Band FIFO under random clock ratios, drops, resets of each side
 prim_ram             RAM wrappers in flops and in macros against a reference array
-prim_sync            Handshake crossing of the AGC word under resets of each side
+prim_sync            Handshake crossing of the AGC word under resets of each side, and
+                     chained reset synchronizers from a reset low at time zero
+prim_reset           FIFO and handshake behind a chained core reset from a random start
 band_if              Tag alignment, faults, re-centring, requantizer, statistics, resets
 timebase             Round counter carries, epochs, 1PPS, event marks
 chan_mgr             Shadow rows, commits and their refusal, slews, counters
@@ -39,6 +41,29 @@ host_if              AXI4-Lite responses, orderings, backpressure, interrupts
 ring_dma             Bursts, ring wrap, full rings, error stop, measurement hold and skip
 formal_sva           The formal properties as concurrent assertions in simulation
 ===================  ===================================================================
+
+Commits
+-------
+
+These top-level cases place each COMMIT write handshake on a chosen cycle and
+compare every record with the reference model, which applies each commit at
+the pass that the interface chapter gives for that cycle.
+
+==============================================================  ==========================
+Case                                                            Test
+==============================================================  ==========================
+Re-code commits whose handshakes sweep 28 cycles before the     ``commit_epoch``
+pass on the first sample of a code period, in a round where
+both neighbours dump
+A commit replaced by a second one, both handshakes swept over   ``commit_replace``
+the 28 cycles up to the passes of two epoch rounds one period
+apart (784 pairs), and the second sweep on the first and last
+slot of a round
+Commits at exactly 32 samples a code period (codes of 1, 2, 7   ``short_code``
+and 15 chips and a 7-chip memory code) and at 16 chips with
+2^31 - 1, started and tracked between running neighbours, and
+one code word faster refused with SLVERR and nothing changed
+==============================================================  ==========================
 
 Memory codes and the code RAM
 -----------------------------
@@ -105,6 +130,8 @@ integrations with the coefficient set switch and no cycle slip
 10,230-chip codes with a 10-bit and a 20-bit secondary code     ``sync_e6``
 The segment switch on the epoch wrap at the highest code rate   ``sync_seg_wrap``
 with a secondary code running
+Loss of sync by a half-cycle slew and its recovery, and a       ``sync_loss``
+commit's restart, with ``LONG_SET`` given up and taken again
 ==============================================================  ==========================
 
 Acquisition
@@ -149,6 +176,45 @@ goes on, a record dropped at the stopped ring, a restart, and
 A core reset in STATE 3, a read of ACQ_STATUS presented with    ``acq_reset``
 the rise of ``rst_ni``, the registers at their reset values,
 no record, then a search that runs normally
+A disable now of an idle channel served just before the         ``handoff_disable``
+handoff of a search to that channel, which starts the channel
+==============================================================  ==========================
+
+Late updates and recentring
+---------------------------
+
+These top-level cases compare every record with the reference model.
+
+==============================================================  ==========================
+Case                                                            Test
+==============================================================  ==========================
+A host slew first seen by its channel in the round of its       ``late_update``
+apply index (on time), and slews first seen one and 5,001
+rounds after it (late), after forward presets of the index
+Records whose apply index a preset skips, a host slew and a     ``late_update``
+closed loop's record, applied at the first pass after the
+jump without being late, beside the late ones
+``LATE_UPDATE``, the ``loop_late`` interrupt and the            ``late_update``
+``late_update`` flag for exactly the late records, and
+``LATE_COUNT`` at 0
+A host carrier and a host code slew written to one channel      ``slew_mix``
+in consecutive rounds, in both orders, both waiting at once
+and both applied
+Two host code slews of opposite sign, and two host carrier      ``slew_mix``
+slews whose sum wraps modulo 2^32, each pair applied as one
+sum at the first one's index and counted twice
+A host code slew written while a bump-jump slew waits for the   ``slew_mix``
+same channel, added to it and applied at the bump-jump
+slew's index
+A band clock held for 20 edges, so the band underflows, is      ``band_recentre``
+recentred after ``LIMIT`` (30) and waits for 8 entries, with
+channels tracking on that band and on the other one
+Four extra band clock pulses, so the FIFO stays at 12 entries   ``band_recentre``
+and the band is recentred from the top, with no invalid
+sample before the recentring
+``START_INDEX``, ``SLIP``, ``RECENTRES``, ``FAULT_COUNT``,      ``band_recentre``
+``FAULT_CAUSE`` and ``band_fault`` after the recentring, and
+the other band unchanged
 ==============================================================  ==========================
 
 Top-level assumptions
@@ -171,8 +237,6 @@ When an access presented with the rise of   Accepted at the fourth core clock ed
 Whether an epoch whose record was dropped   No. ``skipped`` is compared only where no record is
 counts in the next header's ``skipped``     dropped, and ``ring_recovery`` saw 0 after four lost
                                             records.
-Which side of the epoch's own invalid       Either side is accepted for ``band_fault``. The
-sample ``band_fault`` counts it on          entry's ``blanked`` counts it toward the next epoch.
 Which sample a slew counts for              The sample of the pass that applies it, because updates
                                             (step 4) come before the code advance (step 6).
 When a waiting integration-control record   At the record's apply pass, like every other record,
@@ -192,6 +256,28 @@ Where a bit search restarts after a loss    With cleared bins and position 0 for
                                             sync).
 When a ``SYNCCFG`` or ``SECCODE`` write     Not checked. The tests write them while the channel
 restarts a channel                          is idle.
+When a record whose apply index a preset    At the first pass with ``r - apply_index >= 0``, and
+skipped applies, and whether it is late     late only when the first pass that sees it is past its
+                                            apply index (correlator lane chapter). ``late_update``
+                                            checks both.
+In which cycle a host slew record reaches   After the request and before the write response
+its lane                                    (channel manager chapter). ``late_update`` places its
+                                            slews where both ends give the same pass.
+Whether measurement epochs move with a      No. They keep counting rounds, so the epoch after a
+preset of the index                         jump comes ``EPOCH_PERIOD`` rounds after the last one.
+Which samples fill the FIFO in the wait     Those written after the FIFO has been emptied, one
+after a recentring                          entry a cycle from the recentring round's start, and
+                                            a sample is seen three cycles after its band clock
+                                            edge. With edges in the seventh cycle of a round, the
+                                            wait ends 8 rounds after a recentring from the bottom
+                                            and 9 after one from the top (12 entries).
+                                            ``band_recentre`` checks both, and the band interface
+                                            chapter's measured 9 invalid rounds per recentring of
+                                            a fast band agree.
+How many cycles a search takes              The same for searches with the same settings.
+                                            ``handoff_disable`` places each disable now from the
+                                            first search's ``acq_done`` and fails when a later
+                                            ``acq_done`` comes sooner than that predicts.
 In which cycle the lane takes a handoff,    20 core cycles before ``irq_o[2]`` rises for the
 since the search core's length is given     search's ``acq_done``. Only the state (idle or armed)
 only approximately                          of a measurement entry latched within about a round
@@ -199,6 +285,5 @@ only approximately                          of a measurement entry latched withi
 ==========================================  ======================================================
 
 The following are not tested at the top level: a measurement ring left full
-(only the prompt ring is filled), a unit register access that times out (no
-unit can be made to stay silent), and a replacing commit whose handshake lands
-on the channel's pass (``replace_commit`` lands it 60 and 30 cycles before).
+(only the prompt ring is filled) and a unit register access that times out (no
+unit can be made to stay silent).

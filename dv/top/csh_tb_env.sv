@@ -695,7 +695,7 @@ package csh_tb_env_pkg;
       host.write(csh_regs::slew(c, carrier), 32'(value), resp, 4'hF, 1'b1);
       check(resp == RESP_OKAY, $sformatf("slew of channel %0d answered %0d", c, resp));
       check(((host.last_hs_cycle - round0_cycle) % 14) <= 4, "slew write accepted late in its round");
-      hs_round = (host.last_hs_cycle - round0_cycle) / 14;
+      hs_round = round_of_cycle(host.last_hs_cycle - round0_cycle);
       u = '0;
       u.chan = CHAN_W'(c);
       u.host = 1'b1;

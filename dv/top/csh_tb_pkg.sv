@@ -36,12 +36,18 @@ package csh_tb_pkg;
     if (errors == 0) $display("TEST PASSED");
   endfunction
 
+  // round index of the current cycle, through the presets of the time base
   function automatic longint round_now();
-    return (cycle - round0_cycle) / longint'(SLOTS);
+    return csh_round_map::index_of((cycle - round0_cycle) / longint'(SLOTS));
   endfunction
 
   function automatic longint cycle_of_round(longint r);
-    return round0_cycle + r * longint'(SLOTS);
+    return round0_cycle + csh_round_map::count_of(r) * longint'(SLOTS);
+  endfunction
+
+  // round index of a cycle counted from slot 0 of round 0
+  function automatic longint round_of_cycle(longint c);
+    return csh_round_map::index_of(c / longint'(SLOTS));
   endfunction
 
   // register addresses, from the package generated from the register header
@@ -518,12 +524,34 @@ package csh_tb_pkg;
     csh_band_map        mirror;
     int                 agc_seen[$];
     longint             start_edge;
+    // Rising edges hold_first to hold_first + hold_count - 1 of the clock's grid are left
+    // out, and each of grid edges extra_first to extra_first + extra_count - 1 is followed
+    // by one more clock pulse 10 core cycles after it, so the band falls behind or runs
+    // ahead of the core. The clock keeps its phase. With keep_rises set, the core cycle of
+    // every rising edge and the file position of the sample it takes are kept.
+    longint             grid;
+    longint             rising;
+    longint             hold_first;
+    longint             hold_count;
+    longint             extra_first;
+    longint             extra_count;
+    bit                 keep_rises;
+    longint             rise_cycle[$];
+    longint             rise_pos[$];
+    bit                 rise_extra[$];
 
     function new(virtual csh_band_io io, int b);
       vif = io;
       band = b;
       ppm = 0.0;
       phase_ns = 3.1 + 7.3 * b;
+      grid = 0;
+      rising = 0;
+      hold_first = -1;
+      hold_count = 0;
+      extra_first = -1;
+      extra_count = 0;
+      keep_rises = 1'b0;
       file_pos = 0;
       running = 1'b0;
       gap_every = 0;
@@ -543,12 +571,33 @@ package csh_tb_pkg;
       n = 0;
       forever begin
         real next;
+        bit held;
         next = t0 + n * half;
         if (next > $realtime) #(next - $realtime);
-        vif.clk = n[0] ? 1'b0 : 1'b1;
+        grid = n / 2;
+        held = hold_first >= 0 && grid >= hold_first && grid < hold_first + hold_count;
+        if (!n[0] && !held) rise(1'b0);
+        vif.clk = (n[0] || held) ? 1'b0 : 1'b1;
+        if (n[0] && !held && extra_first >= 0 && grid >= extra_first &&
+            grid < extra_first + extra_count) begin
+          #(3.0 * CORE_PERIOD_NS);
+          rise(1'b1);
+          vif.clk = 1'b1;
+          #(2.0 * CORE_PERIOD_NS);
+          vif.clk = 1'b0;
+        end
         n++;
       end
     endtask
+
+    function void rise(bit extra);
+      if (keep_rises) begin
+        rise_cycle.push_back(cycle);
+        rise_pos.push_back(vif.valid ? file_pos - 1 : -1);
+        rise_extra.push_back(extra);
+      end
+      rising++;
+    endfunction
 
     // starts writing from the current file position; the position is kept for the model
     function void start();
@@ -792,8 +841,7 @@ package csh_tb_pkg;
       longint index;
       longint expected_skipped;
       longint oldest;
-      logic [7:0] prior;
-      logic [7:0] through;
+      logic [7:0] expected;
       logic [7:0] unknown;
       int covered;
       index = longint'(h.index);
@@ -807,19 +855,18 @@ package csh_tb_pkg;
       end
       last_written_epoch = k;
       skipped_seen += int'(h.skipped);
-      oldest = index - longint'(h.skipped) * model.epoch_period;
+      oldest = csh_round_map::index_of(csh_round_map::count_of(index) -
+                                       longint'(h.skipped) * model.epoch_period);
       while (model.fault_q.size() > 0 && model.fault_q[0].index < oldest) begin
         void'(model.fault_q.pop_front());
       end
-      prior = '0;
-      through = '0;
+      expected = '0;
       unknown = '0;
       covered = 0;
       while (model.fault_q.size() > 0 && model.fault_q[0].index <= index) begin
         band_fault_expect_t x;
         x = model.fault_q.pop_front();
-        prior |= x.prior;
-        through |= x.through;
+        expected |= x.covered;
         unknown |= x.unknown;
         covered++;
       end
@@ -827,10 +874,9 @@ package csh_tb_pkg;
       if (covered != int'(h.skipped) + 1) begin
         fail($sformatf("measurement header at %0d: model has %0d epochs for skipped %0d", index,
                        covered, h.skipped));
-      end else if (((h.band_fault ^ prior) & ~unknown) != 0 &&
-                   ((h.band_fault ^ through) & ~unknown) != 0) begin
-        fail($sformatf("measurement header at %0d: band_fault %b, expected %b (or %b)", index,
-                       h.band_fault, prior, through));
+      end else if (((h.band_fault ^ expected) & ~unknown) != 0) begin
+        fail($sformatf("measurement header at %0d: band_fault %b, expected %b", index, h.band_fault,
+                       expected));
       end
       if (h.band_fault != 0) band_fault_headers++;
     endfunction
@@ -852,7 +898,7 @@ package csh_tb_pkg;
       checks++;
       if (h.rtype != RecMeas) fail($sformatf("measurement header type %h", h.rtype));
       if (!model.is_meas_epoch(index)) fail($sformatf("measurement record at %0d is no epoch", index));
-      k = (index - model.epoch_first) / model.epoch_period;
+      k = (csh_round_map::count_of(index) - model.epoch_first) / model.epoch_period;
       if (longint'(h.epoch_count) != k) begin
         fail($sformatf("measurement epoch_count %0d, expected %0d", h.epoch_count, k));
       end
@@ -875,7 +921,8 @@ package csh_tb_pkg;
           carry_flags = '0;
           carry_blanked = 0;
           while (m.meas_q.size() > 0 && m.meas_q[0].index < index) begin
-            if (m.meas_q[0].index >= index - longint'(h.skipped) * model.epoch_period) begin
+            if (m.meas_q[0].index >= csh_round_map::index_of(csh_round_map::count_of(index) -
+                                     longint'(h.skipped) * model.epoch_period)) begin
               carry_flags |= m.meas_q[0].entry.flags;
               carry_blanked += longint'(m.meas_q[0].entry.blanked);
             end

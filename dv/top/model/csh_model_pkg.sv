@@ -52,6 +52,37 @@ package csh_model_pkg;
     $fclose(fd);
   endfunction
 
+  // round index against rounds counted since the core reset, which differ after a forward
+  // preset; bands, epochs and the testbench's round grid count, channels and records index
+  class csh_round_map;
+    static longint from_count[$];
+    static longint to_index[$];
+
+    // the round with count `count` and every later one carry index + (count' - count)
+    static function void add_preset(longint count, longint index);
+      from_count.push_back(count);
+      to_index.push_back(index);
+    endfunction
+
+    static function longint index_of(longint count);
+      longint index;
+      index = count;
+      foreach (from_count[k]) if (count >= from_count[k]) index = to_index[k] + (count - from_count[k]);
+      return index;
+    endfunction
+
+    // an index that a preset skipped maps to the first round after the skip
+    static function longint count_of(longint index);
+      longint count;
+      count = index;
+      foreach (from_count[k]) begin
+        if (index >= to_index[k]) count = from_count[k] + (index - to_index[k]);
+        else if (index_of(from_count[k] - 1) < index) count = from_count[k];
+      end
+      return count;
+    endfunction
+  endclass
+
   typedef struct {
     logic       valid;
     logic       blanked;
@@ -188,13 +219,16 @@ package csh_model_pkg;
     bit          costas;
     int          set;
     int          bump_count;
+    bit          long_en;
+    int          long_set;
     int          aid;
     logic [31:0] nom;
     int          coef_k[4][7];
     int          coef_s[4][7];
 
     function logic [31:0] ctrl_word();
-      return {16'd0, 8'(bump_count), 1'b0, 2'(set), costas, code_en, 2'(carr_mode), enable};
+      return {13'd0, long_en, 2'(long_set), 8'(bump_count), 1'b0, 2'(set), costas, code_en, 2'(carr_mode),
+              enable};
     endfunction
   endclass
 
@@ -207,11 +241,18 @@ package csh_model_pkg;
     bit     prev_valid;
     longint prev_i;
     longint prev_q;
+    // period count of the last dump, for the choice of the coefficient set
+    bit         pc_valid;
+    logic [7:0] pc_last;
+    // coefficient set of every processed dump, by dump index
+    longint     set_index[$];
+    int         set_used[$];
 
     function csh_loop_state clone();
       csh_loop_state c = new();
       c.seeded = seeded; c.acc_a = acc_a; c.acc_f = acc_f; c.acc_c = acc_c; c.bump = bump;
       c.prev_valid = prev_valid; c.prev_i = prev_i; c.prev_q = prev_q;
+      c.pc_valid = pc_valid; c.pc_last = pc_last; c.set_index = set_index; c.set_used = set_used;
       return c;
     endfunction
   endclass
@@ -324,6 +365,19 @@ package csh_model_pkg;
     update_t upd;
   } pending_update_t;
 
+  // waiting slew of one kind: the first record's apply index, generation and source, and
+  // the sum of every record that arrived while it waited
+  typedef struct {
+    bit          valid;
+    logic [31:0] value;
+    int          records;
+    index_t      apply_index;
+    logic [7:0]  gen;
+    bit          host;
+    // first pass that examines a host record, -1 when it is examined from its own round on
+    longint      first_pass;
+  } slew_wait_t;
+
   // code RAM page of a channel: 8,192 chips in 256 words, chip k in bit k mod 32 of word k / 32
   localparam int CODE_RAM_CHIPS = 8192;
   localparam int CODE_RAM_WORDS = CODE_RAM_CHIPS / 32;
@@ -335,12 +389,10 @@ package csh_model_pkg;
     longint      round;
   } code_ram_write_t;
 
-  // band bits of one epoch's interval, with the epoch's own sample counted
-  // toward the next interval (prior) or toward this one (through)
+  // band bits of one epoch's interval, from the previous epoch round to this one, both included
   typedef struct {
     longint     index;
-    logic [7:0] prior;
-    logic [7:0] through;
+    logic [7:0] covered;
     logic [7:0] unknown;
   } band_fault_expect_t;
 
@@ -418,8 +470,9 @@ package csh_model_pkg;
     pending_update_t upd_lock;
     pending_update_t upd_loop;
     pending_update_t upd_int;
-    pending_update_t upd_host;
-    int              host_slews_waiting;
+    slew_wait_t      code_wait;
+    slew_wait_t      carr_wait;
+    int              late_passes;
     bit              dm_known;
     logic [7:0]      dm_gen;
     int              dm_len;
@@ -518,7 +571,9 @@ package csh_model_pkg;
       loop_state = new();
       upd_loop.valid = 1'b0;
       upd_int.valid = 1'b0;
-      upd_host.valid = 1'b0;
+      code_wait = '{valid: 1'b0, first_pass: -1, default: '0};
+      carr_wait = '{valid: 1'b0, first_pass: -1, default: '0};
+      late_passes = 0;
       dm_known = 1'b0;
       dm_gen = '0;
       dm_len = 1;
@@ -566,7 +621,8 @@ package csh_model_pkg;
       c.dump_invalid = dump_invalid; c.dump_first = dump_first; c.dump_slew = dump_slew;
       c.integrating = integrating;
       c.cn0 = cn0; c.lock = lock; c.slew_count = slew_count; c.blanked = blanked;
-      c.flags_seen = flags_seen; c.upd_lock = upd_lock; c.upd_loop = upd_loop; c.upd_int = upd_int; c.upd_host = upd_host; c.host_slews_waiting = host_slews_waiting;
+      c.flags_seen = flags_seen; c.upd_lock = upd_lock; c.upd_loop = upd_loop; c.upd_int = upd_int;
+      c.code_wait = code_wait; c.carr_wait = carr_wait; c.late_passes = late_passes;
       c.dm_known = dm_known; c.dm_gen = dm_gen; c.dm_len = dm_len; c.dm_phase = dm_phase;
       c.loop_state = loop_state.clone();
       c.prompt_q = prompt_q; c.dump_q = dump_q; c.meas_q = meas_q;
@@ -738,8 +794,7 @@ package csh_model_pkg;
     bit              loop_engine_on;
     bit              verbose;
     band_fault_expect_t fault_q[$];
-    logic [7:0]      fault_prior;
-    logic [7:0]      fault_through;
+    logic [7:0]      fault_covered;
     logic [7:0]      fault_unknown;
     bit              code_ram[][];
     code_ram_write_t code_ram_q[$];
@@ -779,8 +834,7 @@ package csh_model_pkg;
         sin_table[p] = round_away(15.0 * $sin(angle));
       end
       next_round = 0;
-      fault_prior = '0;
-      fault_through = '0;
+      fault_covered = '0;
       fault_unknown = '0;
       code_ram = new[channels];
       foreach (code_ram[c]) code_ram[c] = new[CODE_RAM_CHIPS];
@@ -799,9 +853,13 @@ package csh_model_pkg;
       epoch_period = period;
     endfunction
 
+    // the time base counts epochs in rounds, so a preset does not move them
     function bit is_meas_epoch(longint r);
-      if (!epochs_on || r < epoch_first || epoch_period <= 0) return 1'b0;
-      return ((r - epoch_first) % epoch_period) == 0;
+      longint count;
+      count = csh_round_map::count_of(r);
+      if (!epochs_on || count < epoch_first || epoch_period <= 0) return 1'b0;
+      if (csh_round_map::index_of(count) != r) return 1'b0;
+      return ((count - epoch_first) % epoch_period) == 0;
     endfunction
 
     // First pass of channel c that sees a commit whose COMMIT write handshake was in core
@@ -839,31 +897,36 @@ package csh_model_pkg;
         m.commit_cmd = cmd;
         m.commit_cfg = cfg;
         m.commit_hs = hs_cycle;
-        m.take_round = take_round_of(c, hs_cycle);
+        m.take_round = csh_round_map::index_of(take_round_of(c, hs_cycle));
       end
     endfunction
 
     // host slew record of the channel manager
-    function void host_update(int c, update_t u);
+    // first_pass is the index of the channel's first pass that can see the record (the
+    // lane's take), or -1 when it sees it from the round of the request on
+    function void host_update(int c, update_t u, longint first_pass = -1);
       for (int h = 0; h < cand[c].size(); h++) begin
         csh_chan_model m = cand[c][h];
-        if (m.upd_host.valid) begin
-          // a slew of the same kind that is waiting takes the new one into its sum
-          if (u.code_slew_vld && m.upd_host.upd.code_slew_vld) begin
-            m.upd_host.upd.code_slew += u.code_slew;
-            m.host_slews_waiting++;
-            continue;
-          end
-          if (u.carr_slew_vld && m.upd_host.upd.carr_slew_vld) begin
-            m.upd_host.upd.carr_slew += u.carr_slew;
-            m.host_slews_waiting++;
-            continue;
-          end
-        end
-        m.upd_host.valid = 1'b1;
-        m.upd_host.upd = u;
-        m.host_slews_waiting = 1;
+        if (u.code_slew_vld) wait_slew(m.code_wait, u, u.code_slew, first_pass);
+        if (u.carr_slew_vld) wait_slew(m.carr_wait, u, u.carr_slew, first_pass);
       end
+    endfunction
+
+    // a slew that finds one of its kind waiting joins its sum and keeps its apply pass
+    static function void wait_slew(ref slew_wait_t w, input update_t u, input logic [31:0] value,
+                                   input longint first_pass);
+      if (w.valid) begin
+        w.value = w.value + value;
+        w.records++;
+        return;
+      end
+      w.valid = 1'b1;
+      w.value = value;
+      w.records = 1;
+      w.apply_index = u.apply_index;
+      w.gen = u.gen;
+      w.host = u.host;
+      w.first_pass = first_pass;
     endfunction
 
     // the pending commit has been seen by the pass of round r
@@ -921,12 +984,15 @@ package csh_model_pkg;
       end
     endfunction
 
-    // runs every round up to and including last
+    // runs every round up to and including index last; the bands and the code RAM
+    // writes are kept by round count, which a preset does not move
     function void run_until(longint last);
       round_sample_t samples[MAX_BANDS];
-      while (next_round <= last && band_known(next_round)) begin
-        code_ram_due(next_round);
-        for (int b = 0; b < num_bands; b++) sample_of(b, next_round, samples[b]);
+      longint count;
+      count = csh_round_map::count_of(next_round);
+      while (next_round <= last && band_known(count)) begin
+        code_ram_due(count);
+        for (int b = 0; b < num_bands; b++) sample_of(b, count, samples[b]);
         if (keep_band >= 0 && next_round >= keep_from && next_round <= keep_to) begin
           kept.push_back(samples[keep_band]);
         end
@@ -936,30 +1002,39 @@ package csh_model_pkg;
           for (int h = 0; h < cand[c].size(); h++) pass(cand[c][h], next_round, samples, next_set);
           cand[c] = next_set;
         end
-        next_round++;
+        count++;
+        next_round = csh_round_map::index_of(count);
       end
+    endfunction
+
+    // passes of all channels that saw a late record, as the lanes count them
+    function int late_passes();
+      int total;
+      total = 0;
+      for (int c = 0; c < num_chan; c++) if (cand[c].size() > 0) total += cand[c][0].late_passes;
+      return total;
     endfunction
 
     // invalid samples per band between measurement epochs, for the header's band_fault
     function void band_faults(longint r, round_sample_t samples[MAX_BANDS]);
       for (int b = 0; b < num_bands; b++) begin
-        if (!samples[b].valid) fault_through[b] = 1'b1;
+        if (!samples[b].valid) fault_covered[b] = 1'b1;
         if (!samples[b].known) fault_unknown[b] = 1'b1;
       end
       if (is_meas_epoch(r)) begin
         band_fault_expect_t x;
         x.index = r;
-        x.prior = fault_prior;
-        x.through = fault_through;
+        x.covered = fault_covered;
         x.unknown = fault_unknown;
         fault_q.push_back(x);
-        fault_prior = '0;
-        fault_through = '0;
+
+        // the epoch's own sample is reported again with the next epoch
+        fault_covered = '0;
         fault_unknown = '0;
-      end
-      for (int b = 0; b < num_bands; b++) begin
-        if (!samples[b].valid) fault_prior[b] = 1'b1;
-        if (!samples[b].known) fault_unknown[b] = 1'b1;
+        for (int b = 0; b < num_bands; b++) begin
+          if (!samples[b].valid) fault_covered[b] = 1'b1;
+          if (!samples[b].known) fault_unknown[b] = 1'b1;
+        end
       end
     endfunction
 
@@ -1147,17 +1222,46 @@ package csh_model_pkg;
 
     // records waiting for a stopped, starting or stopping channel are dropped and counted
     function void discard_waiting(csh_chan_model m);
-      if (m.upd_lock.valid || m.upd_loop.valid || m.upd_int.valid || m.upd_host.valid ||
-          m.pending_int_valid) begin
+      if (m.upd_lock.valid || m.upd_loop.valid || m.upd_int.valid || m.code_wait.valid ||
+          m.carr_wait.valid || m.pending_int_valid) begin
         m.flags_seen.discarded = 1'b1;
-        if (verbose) $display("model: channel %0d drops waiting records (%b%b%b%b)", m.chan,
-                              m.upd_lock.valid, m.upd_loop.valid, m.upd_int.valid, m.upd_host.valid);
+        if (verbose) $display("model: channel %0d drops waiting records (%b%b%b%b%b)", m.chan,
+                              m.upd_lock.valid, m.upd_loop.valid, m.upd_int.valid, m.code_wait.valid,
+                              m.carr_wait.valid);
       end
       m.upd_lock.valid = 1'b0;
       m.upd_loop.valid = 1'b0;
       m.upd_int.valid = 1'b0;
-      m.upd_host.valid = 1'b0;
+      m.code_wait.valid = 1'b0;
+      m.carr_wait.valid = 1'b0;
       m.pending_int_valid = 1'b0;
+    endfunction
+
+    // a record of a generation older than the reseed generation is dropped at any running pass
+    function void discard_stale(csh_chan_model m);
+      bit stale;
+      stale = 1'b0;
+      if (m.upd_lock.valid && !m.upd_lock.upd.host && byte'(m.upd_lock.upd.gen - m.reseed_gen) < 0) begin
+        m.upd_lock.valid = 1'b0;
+        stale = 1'b1;
+      end
+      if (m.upd_loop.valid && !m.upd_loop.upd.host && byte'(m.upd_loop.upd.gen - m.reseed_gen) < 0) begin
+        m.upd_loop.valid = 1'b0;
+        stale = 1'b1;
+      end
+      if (m.upd_int.valid && !m.upd_int.upd.host && byte'(m.upd_int.upd.gen - m.reseed_gen) < 0) begin
+        m.upd_int.valid = 1'b0;
+        stale = 1'b1;
+      end
+      if (m.code_wait.valid && !m.code_wait.host && byte'(m.code_wait.gen - m.reseed_gen) < 0) begin
+        m.code_wait.valid = 1'b0;
+        stale = 1'b1;
+      end
+      if (m.carr_wait.valid && !m.carr_wait.host && byte'(m.carr_wait.gen - m.reseed_gen) < 0) begin
+        m.carr_wait.valid = 1'b0;
+        stale = 1'b1;
+      end
+      if (stale) m.flags_seen.discarded = 1'b1;
     endfunction
 
     // update records at the pass of their apply index (step 4)
@@ -1180,21 +1284,54 @@ package csh_model_pkg;
       end
     endfunction
 
+    // r - apply_index >= 0 in 48-bit two's complement
+    static function bit index_reached(longint r, index_t apply_index);
+      index_t diff;
+      diff = INDEX_W'(r) - apply_index;
+      return !diff[INDEX_W-1];
+    endfunction
+
+    // a record whose apply index a preset skipped applies at the first pass after the skip,
+    // and it is late only when the first pass that sees it is already past that index;
+    // only host records carry that pass, the others reach the lane long before
     function void apply_updates(csh_chan_model m, longint r);
+      discard_stale(m);
       intctl_due(m, r);
       apply_one(m, r, m.upd_lock);
       apply_one(m, r, m.upd_loop);
-      if (m.upd_host.valid && longint'(m.upd_host.upd.apply_index) == (r & INDEX_MASK)) begin
-        // every record in a sum of slews counts once
-        m.slew_count = m.slew_count + 8'(m.host_slews_waiting - 1);
+      apply_slew(m, r, m.code_wait, 1'b0);
+      apply_slew(m, r, m.carr_wait, 1'b1);
+    endfunction
+
+    // a sum of slews applies or is discarded as the record that started it, and every
+    // record in the sum counts once
+    function void apply_slew(csh_chan_model m, longint r, ref slew_wait_t w, input bit carrier);
+      byte age;
+      if (!w.valid || (w.first_pass >= 0 && r < w.first_pass) || !index_reached(r, w.apply_index)) return;
+      w.valid = 1'b0;
+      age = byte'(w.gen - m.reseed_gen);
+      if (m.state == ChIdle || m.state == ChArmed || (!w.host && age < 0)) begin
+        m.flags_seen.discarded = 1'b1;
+        if (verbose) $display("model: channel %0d discards a %s slew of generation %0d at %0d (reseed %0d)",
+                              m.chan, carrier ? "carrier" : "code", w.gen, r, m.reseed_gen);
+        return;
       end
-      apply_one(m, r, m.upd_host);
+      if (w.first_pass >= 0 && r == w.first_pass && INDEX_W'(r) != w.apply_index) begin
+        m.flags_seen.late_update = 1'b1;
+        m.late_passes++;
+        if (verbose) $display("model: channel %0d applies a late host slew at %0d (apply index %0d)",
+                              m.chan, r, w.apply_index);
+      end
+      // slews arrive in 2^-24 chip and the remainder counts 2^-32 chip
+      if (carrier) m.carr_phase = m.carr_phase + longint'($signed(w.value));
+      else m.slew_rem = m.slew_rem + (longint'($signed(w.value)) <<< 8);
+      m.slew_count = m.slew_count + 8'(w.records);
     endfunction
 
     function void apply_one(csh_chan_model m, longint r, ref pending_update_t pending);
       update_t u;
       byte age;
-      if (!pending.valid || longint'(pending.upd.apply_index) != (r & INDEX_MASK)) return;
+      if (!pending.valid || !index_reached(r, pending.upd.apply_index)) return;
       u = pending.upd;
       pending.valid = 1'b0;
       age = byte'(u.gen - m.reseed_gen);
@@ -1208,15 +1345,6 @@ package csh_model_pkg;
       if (u.lock_vld) m.lock = u.lock;
       if (u.carr_freq_vld) m.carr_freq = u.carr_freq;
       if (u.code_freq_vld) m.code_freq = u.code_freq;
-      if (u.code_slew_vld) begin
-        // slews arrive in 2^-24 chip and the remainder counts 2^-32 chip
-        m.slew_rem = m.slew_rem + (longint'($signed(u.code_slew)) <<< 8);
-        m.slew_count = m.slew_count + 8'd1;
-      end
-      if (u.carr_slew_vld) begin
-        m.carr_phase = m.carr_phase + longint'($signed(u.carr_slew));
-        m.slew_count = m.slew_count + 8'd1;
-      end
     endfunction
 
     // integration control of the dump manager
@@ -1502,9 +1630,18 @@ package csh_model_pkg;
       int             s[7];
       update_t        u;
       bit             reseed;
+      bit             long_dump;
+      int             set;
 
       cfg = loop_cfg[m.chan];
       st = m.loop_state;
+
+      // every dump moves the stored period count, processed or not
+      long_dump = cfg.long_en && !d.flags.first && st.pc_valid && 8'(d.period_count[7:0] - st.pc_last) > 8'd1;
+      set = long_dump ? cfg.long_set : cfg.set;
+      st.pc_valid = cfg.enable;
+      st.pc_last = cfg.enable ? d.period_count[7:0] : 8'd0;
+
       if (!cfg.enable) begin
         st.seeded = 1'b0;
         return;
@@ -1581,9 +1718,11 @@ package csh_model_pkg;
 
       // loop filters
       for (int j = 0; j < 7; j++) begin
-        k[j] = cfg.coef_k[cfg.set][j];
-        s[j] = cfg.coef_s[cfg.set][j];
+        k[j] = cfg.coef_k[set][j];
+        s[j] = cfg.coef_s[set][j];
       end
+      st.set_index.push_back(longint'(d.index));
+      st.set_used.push_back(set);
       begin
         longint ep_used;
         longint ef_used;
@@ -1623,9 +1762,8 @@ package csh_model_pkg;
       u.carr_freq = u.carr_freq_vld ? 32'(fc) : '0;
       u.code_freq_vld = cfg.code_en;
       u.code_freq = cfg.code_en ? 32'(code_word) : '0;
-      u.code_slew_vld = (slew != 0);
-      u.code_slew = 32'(slew);
-      if (u.carr_freq_vld || u.code_freq_vld || u.code_slew_vld) begin
+      if (slew != 0) wait_slew(m.code_wait, u, 32'(slew), -1);
+      if (u.carr_freq_vld || u.code_freq_vld) begin
         m.upd_loop.valid = 1'b1;
         m.upd_loop.upd = u;
       end
@@ -1713,7 +1851,12 @@ package csh_model_pkg;
     function void pass(csh_chan_model m, longint r, round_sample_t samples[MAX_BANDS],
                        ref csh_chan_model out[$]);
       bit swapped;
-      if (m.commit_valid && m.prev_valid && taken(m, r)) m.prev_valid = 1'b0;
+      bit bound;
+      // The pass of sample r - 1 ended a code period after it saw the first commit, so the
+      // first applies at this epoch and a successor taken since is a commit of its own.
+      bound = m.prev_valid && m.prev_cmd == CmdCommit && m.epoch_next &&
+              (m.state == ChPreroll || m.state == ChTracking) && r - 1 >= m.prev_take_round;
+      if (m.commit_valid && m.prev_valid && taken(m, r) && !bound) m.prev_valid = 1'b0;
       swapped = 1'b0;
       if (m.prev_valid) begin
         swap_commits(m);

@@ -1,0 +1,194 @@
+module tb_slew_mix;
+  import csh_pkg::*;
+  import csh_model_pkg::*;
+  import csh_tb_pkg::*;
+  import csh_tb_env_pkg::*;
+
+  localparam int Channels = 28;
+  localparam int RunMs = 7;
+  localparam longint Ms = 40920;
+
+  // satellites of the case, in the order of sats.txt
+  localparam int SatBoc = 0;
+  localparam int SatMix = 1;
+  localparam int SatPair = 2;
+
+  localparam int ChMix = 2;
+  localparam int ChBehind = 4;
+  localparam int ChPair = 9;
+  localparam int ChAhead = 18;
+
+  localparam longint HalfChip = 64'sd1 <<< 31;
+
+  csh_tb_harness #(
+    .LargeBuild (1'b0)
+  ) u_harness ();
+
+  csh_env env;
+  int     host_slews[int];
+
+  function automatic longint code_span(chan_cfg_t cfg);
+    return (longint'(cfg.code.len_m1) + 1) <<< 32;
+  endfunction
+
+  // moves the start phase by delta (2^-32 chip), modulo the code length
+  function automatic chan_cfg_t shift_start(chan_cfg_t cfg, longint delta);
+    longint phase;
+    phase = (((longint'(cfg.start_chip) <<< 32) | longint'(cfg.start_frac)) + delta) % code_span(cfg);
+    if (phase < 0) phase += code_span(cfg);
+    cfg.start_chip = CHIP_W'(phase >>> 32);
+    cfg.start_frac = phase[31:0];
+    return cfg;
+  endfunction
+
+  // carrier loop closed, code loop open, so that only bump-jump moves the code
+  function automatic csh_loop_cfg bump_loop();
+    csh_loop_cfg cfg;
+    cfg = new();
+    cfg.aid = 2724;
+    cfg.nom = 32'd107374182;
+    cfg.enable = 1'b1;
+    cfg.carr_mode = 1;
+    cfg.code_en = 1'b0;
+    cfg.costas = 1'b1;
+    cfg.set = 0;
+    cfg.bump_count = 2;
+    for (int s = 0; s < 4; s++) begin
+      cfg.coef_k[s] = '{2803, 600, 40, 300, 20, 840, 0};
+      cfg.coef_s[s] = '{0, 4, 8, 4, 8, 0, 0};
+    end
+    return cfg;
+  endfunction
+
+  // the ring reader stays off the bus so that every write lands in the slots it was placed in
+  task automatic slew_pair(int c, bit first_carrier, int first, bit second_carrier, int second);
+    env.quiet_bus();
+    env.host_slew(c, first_carrier, first);
+    env.host_slew(c, second_carrier, second);
+    host_slews[c] += 2;
+    env.poll_rings = 1'b1;
+  endtask
+
+  // the stimulus must leave the model with this sum waiting, or the case was not made
+  function automatic void expect_waiting(int c, bit carrier, int records, logic [31:0] value,
+                                         bit host);
+    csh_chan_model m;
+    slew_wait_t w;
+    m = env.model.cand[c][0];
+    w = carrier ? m.carr_wait : m.code_wait;
+    $display("round %0d: channel %0d %s slew waiting: %0d records, sum %h, host %0d, apply index %0d",
+             round_now(), c, carrier ? "carrier" : "code", w.records, w.value, w.host, w.apply_index);
+    check(w.valid && w.records == records && w.value == value && w.host == host,
+          $sformatf("channel %0d: %s slew waiting %0d with %0d records, sum %h, host %0d", c,
+                    carrier ? "carrier" : "code", w.valid, w.records, w.value, w.host));
+  endfunction
+
+  // last slew count reported for a channel
+  function automatic int last_count(int c);
+    int count;
+    count = -1;
+    foreach (env.board.seen_entries[k]) begin
+      if (int'(env.board.seen_entries[k].chan) == c) count = int'(env.board.seen_entries[k].slew_count);
+    end
+    return count;
+  endfunction
+
+  initial begin
+    chan_cfg_t cfg;
+    chan_cfg_t started[int];
+    longint start_round;
+    longint deadline;
+    longint apply_index;
+    logic [31:0] value;
+    csh_chan_model m;
+
+    #1;
+    env = new(u_harness.axil, u_harness.axi, 2, u_harness.misc, Channels);
+    env.attach_band(0, u_harness.band_vif[0]);
+    env.attach_band(1, u_harness.band_vif[1]);
+    env.load_case();
+    env.watchdog_limit = 64'd572_880 * (RunMs + 3);
+
+    u_harness.rst_n = 1'b0;
+    env.power_up();
+    u_harness.rst_n = 1'b1;
+    env.wait_cycles(8);
+    env.standard_start();
+
+    start_round = env.start_index[0] + 12000;
+    env.set_loop(ChBehind, bump_loop());
+    env.set_loop(ChAhead, bump_loop());
+    started[ChMix] = env.sat_config(SatMix, start_round, '{128, 64, 0, -64, -128});
+    started[ChPair] = env.sat_config(SatPair, start_round, '{128, 64, 0, -64, -128});
+    cfg = env.sat_config(SatBoc, start_round, '{128, 64, 0, -64, -128});
+    started[ChBehind] = shift_start(cfg, -HalfChip);
+    started[ChAhead] = shift_start(cfg, HalfChip);
+    foreach (started[c]) env.commit(c, started[c]);
+    env.wait_round(start_round + 3 * Ms / 2);
+
+    // carrier and code slews waiting together, in both orders
+    slew_pair(ChMix, 1'b1, 32'sh2000_0000, 1'b0, 32'sd3 <<< 22);
+    expect_waiting(ChMix, 1'b1, 1, 32'h2000_0000, 1'b1);
+    expect_waiting(ChMix, 1'b0, 1, 32'h00C0_0000, 1'b1);
+    env.run_rounds(3000);
+    slew_pair(ChMix, 1'b0, -(32'sd1 <<< 23), 1'b1, -32'sh3000_0000);
+    expect_waiting(ChMix, 1'b0, 1, 32'hFF80_0000, 1'b1);
+    expect_waiting(ChMix, 1'b1, 1, 32'hD000_0000, 1'b1);
+
+    // two code slews of opposite sign, then two carrier slews whose sum wraps
+    env.run_rounds(3000);
+    slew_pair(ChPair, 1'b0, 32'sd1 <<< 22, 1'b0, -(32'sd3 <<< 21));
+    expect_waiting(ChPair, 1'b0, 2, 32'hFFE0_0000, 1'b1);
+    env.run_rounds(3000);
+    slew_pair(ChPair, 1'b1, 32'sh4000_0000, 1'b1, 32'sh5000_0000);
+    expect_waiting(ChPair, 1'b1, 2, 32'h9000_0000, 1'b1);
+
+    // a host code slew written while the bump-jump slew waits, well after the
+    // loop record reached the lane, joins it and applies at its index
+    deadline = start_round + 11 * Ms / 2;
+    apply_index = -1;
+    env.quiet_bus();
+    while (round_now() < deadline) begin
+      env.run_rounds(1);
+      m = env.model.cand[ChBehind][0];
+      if (m.code_wait.valid && !m.code_wait.host) begin
+        apply_index = longint'(m.code_wait.apply_index);
+        break;
+      end
+    end
+    check(apply_index >= 0, "no bump-jump slew on the channel behind the signal");
+    if (apply_index < 0) env.poll_rings = 1'b1;
+    if (apply_index >= 0) begin
+      $display("round %0d: bump-jump slew of channel %0d waits for index %0d", round_now(), ChBehind,
+               apply_index);
+      env.wait_round(apply_index - T_APPLY + 100);
+      env.host_slew(ChBehind, 1'b0, -(32'sd1 <<< 21));
+      env.poll_rings = 1'b1;
+      expect_waiting(ChBehind, 1'b0, 2, 32'h0060_0000, 1'b0);
+      check(longint'(env.model.cand[ChBehind][0].code_wait.apply_index) == apply_index,
+            "the sum left the apply index of the bump-jump slew");
+    end
+
+    env.wait_round(start_round + longint'(RunMs) * Ms);
+    env.drain();
+    env.check_no_late();
+
+    // every record in a sum counts once
+    check(last_count(ChMix) == host_slews[ChMix],
+          $sformatf("channel %0d: slew count %0d after %0d host slews", ChMix, last_count(ChMix),
+                    host_slews[ChMix]));
+    check(last_count(ChPair) == host_slews[ChPair],
+          $sformatf("channel %0d: slew count %0d after %0d host slews", ChPair, last_count(ChPair),
+                    host_slews[ChPair]));
+    env.host.read_ok(csh_regs::loop_jumps(), value);
+    $display("loop engine counted %0d bump-jump slews", value);
+    check(last_count(ChBehind) >= 2,
+          $sformatf("channel %0d: slew count %0d after a bump-jump and a host slew", ChBehind,
+                    last_count(ChBehind)));
+
+    env.summary();
+    env.report(20, Channels * 20);
+    finish_test();
+    $finish;
+  end
+endmodule
