@@ -151,13 +151,16 @@ tests (without ``acq``, ``chan_mgr``, ``loop_recip``, ``prim_reset`` and
 ``pps_event``) gave 89.1% of the lines and 88.9% of the branches, most of the
 difference in the acquisition engine.
 
-Every merged run passed. ``ring_dma`` passed with the runner's own options,
-while its build with ``-fno-inline`` stops on ``HoldRisesAfterAdmit`` of
-``csh_ring_meas`` at 349,453 ns with seed 1. The testbench draws its random
-ready and fault stimulus with ``$urandom_range`` from several ``always``
-blocks, so a change in the order in which Verilator runs them would change
-the stimulus. That is the likely cause, not a confirmed one, and whether the
-assertion or the block is at fault has not been looked at. The case is open.
+Every merged run passed. ``ring_dma`` had stopped on ``HoldRisesAfterAdmit``
+of ``csh_ring_meas`` in a build with ``-fno-inline`` (349,453 ns, seed 1). The
+cause was in the testbench. Its test sequence cleared the epoch enable with a
+blocking write at a rising edge, and that setting reaches ``round_i`` without a
+register, so the assertion and the flops of the block sampled different epoch
+rounds, in an order that depends on how Verilator schedules processes. The
+testbench now changes its settings only at falling edges, takes them into its
+stimulus processes through a rising-edge register and draws each process's
+random values from a stream of its own. The test passes in the simulator and
+in both Verilator builds with seeds 1, 2 and 3.
 
 The files with the most missed points are these
 (``build/coverage/by_file.txt``).

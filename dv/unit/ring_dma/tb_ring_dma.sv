@@ -19,7 +19,9 @@ module tb_ring_dma;
   localparam logic [1:0] SlvErr = 2'b10;
   localparam logic [1:0] DecErr = 2'b11;
 
-  logic clk;
+  // the clock starts low without an edge at time 0, which would wake the falling-edge
+  // processes before the random streams are seeded
+  logic clk = 1'b0;
   logic rst_n;
 
   round_t                     round;
@@ -107,8 +109,16 @@ module tb_ring_dma;
     .irq_ring_error_o     (irq_ring_error)
   );
 
-  initial clk = 1'b0;
   always #1 clk = ~clk;
+
+  // the test sequence changes reset and its settings at a falling edge, and the falling-edge
+  // processes take them from the rising edge before, so that none of them depends on the
+  // order in which processes wake at one edge
+  logic rst_seen_n;
+
+  always @(posedge clk) begin
+    rst_seen_n <= rst_n;
+  end
 
   int unsigned cycle;
   int unsigned passed;
@@ -138,6 +148,26 @@ module tb_ring_dma;
     return x ^ (x >> 33);
   endfunction
 
+  // every process draws from its own stream, so no draw depends on the order in which
+  // processes wake at one edge (simulators order them differently)
+  logic [63:0] random_fault;
+  logic [63:0] random_ready;
+  logic [63:0] random_lane;
+  logic [63:0] random_memory;
+  logic [63:0] random_prompt;
+  logic [63:0] random_acq;
+  logic [63:0] random_software;
+
+  function automatic logic [63:0] next_random(inout logic [63:0] state);
+    state = state + 64'h9E37_79B9_7F4A_7C15;
+    return mix(state);
+  endfunction
+
+  function automatic int unsigned pick(inout logic [63:0] state, input int unsigned low,
+                                       input int unsigned high);
+    return low + int'(next_random(state) % (64'(high) - 64'(low) + 64'd1));
+  endfunction
+
   // ring configuration, as software sets it
   logic [39:0] cfg_base[Rings];
   logic [31:0] cfg_size[Rings];
@@ -157,7 +187,7 @@ module tb_ring_dma;
   int unsigned slot_count;
 
   always @(negedge clk) begin
-    if (!rst_n) begin
+    if (!rst_seen_n) begin
       slot_count  <= 0;
       round_index <= '0;
     end else begin
@@ -166,16 +196,24 @@ module tb_ring_dma;
     end
   end
 
+  bit          epochs_on_q;
+  int unsigned epoch_period_q;
+
+  always @(posedge clk) begin
+    epochs_on_q    <= epochs_on;
+    epoch_period_q <= epoch_period;
+  end
+
   always_comb begin
     round.index      = round_index;
     round.slot       = slot_t'(slot_count);
     round.start      = rst_n && slot_count == 0;
-    round.meas_epoch = epochs_on && epoch_period != 0 && (round_index % epoch_period) == 0;
+    round.meas_epoch = epochs_on_q && epoch_period_q != 0 && (round_index % epoch_period_q) == 0;
   end
 
   // epoch count is the number of the epoch in its own round
   always @(negedge clk) begin
-    if (!rst_n) begin
+    if (!rst_seen_n) begin
       epoch_count <= '0;
     end else if (round.start && round.meas_epoch) begin
       epoch_count <= epoch_count + 1;
@@ -184,10 +222,15 @@ module tb_ring_dma;
 
   // band faults, random pulses
   int unsigned fault_rate;
+  int unsigned fault_rate_q;
+
+  always @(posedge clk) begin
+    fault_rate_q <= fault_rate;
+  end
 
   always @(negedge clk) begin
     for (int b = 0; b < NumBands; b++) begin
-      band_fault[b] <= rst_n && fault_rate != 0 && $urandom_range(0, 999) < fault_rate;
+      band_fault[b] <= rst_seen_n && pick(random_fault, 0, 999) < fault_rate_q;
     end
   end
 
@@ -218,7 +261,7 @@ module tb_ring_dma;
           for (int k = 0; k < 5; k++) e[64*k+:64] = entry_word(l, int'(meas_rd_slot), lane_epoch, k);
         end else begin
           // entries are still being written: a read now returns garbage
-          for (int k = 0; k < 5; k++) e[64*k+:64] = {$urandom, $urandom};
+          for (int k = 0; k < 5; k++) e[64*k+:64] = next_random(random_lane);
         end
         meas_rd_data[l] <= e;
       end
@@ -243,6 +286,8 @@ module tb_ring_dma;
   int          b_wait[$];
   int unsigned aw_rate;
   int unsigned w_rate;
+  int unsigned aw_rate_q;
+  int unsigned w_rate_q;
   int unsigned b_delay_max;
   int          inject_ring;
   int          inject_skip;
@@ -269,9 +314,14 @@ module tb_ring_dma;
     return off >= rd || off < wr;
   endfunction
 
+  always @(posedge clk) begin
+    aw_rate_q <= aw_rate;
+    w_rate_q  <= w_rate;
+  end
+
   always @(negedge clk) begin
-    awready <= rst_n && $urandom_range(0, 99) < aw_rate;
-    wready  <= rst_n && $urandom_range(0, 99) < w_rate;
+    awready <= rst_seen_n && pick(random_ready, 0, 99) < aw_rate_q;
+    wready  <= rst_seen_n && pick(random_ready, 0, 99) < w_rate_q;
   end
 
   always @(posedge clk) begin
@@ -333,7 +383,7 @@ module tb_ring_dma;
           aw_queue[0].done++;
           if (aw_queue[0].done == aw_queue[0].beats) begin
             b_queue.push_back(aw_queue[0]);
-            b_wait.push_back($urandom_range(0, b_delay_max));
+            b_wait.push_back(pick(random_memory, 0, b_delay_max));
             void'(aw_queue.pop_front());
           end
         end
@@ -367,7 +417,7 @@ module tb_ring_dma;
   end
 
   always @(negedge clk) begin
-    if (!rst_n) begin
+    if (!rst_seen_n) begin
       bvalid <= 1'b0;
       bresp  <= Okay;
       bid    <= '0;
@@ -566,6 +616,10 @@ module tb_ring_dma;
     reg_req = '0;
     @(posedge clk);
     check(!reg_rsp.ready, "one answer per request");
+
+    // return on a falling edge: callers set up stimulus and model state next, and a blocking
+    // write at the rising edge would race the design and the monitors
+    @(negedge clk);
   endtask
 
   function automatic logic [19:0] ring_reg(input int r, input int index);
@@ -647,22 +701,28 @@ module tb_ring_dma;
   int unsigned acq_sent;
   bit          sources_on[Rings];
 
-  bit prompt_pending;
-  bit acq_pending;
+  bit          prompt_pending;
+  bit          acq_pending;
+  int unsigned prompt_rate_q;
+  int unsigned acq_rate_q;
+  bit          sources_on_q[Rings];
 
   always @(posedge clk) begin
     prompt_pending <= prompt_valid && !prompt_ready;
     acq_pending    <= acq_valid && !acq_ready;
+    prompt_rate_q  <= prompt_rate;
+    acq_rate_q     <= acq_rate;
+    sources_on_q   <= sources_on;
   end
 
   always @(negedge clk) begin
-    if (!rst_n) begin
+    if (!rst_seen_n) begin
       prompt_valid <= 1'b0;
     end else if (prompt_pending) begin
       // held until taken
-    end else if (sources_on[1] && $urandom_range(0, 999) < prompt_rate) begin
+    end else if (sources_on_q[1] && pick(random_prompt, 0, 999) < prompt_rate_q) begin
       prompt_rec_t p;
-      p = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+      for (int k = 0; k < SmallWords; k++) p[64*k+:64] = next_random(random_prompt);
       p.index = 48'h1_0000_0000 + 48'(prompt_sent);
       p.rtype = RecPrompt;
       prompt <= p;
@@ -675,12 +735,12 @@ module tb_ring_dma;
   end
 
   always @(negedge clk) begin
-    if (!rst_n) begin
+    if (!rst_seen_n) begin
       acq_valid <= 1'b0;
     end else if (acq_pending) begin
-    end else if (sources_on[2] && $urandom_range(0, 999) < acq_rate) begin
+    end else if (sources_on_q[2] && pick(random_acq, 0, 999) < acq_rate_q) begin
       logic [3:0][63:0] a;
-      a = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+      for (int k = 0; k < SmallWords; k++) a[k] = next_random(random_acq);
       a[0][47:0] = 48'h2_0000_0000 + 48'(acq_sent);
       acq <= acq_rec_t'(a);
       acq_valid <= 1'b1;
@@ -716,7 +776,9 @@ module tb_ring_dma;
     for (int i = 0; i < cycles; i += 8) begin
       repeat (8) @(negedge clk);
       for (int r = 0; r < Rings; r++) begin
-        if (serviced[r] && $urandom_range(0, 99) < service_rate) consume(r, $urandom_range(1, 4));
+        if (serviced[r] && pick(random_software, 0, 99) < service_rate) begin
+          consume(r, pick(random_software, 1, 4));
+        end
       end
     end
   endtask
@@ -818,6 +880,16 @@ module tb_ring_dma;
   initial begin
     logic [31:0] value;
     logic        err;
+
+    // the simulator's seed, drawn here before any other process runs, seeds every stream
+    random_software = {$urandom, 32'h0};
+    random_software |= 64'($urandom);
+    random_fault    = mix(random_software ^ 64'd1);
+    random_ready    = mix(random_software ^ 64'd2);
+    random_lane     = mix(random_software ^ 64'd3);
+    random_memory   = mix(random_software ^ 64'd4);
+    random_prompt   = mix(random_software ^ 64'd5);
+    random_acq      = mix(random_software ^ 64'd6);
 
     passed = 0;
     failed = 0;
