@@ -294,8 +294,12 @@ Clock gate
 
 ``csh_clock_gate`` gates ``clk_i`` with ``en_i | test_en_i``, the enable being
 latched while the clock is low. Its behavioural model holds the one latch
-intended in the design. The elaboration check treats the module as a black
-box, and synthesis is to map it to the kit's integrated clock gate cell.
+intended in the design. The acquisition engine gates its search core, its
+snapshot and its capture through it (acquisition chapter, Clock gating). The
+elaboration check treats the module as a black box. Synthesis builds it from
+a latch and an AND cell, because the platform's list of barred cells holds the
+kit's integrated clock gates, and times the gated registers through the AND
+cell.
 
 ===========  =====  =========================================
 Port         Dir    Meaning
@@ -346,4 +350,5 @@ prim_reset   Sixteen copies of the band path's crossings, each behind its own co
 ===========  ================================================================================
 
 The register file and the clock gate have no test of their own. They are
-exercised through the units that use them.
+exercised through the units that use them, and the acquisition unit tests run
+a gated and a free-running copy side by side and compare them every cycle.
