@@ -40,6 +40,10 @@ read_rtl {*}$options {*}$files
 # registers keep the polarity of the source, for the equivalence check
 set_design_rules -same_polarity
 read_sdc $sdc
+# the netlist is built for 92% of the period, so that paths the build leaves just fast enough
+# still meet the full period once the whole design's loads are on them; timing is reported
+# against the constraints' period
+set_layout_estimate -figures {aim 0.92}
 synthesize
 
 write_netlist $out/synth.v

@@ -177,13 +177,21 @@ def parse_paths(folder, top):
 
 
 def parse_estimate(folder, top):
-    """Paths that miss the clock by the estimate after layout."""
+    """Paths that miss the clock by the estimate after layout.
+
+    The report times each path against the aimed share of the period; the share that the aim
+    leaves unused, given in its first line, is added back so that slacks are against the period."""
     cases = []
-    for line in need(folder / "estimate.txt"):
+    lines = need(folder / "estimate.txt")
+    unused = re.match(r"^Module \S+: period \S+, of which the aim leaves (\S+) unused$", lines[0] if lines else "")
+    if not unused:
+        raise ReportError(f"{folder}/estimate.txt: no period line")
+    for line in lines:
         match = re.match(r"^Path from (\S+) to (\S+): starts at \S+, arrives at \S+, is needed at \S+, slack (\S+)$", line)
-        if match and float(match.group(3)) < 0:
+        if match and float(match.group(3)) + float(unused.group(1)) < 0:
             cases.append({"start": match.group(1), "end": match.group(2).rstrip(":"),
-                          "slack": float(match.group(3)), "unit": unit_of(top, match.group(2))})
+                          "slack": float(match.group(3)) + float(unused.group(1)),
+                          "unit": unit_of(top, match.group(2))})
     return cases
 
 
