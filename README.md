@@ -86,7 +86,9 @@ mitigation. It is written in SystemVerilog for ASAP7 with a
   ±10 kHz, up to 20 noncoherent ms with a per-bin code-drift shift, peak,
   second peak and mean, detection by a ratio without a divide, full and
   windowed searches, and handoff of a detection to an idle channel with code
-  phase and carrier propagated to a future start sample.
+  phase and carrier propagated to a future start sample. The search core, the
+  snapshot and the capture run on gated clocks that stop while the engine is
+  idle.
 - AXI4-Lite register slave with DECERR and SLVERR, interrupt controller with
   five level outputs, AXI4 ring master with 4 KiB- and ring-end-safe bursts,
   several writes outstanding and per-ring error stop.
@@ -128,7 +130,7 @@ requirements' figures.
 | Cycle slips in 1,000 bandwidth switches at 40 dB-Hz | at most 2 | 0 | `make test-loop_accuracy` |
 | Loop updates when 84 channels dump in one round | all within 256 rounds | worst margin 218 rounds beyond the 16-round reserve | `make test-loop_engine` |
 | Dump collection, 84 dumps ready at once | 84 cycles | 84 cycles | `make test-dump_mgr` |
-| Core clock 572.88 MHz, ASAP7 slow corner, large build | met | -73.6 ps on 90 endpoints by netlist timing, -12 ps by the synthesis layout estimate | `make synth` |
+| Core clock 572.88 MHz, ASAP7 slow corner, large build | met | -9.4 ps on 2 endpoints by netlist timing, +47 ps by the synthesis layout estimate | `make synth` |
 
 The acquisition and mitigation figures are long runs on the units (the search
 core with the large build's 32 hypotheses and 4 FFT pipelines, and one
@@ -136,8 +138,9 @@ mitigation unit), as the requirements' verification paragraph asks. The
 registers per lane and for the whole design are in `syn/README.rst`.
 
 Verification runs: `make test` passes every unit test in both simulators and
-every top-level test in the simulator except those listed in
-`dv/known_failures.txt`. The top-level tests of the small build compare every
+every top-level test in the simulator, with no test listed as failing there in
+`dv/known_failures.txt`. Every test of the design starts it from a random
+state in both simulators (`model_codes` checks the model's codes alone). The top-level tests of the small build compare every
 record bit for bit with the reference model in `dv/top/model/`, and the
 acquisition results also against a floating-point acquisition of the same
 samples. The mutant table (`dv/mutants.tsv`, deliberate test bugs applied to
@@ -147,52 +150,52 @@ were not rerun.
 
 ## Known issues
 
-- The whole design misses 572.88 MHz by 73.6 ps on 90 endpoints by netlist
-  timing and by 12 ps by the layout estimate (`make synth`), after several
-  rounds of fixes in the RTL. The ring DMA, the acquisition engine and the
-  channel manager also miss on their own by 0.6 to 38.9 ps. The paths are
-  listed in `syn/README.rst`. Place and route, hold timing, equivalence of
-  netlists and the small build's synthesis have not been run.
+- The whole design misses 572.88 MHz by 9.4 ps on 2 endpoints by netlist
+  timing (a code generator configuration path in a lane and the acquisition
+  sequencer's frame position), while the layout estimate meets it with 47 ps
+  to spare (`make synth`). Synthesis builds the netlist for 92 % of the period
+  and the netlist is timed against the full period. Place and route, hold
+  timing, equivalence of netlists and the small build's synthesis have not
+  been run (`syn/README.rst`).
 - Top-level tests run in Verilator only under `make coverage`, outside CI,
-  because each takes minutes to build there and Verilator evaluates the idle
-  acquisition engine every cycle, so a run takes five to seven times its
-  simulator time. Eight top-level tests have passed in Verilator
-  (`acq_e6_full`, `disable_cases`, `irq_and_regs`, `model_codes`, `pps_event`,
-  `replace_commit`, `reset_domains`, `ring_recovery`). Six acquisition tests
-  reach the test script's 1,800 s limit there, `acq_reset` and
-  `mit_band_reset` trip FIFO and handshake assertions at the start of the run
-  in Verilator only (`dv/known_failures.txt`), and the others have not been run
-  there. `make coverage` has not completed on the present tree, so the line and
-  branch figures against the 90 % goal are not measured (`doc/coverage.rst`).
-- Top-level tests start Verilator from all ones rather than from a random
-  state, because a reset synchronizer whose output starts low gives the flops
-  behind it no reset edge there; their random start state is run in the
-  simulator only.
+  because each builds for about two minutes of CPU there and runs three to
+  seven times its simulator time. On the present tree, one run of that target
+  has passed in Verilator, from a random start state, every unit test and the
+  top-level tests `acq_accuracy`, `acq_boc`, `acq_busy`, `acq_drift`,
+  `acq_e6_full`, `acq_handoff` and `acq_reset`, with no failure. It had not
+  reached the other top-level tests when this was written, so `make coverage`
+  has not completed and the merged coverage of all tests is not measured
+  (`doc/coverage.rst` gives the figures of the runs that completed).
 - Single 2,000-update jitter runs scatter by about ±1.9 dB around the formula,
   so several single runs miss the 1 dB target, while the pooled figure of six
   runs meets it (`make test-loop_accuracy`).
 - C/N0 spread at 30 dB-Hz with 32-dump windows is 2.50 dB, over the 1.5 dB
   limit the lock test set for itself (`make test-lock_cn0` reports it as a
-  known issue; the requirements give no figure).
+  known issue; the requirements give no figure). Its noise-only check rests on
+  one fixed noise sequence.
 - A band that runs off by more than 32,767 samples leaves `SLIP` and
   `START_INDEX` wrong by a multiple of 65,536.
-- A commit that replaces a commit already seen by the pass before an epoch,
-  taken in the two slots before the channel's pass on that epoch, is applied by
-  the block at that epoch, while the commit rule of the interface chapter
-  (Configuration banks and commits) gives the next epoch. Seen by hand with
-  the commit sweep of `commit_epoch` run back to back (channel 9, handshakes
-  19 and then 18 cycles before the pass). The specification has to settle it.
-- The top-level model does not model late updates or band re-centring, so
-  the closed-loop tests check that both late counters are zero instead, and no
-  top-level test forces a late update or a re-centring (`dv/top/README.rst`).
-- A handoff taken just after a disable-now of an idle channel is answered as
-  started but dropped by the lane (`doc/acquisition.rst`).
+- Loss of synchronization is found only by the sign checks of dumps that do
+  not start at position 0 of the bit or secondary code. With `PERIODS` equal
+  to the code's length in periods (the 20 ms setting for 50 bit/s data) every
+  checked dump starts there, so sync is then given up only by a commit or a
+  disable.
+- The specification gives the time at which a loop or lock record reaches its
+  lane only as about 22 rounds after the dump, not in cycles. Whether a host
+  slew meets a waiting loop slew, and at which pass a record of an old
+  generation that reaches the lane after a commit is discarded, are therefore
+  not fixed in cycles; `slew_mix` and `short_code` keep clear of those
+  windows. A slew sum started by a loop record of an old generation is
+  discarded whole with any host slew added to it, and a loop slew added to a
+  host sum escapes the generation check; neither case is tested.
+- No loop-engine or lock-unit update is forced late at the top level, and
+  re-centring after dropped samples or from a clock offset in ppm is tested
+  only on the band interface, not at the top level.
+- When a first commit has `disable_ch` and a second commit is seen by the pass
+  of the epoch itself, the model arms the channel from the next pass; no test
+  covers the case.
 - The acquisition record has no room for the second peak's Doppler bin.
-- `sync_bits` fails two of its own checks (an integration of 20 ms off the
-  data bits, and a channel with random data that never declares bit sync)
-  while the block and the model agree on every record; not diagnosed.
-- The top-level tests accept either side of an epoch for the `band_fault`
-  flag of the epoch's own invalid sample (`doc/test_plan.rst`, assumptions)
-  instead of a stated rule.
+- The acquisition clock gates are built from a latch and an AND cell, because
+  the platform bars the kit's integrated clock gates in synthesis.
 - The tests that fail and stay in the suite, each with its reason, are listed
   in `dv/known_failures.txt`.
