@@ -160,12 +160,14 @@ were not rerun.
 - Top-level tests run in Verilator only under `make coverage`, outside CI,
   because each builds for about two minutes of CPU there and runs three to
   seven times its simulator time. On the present tree, one run of that target
-  has passed in Verilator, from a random start state, every unit test and the
-  top-level tests `acq_accuracy`, `acq_boc`, `acq_busy`, `acq_drift`,
-  `acq_e6_full`, `acq_handoff` and `acq_reset`, with no failure. It had not
-  reached the other top-level tests when this was written, so `make coverage`
-  has not completed and the merged coverage of all tests is not measured
-  (`doc/coverage.rst` gives the figures of the runs that completed).
+  passed in Verilator, from a random start state, every unit test and 15 of
+  the 47 top-level tests (`acq_accuracy`, `acq_boc`, `acq_busy`, `acq_drift`,
+  `acq_e6_full`, `acq_handoff`, `acq_isolation`, `acq_reset`, `acq_ring`,
+  `acq_secondary`, `agc_step`, `band_recentre`, `code_ram_load`,
+  `commit_latency` and `commit_replace`), with no failure, and was stopped
+  before the other 32. `make coverage` has therefore not completed. The merge
+  of those 44 tests gives 98.1 % of the lines and 98.6 % of the branches
+  (`doc/coverage.rst`).
 - Single 2,000-update jitter runs scatter by about ±1.9 dB around the formula,
   so several single runs miss the 1 dB target, while the pooled figure of six
   runs meets it (`make test-loop_accuracy`).
