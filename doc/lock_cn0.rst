@@ -324,33 +324,47 @@ channel's waiting bit in the same cycle.
 Accuracy
 --------
 
-The unit testbench (``make test-lock_cn0``, seed 1) synthesizes prompt sums
-for a given C/N0 and integration time. The noise of each arm is Gaussian with
-a standard deviation of ``50 * sqrt(samples)``, about the level that the
-3-bit samples and the wipeoff give, and the signal amplitude is
+The unit testbench (``make test-lock_cn0``, seed 1) takes prompt sums for a
+given C/N0 and integration time from its generator. The noise of each arm is
+Gaussian with a standard deviation of ``50 * sqrt(samples)``, about the level
+that the 3-bit samples and the wipeoff give, and the signal amplitude is
 ``sqrt(2 * sigma^2 * C/N0 * T)``. The carrier phase error is zero and the data
-sign changes at random with a probability of 1/20 per dump. The noise of each
-channel comes from a generator of the testbench's own, restarted for each
-point, so a point gives the same figures in every simulator. Each point below
-is taken over 84 channels of 1 ms dumps (40,920 samples).
+sign changes at random with a probability of 1/20 per dump. Every simulator
+sees the same dumps. Each point below is taken over 84 channels of 1 ms dumps
+(40,920 samples). The floating-point column is the C/N0 formula above
+evaluated in floating point on the same windows of normalized prompts.
 
-==========  ==========  ==========  ===========  ===========  ========
-True C/N0   Window      Windows     Mean         Bias         Spread
-==========  ==========  ==========  ===========  ===========  ========
-30 dB-Hz    32 dumps    672         29.83 dB-Hz  -0.17 dB     2.50 dB
-35 dB-Hz    32 dumps    672         35.06 dB-Hz  +0.06 dB     1.39 dB
-40 dB-Hz    32 dumps    672         40.06 dB-Hz  +0.06 dB     1.16 dB
-45 dB-Hz    32 dumps    672         45.10 dB-Hz  +0.10 dB     1.11 dB
-50 dB-Hz    32 dumps    672         50.09 dB-Hz  +0.09 dB     1.07 dB
-30 dB-Hz    128 dumps   168         29.95 dB-Hz  -0.05 dB     0.92 dB
-==========  ==========  ==========  ===========  ===========  ========
+==========  ==========  ==========  ===========  ==========  ========  ==============  ==========
+True C/N0   Window      Windows     Mean         Bias        Spread    Floating-point  Largest
+                                                                       spread          difference
+==========  ==========  ==========  ===========  ==========  ========  ==============  ==========
+30 dB-Hz    32 dumps    672         29.83 dB-Hz  -0.17 dB    2.17 dB   2.17 dB         0.017 dB
+35 dB-Hz    32 dumps    672         35.12 dB-Hz  +0.12 dB    1.38 dB   1.38 dB         0.015 dB
+40 dB-Hz    32 dumps    672         40.14 dB-Hz  +0.14 dB    1.22 dB   1.22 dB         0.014 dB
+45 dB-Hz    32 dumps    672         45.13 dB-Hz  +0.13 dB    1.17 dB   1.17 dB         0.015 dB
+50 dB-Hz    32 dumps    672         50.10 dB-Hz  +0.10 dB    1.12 dB   1.12 dB         0.015 dB
+30 dB-Hz    128 dumps   168         30.07 dB-Hz  +0.07 dB    1.06 dB   1.06 dB         0.014 dB
+==========  ==========  ==========  ===========  ==========  ========  ==============  ==========
 
-The spread is the standard deviation of the window estimates. It is set by
-the window length, because ``SQ`` is a sum of ``K`` squares. The requirements
-give no accuracy figure for C/N0. The testbench fails a point whose bias
-exceeds 0.5 dB or whose spread exceeds 1.5 dB, limits chosen before the first
-run. The 30 dB-Hz point with 32-dump windows misses the spread limit and is
-reported by the testbench as a known issue. A window of 128 dumps meets it.
+The spread is the standard deviation of the window estimates, and the largest
+difference is that between the unit's value and the floating-point value of
+one window. The table lookups and the rounding to 2^-8 dB allow at most
+0.028 dB (three logarithms with an error of up to 0.00282 each, the rounding
+of ``G`` and half a step of 2^-8 dB), and the testbench fails a window whose
+value differs by more, or any window that differs from an exact evaluation of
+this chapter by the generator.
+
+The spread is set by the estimator and the window length, because ``SQ`` is a
+sum of ``K`` squares. Over ideal Gaussian windows the floating-point estimator
+itself has a spread of 2.24 dB at 30 dB-Hz with 32-dump windows (200,000
+windows) and 1.03 dB with 128-dump windows (50,000 windows). The spread of 672
+windows scatters around that value by about 0.13 dB from one noise sequence to
+the next. The requirements give no accuracy figure for C/N0.
+
+The normalization of the prompts to 16 bits is not covered by that bound. The
+floating-point formula on the raw 32-bit prompts of the same windows differs
+from the unit's value by up to 0.12 dB at 30 dB-Hz with 32-dump windows and by
+up to 0.07 dB at the other points, with the same mean and spread to 0.01 dB.
 
 Verification
 ------------
@@ -365,18 +379,31 @@ and near-zero prompts, sample counts from 1 to 1,048,575, and update
 backpressure (ready 70% of the time). A channel's next dump is held back until
 its previous record has left, so that every record is compared in order. A core reset in the middle of a burst
 is followed by a register read in the first cycle after it and by more random
-dumps, with the model started over. The testbench then checks the lock flags
-of all 84 channels:
+dumps, with the model started over.
 
-=================================================  ============================
-Input (windows of 16 dumps, ``LOCK_COUNT`` = 3)    Flags of every channel
-=================================================  ============================
+The testbench then checks the lock flags of all 84 channels in 16 runs, each
+with noise of its own from the generator, with windows of 16 dumps,
+``LOCK_COUNT`` = 3 and the thresholds at their reset values. Every record of
+these runs is compared with the generator's own exact evaluation of this
+chapter.
+
+=================================================  ====================================
+Input, one after the other in every run            Flags with seed 1, every channel
+=================================================  ====================================
 Noise only, 4 windows                              all 0
 45 dB-Hz, phase locked, 4 windows                  code, freq and carr lock set
 45 dB-Hz, 120 Hz frequency error, 5 windows        all 0
 45 dB-Hz, phase locked, 4 windows                  code, freq and carr lock set
 Noise only, 12 windows                             all 0
-=================================================  ============================
+=================================================  ====================================
+
+Noise alone passes the code detector in a window of 16 dumps with a
+probability of 0.056 at the reset threshold of 28 dB-Hz. A channel therefore
+sets its code lock flag after four noise windows from a restart with a
+probability of 3.5 x 10^-4, and still shows it after twelve noise windows that
+follow a lock with a probability of 6.0 x 10^-4. About 0.5 and 0.8 such
+channels are therefore expected among the 1,344 of each noise segment, and
+seed 1 gives none.
 
 Two directed cases check the update queue. With one-dump windows and the
 port held, two dumps of every channel give 168 records, of which 85 arrive:
@@ -390,7 +417,5 @@ its newest, and ``LOCK_LOST`` counts the rest.
 Known issues
 ------------
 
-* C/N0 spread of 2.50 dB at 30 dB-Hz with 32-dump windows, over the
-  testbench's limit of 1.5 dB. Longer windows reduce it.
 * The estimate needs the carrier phase to be tracked. A channel held by its
   frequency loop alone reads a low C/N0 and loses its code lock flag.

@@ -52,17 +52,6 @@ module tb_lock_cn0;
     $error("%s", what);
   endtask
 
-  // a failing check that is listed as a known issue in the chapter is printed, not counted
-  int unsigned known_issues = 0;
-
-  function automatic void known_issue(bit ok, string what);
-    checks++;
-    if (!ok) begin
-      known_issues++;
-      $display("KNOWN ISSUE: %s", what);
-    end
-  endfunction
-
   function automatic void check(bit ok, string what);
     checks++;
     if (!ok) begin
@@ -255,7 +244,7 @@ module tb_lock_cn0;
   int unsigned records_seen = 0;
   int unsigned irq_seen = 0;
   int unsigned cn0_log[NumChannels][$];
-  bit [3:0] lock_now[NumChannels];
+  bit [3:0]    lock_log[NumChannels][$];
   int unsigned ready_percent = 100;
   int unsigned ready_every = 0;
   // in the congestion case the records are collected and checked per channel afterwards
@@ -270,7 +259,6 @@ module tb_lock_cn0;
       if (irq_lock_change) irq_seen++;
       if (upd_valid && upd_ready && relaxed) begin
         relaxed_seen.push_back(upd);
-        lock_now[upd.chan] = upd.lock;
       end else if (upd_valid && upd_ready) begin
         record_m want;
         update_t golden;
@@ -290,8 +278,8 @@ module tb_lock_cn0;
               "update %0d: chan %0d gen %0d cn0 %0d lock %b apply %0d, model chan %0d gen %0d cn0 %0d lock %b apply %0d",
               records_seen, upd.chan, upd.gen, upd.cn0, upd.lock, upd.apply_index, want.chan,
               want.gen, want.cn0, want.lock, want.apply_index));
-          cn0_log[want.chan].push_back(upd.cn0);
-          lock_now[want.chan] = upd.lock;
+          cn0_log[upd.chan].push_back(upd.cn0);
+          lock_log[upd.chan].push_back(upd.lock);
         end
         records_seen++;
       end
@@ -351,7 +339,7 @@ module tb_lock_cn0;
 
   // A channel's next dump waits until its last record has left, so that no record is replaced
   // in the queue and every record can be compared in order. The replacement has its own case.
-  task automatic drive(dump_t d);
+  task automatic drive(dump_t d, int sync_given = -1);
     if (hold_for_waiting) begin
       while (record_expected(d.chan)) begin
         dump_valid = 1'b0;
@@ -361,7 +349,7 @@ module tb_lock_cn0;
     end
     begin
       bit sync;
-      sync = $urandom_range(3) == 0;
+      sync = sync_given < 0 ? $urandom_range(3) == 0 : sync_given != 0;
       model_dump(d, sync);
       dump_sync = sync;
     end
@@ -396,20 +384,15 @@ module tb_lock_cn0;
 
   index_t      next_index[NumChannels];
   gen_t        chan_gen[NumChannels];
-  real         phase[NumChannels];
-  int          data_sign[NumChannels];
 
-  // The noise comes from a generator of the testbench's own (xorshift64*), one per channel,
-  // because the lock-flag checks depend on each channel's noise and $urandom gives other
-  // numbers in each simulator, and in another order when the channels are shuffled.
+  // Noise of the random dumps, from a generator per channel (xorshift64*). The lock runs and
+  // the accuracy points take their prompts from the generator files instead, so that every
+  // simulator sees the same numbers there.
   longint unsigned noise_state[NumChannels];
 
-  // each statistical check starts every channel's noise afresh
-  function automatic void restart_noise();
+  initial begin
     for (int c = 0; c < NumChannels; c++) noise_state[c] = 64'h9E37_79B9_7F4A_7C15 * longint'(c + 1);
-  endfunction
-
-  initial restart_noise();
+  end
 
   function automatic real uniform_noise(int c);
     longint unsigned x;
@@ -569,30 +552,6 @@ module tb_lock_cn0;
                                                model_changes));
   endtask
 
-  // steady dumps on every channel at one condition
-  task automatic steady(int unsigned windows, real cn0_db, real freq_hz, int unsigned samples);
-    int unsigned dumps;
-    int order[NumChannels];
-    dumps = windows * (1 << reg_window_log2);
-    // a phase-locked signal starts at zero phase error, an offset one rotates from there
-    for (int c = 0; c < NumChannels; c++) begin
-      order[c] = c;
-      phase[c] = 0.0;
-    end
-    for (int k = 0; k < dumps; k++) begin
-      order.shuffle();
-      wait_room(NumChannels);
-      for (int n = 0; n < NumChannels; n++) begin
-        int c;
-        c = order[n];
-        if ($urandom_range(19) == 0) data_sign[c] = -data_sign[c];
-        phase[c] += 2.0 * 3.14159265358979 * freq_hz * real'(samples) / SampleRate;
-        drive(make_dump(c, samples, cn0_db, phase[c], data_sign[c], '0));
-      end
-      idle(MinSpacing);
-    end
-  endtask
-
   task automatic restart_all();
     dump_flags_t flags;
     flags = '0;
@@ -603,18 +562,6 @@ module tb_lock_cn0;
       drive(make_dump(c, 40920, -1.0, 0.0, 1, flags));
     end
     idle(MinSpacing);
-  endtask
-
-  task automatic check_flags(string what, bit [3:0] want);
-    int unsigned bad;
-    bad = 0;
-    for (int c = 0; c < NumChannels; c++) begin
-      // the sync flag only follows the flags that rode with the dumps, as the model has it
-      if (lock_now[c] != {rep[c].sync, want[2:0]}) bad++;
-    end
-    check(bad == 0, $sformatf("%s: %0d channels without lock flags %b", what, bad, want));
-    $display("lock flags, %s: %0d of %0d channels show %b", what, NumChannels - bad, NumChannels,
-             want);
   endtask
 
   // core reset in the middle of a burst, then a register read in the first cycle after it
@@ -640,7 +587,6 @@ module tb_lock_cn0;
       known[c] = 1'b0;
       win[c] = '{default: 0};
       rep[c] = '{cn0: 0, count: '{0, 0, 0}, flag: '{0, 0, 0}, sync: 0};
-      lock_now[c] = '0;
     end
     model_updates = 0;
     model_skipped = 0;
@@ -664,49 +610,240 @@ module tb_lock_cn0;
     compare_status();
   endtask
 
-  // C/N0 accuracy at a phase-locked signal with data bits
-  real bias_limit = 0.5;
-  real spread_limit = 1.5;
-
-  task automatic accuracy(real cn0_db, int unsigned windows, bit listed = 1'b0);
-    real sum;
-    real sum_sq;
-    int unsigned n;
-    real mean;
-    real spread;
-    sum = 0.0;
-    sum_sq = 0.0;
-    n = 0;
-    restart_noise();
-    restart_all();
-    drain();
-    for (int c = 0; c < NumChannels; c++) cn0_log[c].delete();
-    steady(windows, cn0_db, 0.0, 40920);
-    drain();
+  function automatic void clear_logs();
     for (int c = 0; c < NumChannels; c++) begin
-      for (int w = 0; w < cn0_log[c].size(); w++) begin
-        real v;
-        v = real'(cn0_log[c][w]) / 256.0;
-        sum += v;
-        sum_sq += v * v;
-        n++;
+      cn0_log[c].delete();
+      lock_log[c].delete();
+    end
+  endfunction
+
+  function automatic dump_t file_dump(int c, int prompt_i, int prompt_q);
+    dump_t d;
+    d = make_dump(c, 40920, -1.0, 0.0, 1, '0);
+    d.acc[TapP].i = prompt_i;
+    d.acc[TapP].q = prompt_q;
+    return d;
+  endfunction
+
+  function automatic void expect_word(int fd, string word, string file);
+    string seen;
+    if ($fscanf(fd, "%s", seen) != 1 || seen != word) begin
+      $fatal(1, "%s: expected %s, read %s", file, word, seen);
+    end
+  endfunction
+
+  // rounds of one dump per channel from a generator file, each line channel, prompt and sync
+  task automatic drive_rounds(int fd, int unsigned rounds, string file);
+    for (int r = 0; r < rounds; r++) begin
+      wait_room(NumChannels);
+      for (int n = 0; n < NumChannels; n++) begin
+        int c;
+        int prompt_i;
+        int prompt_q;
+        int sync;
+        if ($fscanf(fd, "%d %d %d %d", c, prompt_i, prompt_q, sync) != 4 || c < 0 ||
+            c >= NumChannels) begin
+          $fatal(1, "%s: bad dump line in round %0d", file, r);
+        end
+        drive(file_dump(c, prompt_i, prompt_q), sync);
+      end
+      idle(MinSpacing);
+    end
+  endtask
+
+  // Lock flags over independent runs of noise alone, a locked signal, a frequency error, a
+  // locked signal and noise alone, every record compared with the generator's own computation.
+  task automatic lock_runs();
+    int fd;
+    int runs;
+    int segments;
+    string rest;
+    fd = $fopen("lock_runs.txt", "r");
+    if (fd == 0) $fatal(1, "lock_runs.txt missing");
+    if ($fscanf(fd, "%d %d", runs, segments) != 2 || runs < 1 || segments < 1) begin
+      $fatal(1, "lock_runs.txt: no run and segment count");
+    end
+    ready_percent = 100;
+    set_window(4, 3);
+    set_thresholds('h1C00, 64, 64);
+    for (int run = 0; run < runs; run++) begin
+      int run_number;
+      expect_word(fd, "run", "lock_runs.txt");
+      if ($fscanf(fd, "%d", run_number) != 1 || run_number != run) begin
+        $fatal(1, "lock_runs.txt: run %0d out of place", run);
+      end
+      restart_all();
+      drain();
+      for (int segment = 0; segment < segments; segment++) begin
+        string name;
+        int rounds;
+        int unsigned matched;
+        int unsigned flagged;
+        expect_word(fd, "segment", "lock_runs.txt");
+        if ($fscanf(fd, "%s %d", name, rounds) != 2) $fatal(1, "lock_runs.txt: bad segment");
+        clear_logs();
+        drive_rounds(fd, rounds, "lock_runs.txt");
+        drain();
+        expect_word(fd, "expect", "lock_runs.txt");
+        matched = 0;
+        flagged = 0;
+        for (int n = 0; n < NumChannels; n++) begin
+          int c;
+          int windows;
+          int unsigned bad;
+          bad = 0;
+          if ($fscanf(fd, "%d %d", c, windows) != 2 || c < 0 || c >= NumChannels || windows < 1) begin
+            $fatal(1, "lock_runs.txt: bad expectation line");
+          end
+          for (int w = 0; w < windows; w++) begin
+            int cn0;
+            int lock;
+            if ($fscanf(fd, "%d %d", cn0, lock) != 2) $fatal(1, "lock_runs.txt: short expectation");
+            if (w >= cn0_log[c].size() || cn0_log[c][w] != cn0 || lock_log[c][w] != 4'(lock)) begin
+              if (bad == 0 && w < cn0_log[c].size()) begin
+                $display("run %0d %s channel %0d window %0d: cn0 %0d lock %b, computed %0d %b", run,
+                         name, c, w, cn0_log[c][w], lock_log[c][w], cn0, 4'(lock));
+              end
+              bad++;
+            end
+          end
+          check(bad == 0 && cn0_log[c].size() == windows, $sformatf(
+                "run %0d %s: channel %0d has %0d records, computed %0d, %0d differ", run, name, c,
+                cn0_log[c].size(), windows, bad));
+          if (bad == 0) matched++;
+          if (windows != 0 && cn0_log[c].size() != 0 && lock_log[c][$][2:0] != 3'b000) flagged++;
+        end
+        $display("lock run %0d, %s: %0d of %0d channels as computed, %0d with a lock flag at the end",
+                 run, name, matched, NumChannels, flagged);
       end
     end
-    mean = sum / n;
-    spread = $sqrt(sum_sq / n - mean * mean);
-    $display("accuracy: true %0.1f dB-Hz, window %0d, mean %0.2f, bias %0.2f dB, spread %0.2f dB, %0d windows",
-             cn0_db, 1 << reg_window_log2, mean, mean - cn0_db, spread, n);
-    check(n == NumChannels * windows, $sformatf("%0d estimates at %0.1f dB-Hz", n, cn0_db));
-    check(mean - cn0_db <= bias_limit && cn0_db - mean <= bias_limit,
-          $sformatf("bias %0.2f dB at %0.1f dB-Hz over the limit", mean - cn0_db, cn0_db));
-    if (listed) begin
-      known_issue(spread <= spread_limit, $sformatf(
-                  "spread %0.2f dB at %0.1f dB-Hz over the limit of %0.1f dB", spread, cn0_db,
-                  spread_limit));
-    end else begin
-      check(spread <= spread_limit, $sformatf("spread %0.2f dB at %0.1f dB-Hz over the limit",
-                                              spread, cn0_db));
+    check($fscanf(fd, "%s", rest) != 1, "lock_runs.txt: lines left over");
+    $fclose(fd);
+  endtask
+
+  // C/N0 accuracy: every window against the generator's exact value and its floating-point
+  // estimate of the same sums, within the bound that the table and the rounding allow
+  task automatic accuracy_points();
+    int fd;
+    int points;
+    string rest;
+    fd = $fopen("accuracy.txt", "r");
+    if (fd == 0) $fatal(1, "accuracy.txt missing");
+    if ($fscanf(fd, "%d", points) != 1 || points < 1) $fatal(1, "accuracy.txt: no point count");
+    ready_percent = 100;
+    for (int p = 0; p < points; p++) begin
+      int true_cn0;
+      int window_log2;
+      int rounds;
+      int bound_micro;
+      int raw_mean_micro;
+      int raw_spread_micro;
+      int ideal_mean_micro;
+      int ideal_spread_micro;
+      int ideal_windows;
+      real bound;
+      real unit_sum;
+      real unit_sum_sq;
+      real ref_sum;
+      real ref_sum_sq;
+      real worst;
+      real unit_mean;
+      real unit_spread;
+      real ref_mean;
+      real ref_spread;
+      int unsigned n;
+      int unsigned exact_bad;
+      int unsigned float_bad;
+      expect_word(fd, "point", "accuracy.txt");
+      if ($fscanf(fd, "%d %d %d %d %d %d %d %d %d", true_cn0, window_log2, rounds, bound_micro,
+                  raw_mean_micro, raw_spread_micro, ideal_mean_micro, ideal_spread_micro,
+                  ideal_windows) != 9) begin
+        $fatal(1, "accuracy.txt: bad point line");
+      end
+      bound = real'(bound_micro) * 1.0e-6;
+      set_window(window_log2, 3);
+      restart_all();
+      drain();
+      clear_logs();
+      drive_rounds(fd, rounds, "accuracy.txt");
+      drain();
+      expect_word(fd, "expect", "accuracy.txt");
+      unit_sum = 0.0;
+      unit_sum_sq = 0.0;
+      ref_sum = 0.0;
+      ref_sum_sq = 0.0;
+      worst = 0.0;
+      n = 0;
+      exact_bad = 0;
+      float_bad = 0;
+      for (int line = 0; line < NumChannels; line++) begin
+        int c;
+        int windows;
+        if ($fscanf(fd, "%d %d", c, windows) != 2 || c < 0 || c >= NumChannels || windows < 1) begin
+          $fatal(1, "accuracy.txt: bad expectation line");
+        end
+        check(cn0_log[c].size() == windows, $sformatf(
+              "accuracy %0d dB-Hz: channel %0d has %0d records, expected %0d", true_cn0, c,
+              cn0_log[c].size(), windows));
+        for (int w = 0; w < windows; w++) begin
+          int exact;
+          int ref_micro;
+          real unit;
+          real ref_db;
+          if ($fscanf(fd, "%d %d", exact, ref_micro) != 2) $fatal(1, "accuracy.txt: short line");
+          if (w >= cn0_log[c].size()) continue;
+          unit = real'(cn0_log[c][w]) / 256.0;
+          ref_db = ref_micro < 0 ? 0.0 : real'(ref_micro) * 1.0e-6;
+          if (cn0_log[c][w] != exact) begin
+            if (exact_bad == 0) begin
+              $display("accuracy %0d dB-Hz channel %0d window %0d: cn0 %0d, exact %0d", true_cn0,
+                       c, w, cn0_log[c][w], exact);
+            end
+            exact_bad++;
+          end
+          // a window without signal above the noise must read 0
+          if (ref_micro < 0 ? cn0_log[c][w] != 0 : (unit - ref_db > bound || ref_db - unit > bound)) begin
+            if (float_bad == 0) begin
+              $display("accuracy %0d dB-Hz channel %0d window %0d: %0.4f dB-Hz, floating point %0.4f",
+                       true_cn0, c, w, unit, ref_db);
+            end
+            float_bad++;
+          end
+          if (unit - ref_db > worst) worst = unit - ref_db;
+          if (ref_db - unit > worst) worst = ref_db - unit;
+          unit_sum += unit;
+          unit_sum_sq += unit * unit;
+          ref_sum += ref_db;
+          ref_sum_sq += ref_db * ref_db;
+          n++;
+        end
+      end
+      check(n == NumChannels * (rounds >> window_log2), $sformatf(
+            "accuracy %0d dB-Hz: %0d windows compared", true_cn0, n));
+      check(exact_bad == 0, $sformatf("accuracy %0d dB-Hz: %0d of %0d windows differ from the exact value",
+                                      true_cn0, exact_bad, n));
+      check(float_bad == 0, $sformatf(
+            "accuracy %0d dB-Hz: %0d of %0d windows over %0.4f dB from the floating-point estimate",
+            true_cn0, float_bad, n, bound));
+      unit_mean = unit_sum / n;
+      unit_spread = $sqrt(unit_sum_sq / n - unit_mean * unit_mean);
+      ref_mean = ref_sum / n;
+      ref_spread = $sqrt(ref_sum_sq / n - ref_mean * ref_mean);
+      check(unit_mean - ref_mean <= bound && ref_mean - unit_mean <= bound, $sformatf(
+            "accuracy %0d dB-Hz: mean %0.4f, floating point %0.4f", true_cn0, unit_mean, ref_mean));
+      check(unit_spread - ref_spread <= bound && ref_spread - unit_spread <= bound, $sformatf(
+            "accuracy %0d dB-Hz: spread %0.4f dB, floating point %0.4f dB", true_cn0, unit_spread,
+            ref_spread));
+      $display("accuracy: true %0d dB-Hz, window %0d, %0d windows: mean %0.3f, bias %0.3f dB, spread %0.3f dB",
+               true_cn0, 1 << window_log2, n, unit_mean, unit_mean - true_cn0, unit_spread);
+      $display("  floating point on the same sums: mean %0.3f, spread %0.3f dB, largest difference %0.4f dB, bound %0.4f dB",
+               ref_mean, ref_spread, worst, bound);
+      $display("  floating point on the raw prompts: mean %0.3f, spread %0.3f dB; over %0d ideal windows: mean %0.3f, spread %0.3f dB",
+               real'(raw_mean_micro) * 1.0e-6, real'(raw_spread_micro) * 1.0e-6, ideal_windows,
+               real'(ideal_mean_micro) * 1.0e-6, real'(ideal_spread_micro) * 1.0e-6);
     end
+    check($fscanf(fd, "%s", rest) != 1, "accuracy.txt: lines left over");
+    $fclose(fd);
   endtask
 
   function automatic update_t update_of(record_m r);
@@ -829,9 +966,6 @@ module tb_lock_cn0;
     for (int c = 0; c < NumChannels; c++) begin
       next_index[c] = index_t'($urandom) << 8;
       chan_gen[c] = $urandom;
-      data_sign[c] = 1;
-      phase[c] = 0.0;
-      lock_now[c] = '0;
     end
     round = '0;
     reg_req = '0;
@@ -873,46 +1007,17 @@ module tb_lock_cn0;
 
     reset_test();
 
-    // lock flags with signal and with noise alone
-    ready_percent = 100;
-    set_window(4, 3);
-    set_thresholds('h1C00, 64, 64);
-    restart_noise();
-    restart_all();
-    steady(4, -1.0, 0.0, 40920);
-    drain();
-    check_flags("noise only", 4'b0000);
-    steady(4, 45.0, 0.0, 40920);
-    drain();
-    check_flags("45 dB-Hz, phase locked", 4'b0111);
-    steady(5, 45.0, 120.0, 40920);
-    drain();
-    check_flags("45 dB-Hz, 120 Hz frequency error", 4'b0000);
-    steady(4, 45.0, 0.0, 40920);
-    drain();
-    check_flags("45 dB-Hz, phase locked again", 4'b0111);
-    steady(12, -1.0, 0.0, 40920);
-    drain();
-    check_flags("noise only again", 4'b0000);
+    lock_runs();
     compare_status();
 
-    // accuracy from 30 to 50 dB-Hz, 1 ms dumps, 32-dump windows
-    set_window(5, 3);
-    for (int point = 30; point <= 50; point += 5) begin
-      accuracy(real'(point), 8, point == 30);
-    end
-
-    // the same at 30 dB-Hz with 128-dump windows
-    set_window(7, 3);
-    accuracy(30.0, 2);
+    accuracy_points();
     compare_status();
 
     // the update queue: replacement on a held port, and a congested port
     replacement_test();
     congestion_test(6);
 
-    if (known_issues != 0) $display("%0d known issues", known_issues);
-    $display("%0d passed, %0d failed", checks - errors - known_issues, errors);
+    $display("%0d passed, %0d failed", checks - errors, errors);
     if (errors == 0) $display("TEST PASSED");
     $finish;
   end
