@@ -6,7 +6,8 @@ in it. They worked concrete cases through the plan and reported the faults they
 could show. A second reading of the plan added six more cases (rows 9 to 14),
 and a review of the finished RTL and its formal proofs added the rest. Each
 fault below was fixed in the plan or in the design, and the last column names
-the test or run that covers it. A row whose test does not exist says so.
+the tests, proofs or runs that exercise the failing case. A row whose test does
+not exist says so.
 
 .. list-table::
    :header-rows: 1
@@ -16,7 +17,7 @@ the test or run that covers it. A row whose test does not exist says so.
      - Failing case
      - Severity
      - Fix
-     - Covered by
+     - Checked by
    * - 1
      - A second commit to an armed channel is still being copied into the
        standby bank when the channel's epoch arrives, so the slot flips to a
@@ -25,8 +26,10 @@ the test or run that covers it. A row whose test does not exist says so.
      - The standby bank is written in one wide write, in a cycle where no pass
        of that slot is in the lane, and the arm bit is set in that same cycle.
        A replaced commit never applies.
-     - ``make test-corr_lane`` (replacing commit on the epoch), ``make test-replace_commit``
-       at the top, and the proofs ``corr_lane/atomic_write``, ``atomic_flip`` and
+     - ``make test-corr_lane`` (second commit raised in the head cycle of the pass that
+       applies an armed one), ``make test-replace_commit`` at the top (a replacing commit
+       60 and 30 cycles before the epoch pass, the first commit never applied), and the
+       proofs ``corr_lane/atomic_write``, ``atomic_flip`` and
        ``atomic_bank`` of ``make formal``
    * - 2
      - A serial copy of about 100 cycles, one round of slot granularity, code
@@ -35,8 +38,10 @@ the test or run that covers it. A row whose test does not exist says so.
      - high
      - One wide shadow row per channel. A commit is taken by the lane within 28
        cycles of the request, so commits never queue.
-     - ``make test-commit_latency`` and ``make test-reconfig``: eight commits back to
-       back, worst 572,898 core cycles against the requirement of 572,980
+     - ``make test-commit_latency`` (eight commits back to back in each of five
+       trials) and ``make test-reconfig`` (eight re-code commits, the first six
+       cycles before its epoch), each latency against the requirement of 572,980
+       core cycles
    * - 3
      - Re-coding a tracking channel reloads chip 0 of the next period from the
        old bank, so the first period after the commit correlates the old code
@@ -73,8 +78,8 @@ the test or run that covers it. A row whose test does not exist says so.
      - high
      - The floor is re-seeded from all samples of a window in which more than a
        programmable fraction was flagged, and an event is raised.
-     - ``make test-mitigation`` (12 dB steps in blanking and hybrid modes, floor
-       re-seed and lockout against the unit model) and ``make test-mit_step`` at
+     - ``make test-mitigation`` (a 12 dB step in blanking and then hybrid mode,
+       floor re-seed and lockout against the unit model) and ``make test-mit_step`` at
        the top (lockout count and every AGC word against the model)
    * - 7
      - The 4-bit FIFO sequence tag wraps every 16 samples, so a drop of exactly
@@ -92,8 +97,9 @@ the test or run that covers it. A row whose test does not exist says so.
      - Accumulation addresses follow the drift where it exceeds half a
        hypothesis step, and the sample width is set per code rate.
      - ``make test-acq_search`` (20 noncoherent ms at 20,460 samples per ms with
-       the drift shift, peak where placed, 2.1 dB over the same search without
-       the shift) and ``make test-acq_drift`` at the top; the sample width per
+       the drift shift, every result field against the unit model and the peak
+       where the signal was placed) and ``make test-acq_drift`` at the top (a
+       higher peak than the model gives without the shift); the sample width per
        code rate is stated in the acquisition chapter
    * - 9
      - A pass of a slot has read arm=1 and will write back its bank flip up to
@@ -104,8 +110,9 @@ the test or run that covers it. A row whose test does not exist says so.
      - The lane takes a commit only between a slot's write-back and its next
        read, and does the whole update in that cycle.
      - ``make test-corr_lane`` (second commit timed onto the epoch pass),
-       ``make test-commit_epoch`` and the proofs ``corr_lane/atomic_flip`` and
-       ``corr_lane/atomic_bank`` of ``make formal``
+       ``make test-commit_replace`` (the second handshake swept over the 28
+       cycles up to the pass that applies the armed first) and the proofs
+       ``corr_lane/atomic_flip`` and ``corr_lane/atomic_bank`` of ``make formal``
    * - 10
      - A band sample that is never written (valid low for one band clock) lets
        the FIFO level fall by one with no fault, so every channel of the band
@@ -276,7 +283,8 @@ the test or run that covers it. A row whose test does not exist says so.
        gives the cycle of the handoff check and the cycle in which a pass
        changes the status, so busy or started is known in advance.
      - ``make test-chan_handoff`` (disable now of an idle, armed and tracking
-       channel swept over two rounds, a handoff 2 to 30 cycles after it, the
+       channel swept over two rounds in steps of three cycles, a handoff 2 to
+       30 cycles after it in steps of two, the
        answer compared with the rule and the channel's state and generation
        with the answer)
    * - 30
@@ -296,6 +304,7 @@ the test or run that covers it. A row whose test does not exist says so.
        clock), and ``make test-prim_reset`` (sixteen FIFOs and handshakes
        behind their own core reset synchronizers from a random start, where
        ``RdGrayMatchesBin`` fired at the first core edge in Verilator before
-       the fix). ``acq_reset``, ``mit_band_reset``, ``reset_domains``,
-       ``main_path`` and ``irq_and_regs`` pass in Verilator from a random
-       start state (``+verilator+rand+reset+2``)
+       the fix). ``acq_reset`` also passes in Verilator from a random start
+       state (``+verilator+rand+reset+2``). Which other top-level tests have
+       run in Verilator on the present tree is given in the coverage chapter,
+       "Results"

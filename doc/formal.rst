@@ -193,9 +193,15 @@ Assumptions: reset in the first cycle; a lane holds its dump until it is taken.
 Results
 -------
 
-Measured by ``make formal`` with 8 jobs on an 8-core machine shared with other
-work (load average about 25). The time is the wall time of each task, and the
-whole run took 1 minute 51 seconds.
+Every proof file was run on its own with ``FORMAL_JOBS=2 make formal-<name>``
+on commit ``b12ae61``, in SymbiYosys 0.68 on Yosys 0.69 with Yices 2.7.0 and
+Bitwuzla 0.8.2. The sources that each task copied into its folder were
+compared with that commit and matched. The lane's proofs were run in an export
+of the commit, because the working tree held an uncommitted change to the code
+generator at the time. The machine has 8 cores and carried other work, with a
+load average between 5 and 19. The time of a task is the wall time that the
+prover reports for it, and the time of a proof file is the wall time of its
+make target with two tasks at once.
 
 .. list-table::
    :header-rows: 1
@@ -210,42 +216,42 @@ whole run took 1 minute 51 seconds.
      - prove
      - 4
      - pass
-     - 50
+     - 72
    * - corr_lane/atomic_write
      - prove
      - 4
      - pass
-     - 58
+     - 76
    * - corr_lane/atomic_flip
      - prove
      - 16
      - pass
-     - 104
+     - 232
    * - corr_lane/atomic_bank
      - prove
      - 4
      - pass
-     - 103
+     - 188
    * - corr_lane/reset
      - prove
      - 4
      - pass
-     - 39
+     - 69
    * - corr_lane/reach
      - cover
      - 18
      - pass
-     - 95
+     - 105
    * - update_arb/large_delivery
      - prove
      - 3
      - pass
-     - 5
+     - 1
    * - update_arb/large_progress
      - prove
      - 20
      - pass
-     - 4
+     - 2
    * - update_arb/large_reset
      - prove
      - 3
@@ -255,7 +261,7 @@ whole run took 1 minute 51 seconds.
      - prove
      - 3
      - pass
-     - 4
+     - 1
    * - update_arb/small_progress
      - prove
      - 20
@@ -270,79 +276,93 @@ whole run took 1 minute 51 seconds.
      - prove
      - 8
      - pass
-     - 4
+     - 1
    * - async_fifo/gap
      - prove
      - 8
      - pass
-     - 4
+     - 1
    * - async_fifo/gray
      - prove
      - 8
      - pass
-     - 3
+     - 1
    * - async_fifo/progress
      - prove
      - 8
      - pass
-     - 3
+     - 1
    * - async_fifo/reach
      - cover
      - 40
      - pass
-     - 14
+     - 7
    * - dump_mgr/forward
      - prove
      - 7
      - pass
-     - 72
+     - 51
    * - dump_mgr/progress
      - prove
      - 7
      - pass
-     - 9
+     - 10
    * - dump_mgr/reset
      - prove
      - 7
      - pass
-     - 8
+     - 17
 
-The three reset tasks failed on the first run. The update arbiter decoded
-``src_ready_o`` from ``src_valid_i`` while ``rst_ni`` was low, and the lane
-raised ``commit_ready_o`` in reset whenever a commit was offered for a slot the
-reset head count left free, so a record or commit offered in reset was taken
-and lost. Both ports now stay closed until the first clock edge after the
-reset, and the three tasks pass. The progress tasks of the arbiter count their
-bound from that edge. The run times above are from the first run.
+=====================  ==========  ======
+Make target            Tasks       Time
+=====================  ==========  ======
+``formal-corr_lane``   6 of 6      417 s
+``formal-update_arb``  6 of 6      8 s
+``formal-async_fifo``  5 of 5      14 s
+``formal-dump_mgr``    3 of 3      54 s
+=====================  ==========  ======
 
-The cover tasks show that the assumptions leave the cases of interest
-reachable. From its start state the FIFO is full at step 7, reads back a gap
-entry with a count of 2 at step 20 and wraps its pointers at step 22
-(``async_fifo/reach``). The lane reaches a flip of the tracked slot, and a flip
-that applies a commit which replaced an armed one (``corr_lane/reach``).
+Every prove task passed both the base case and the induction step. The cover
+tasks reached every cover statement. From its start state the FIFO is full at
+step 7, reads back a gap entry with a count of 2 at step 20 and wraps its
+pointers at step 22 (``async_fifo/reach``). The lane flips the tracked slot at
+step 15 and applies a commit that replaced an armed one at step 16
+(``corr_lane/reach``). ``make formal`` as a whole, with its default of 8 jobs,
+was not run on this commit.
+
+The reset tasks found that the update arbiter and the lane took a record or a
+commit offered while ``rst_ni`` was low. Both ports now stay closed until the
+first clock edge after the reset (the design review chapter, row 21), and the
+progress tasks of the arbiter count their bound from that edge.
 
 Faults planted in copies
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each checker was run against a copy of the RTL with one deliberate test bug.
-These faults were never in the design.
+Each checker was run against a copy of the RTL of commit ``b12ae61`` with one
+deliberate test bug, running only the task named in the proof column. These
+faults were never in the design. The simulation column was measured on an
+earlier tree and has not been rerun.
 
 ==================  ================================================  ===========================  ==============================
 Unit                Deliberate test bug                               Simulation (formal_sva)      Proof
 ==================  ================================================  ===========================  ==============================
 Correlator lane     Commit window opens at distance 11 instead of 12  LaneWriteIdle and four more  atomic_write undecided
-Update arbiter      Lane decode takes channel 14 into lane 0          ArbDeliveredOnce             small_delivery fails at step 2
+Update arbiter      Lane decode takes channel 14 into lane 0          ArbDeliveredOnce             small_delivery undecided
 Dump manager        Round-robin pointer never moves                   DumpLaneBound                progress fails at step 3 on
                                                                                                      ``inv_lane_ahead``
 Sample FIFO         Gap flag stored as 0                              FifoGapFlag                  gap undecided
 ==================  ================================================  ===========================  ==============================
 
-The lane fault first bites 11 cycles after reset, beyond the base case of
-depth 4, and the FIFO fault needs some 20 steps to read back a gap entry,
-beyond the base case of depth 8. Both inductions are therefore left undecided
-(the FIFO one on ``inv_pick_stored``), which fails ``make formal`` as a
-counterexample would. The same lane task run as a bounded check of 14 cycles
-gives the trace, failing in cycle 12.
+An undecided proof fails ``make formal`` as a counterexample would. The lane
+fault first bites 11 cycles after reset, beyond the base case of depth 4, and
+its induction fails on ``atomic_write_lane_idle`` and
+``atomic_write_codegen_idle``. The same task run as a bounded check of 14
+cycles gives the trace, failing in cycle 12. The FIFO fault needs some 20 steps
+to read back a gap entry, beyond the base case of depth 8, and its induction
+fails on ``inv_pick_stored``. The arbiter takes its first record in step 2,
+because its port opens at the first edge after the reset, and delivers it in
+step 3, one step past the base case of depth 3. The delivery fault therefore
+leaves the induction failing on ``delivery_once`` and gives no trace.
 
 Simulation
 ----------
@@ -372,5 +392,7 @@ What is left out
   of no lane is dropped without notice.
 * The dump manager proofs cover collection and forwarding only, not the
   prompt FIFO or the integration-control posts.
+* The update arbiter and the dump manager have no cover task, so only
+  ``formal_sva`` shows that their assumptions leave traffic possible.
 * The reset properties cannot be shown in simulation, because legal traffic
   offers nothing in reset.
