@@ -130,6 +130,12 @@ reset_nothing_taken          No source is taken while ``rst_ni`` is low
 Assumptions: reset in the first cycle; a source holds its record until it is
 taken; every channel is below ``NumLanes * 14``.
 
+The cover task of each build (``large_reach``, ``small_reach``) must reach a
+delivery after reset (``reach_delivery``), a delivery to the last lane
+(``reach_last_lane``) and a source that has waited the full bound of 3 cycles
+(``reach_longest_wait``), which shows that the assumptions leave traffic and
+contention possible.
+
 Sample FIFO
 -----------
 
@@ -190,6 +196,11 @@ boxes, because no property reads the prompt or integration-control paths.
 
 Assumptions: reset in the first cycle; a lane holds its dump until it is taken.
 
+The cover task ``reach`` must reach a forwarded dump (``reach_forward``), an
+offered dump held back because its channel is in the output register or was
+just forwarded (``reach_spacing_hold``), and a lane passed over by 2 dumps of
+other lanes, the bound of ``progress_lane_bound`` (``reach_lane_bound``).
+
 Results
 -------
 
@@ -202,6 +213,12 @@ generator at the time. The machine has 8 cores and carried other work, with a
 load average between 5 and 19. The time of a task is the wall time that the
 prover reports for it, and the time of a proof file is the wall time of its
 make target with two tasks at once.
+
+The update arbiter and the dump manager were run again in the same way on
+commit ``eb7a9ef``, after their cover tasks were added and the arbiter's
+delivery and reset depths were raised from 3 to 4, and their rows give that
+run. The RTL that their tasks copied matched that commit. The load average was
+between 10 and 17.
 
 .. list-table::
    :header-rows: 1
@@ -244,34 +261,44 @@ make target with two tasks at once.
      - 105
    * - update_arb/large_delivery
      - prove
-     - 3
+     - 4
      - pass
-     - 1
+     - 6
    * - update_arb/large_progress
      - prove
      - 20
      - pass
-     - 2
+     - 4
    * - update_arb/large_reset
      - prove
-     - 3
+     - 4
      - pass
-     - 1
+     - 2
    * - update_arb/small_delivery
      - prove
-     - 3
+     - 4
      - pass
-     - 1
+     - 6
    * - update_arb/small_progress
      - prove
      - 20
      - pass
-     - 2
+     - 4
    * - update_arb/small_reset
      - prove
-     - 3
+     - 4
      - pass
-     - 1
+     - 3
+   * - update_arb/large_reach
+     - cover
+     - 10
+     - pass
+     - 3
+   * - update_arb/small_reach
+     - cover
+     - 10
+     - pass
+     - 2
    * - async_fifo/order
      - prove
      - 8
@@ -301,25 +328,30 @@ make target with two tasks at once.
      - prove
      - 7
      - pass
-     - 51
+     - 59
    * - dump_mgr/progress
      - prove
      - 7
      - pass
-     - 10
+     - 19
    * - dump_mgr/reset
      - prove
      - 7
      - pass
-     - 17
+     - 18
+   * - dump_mgr/reach
+     - cover
+     - 12
+     - pass
+     - 10
 
 =====================  ==========  ======
 Make target            Tasks       Time
 =====================  ==========  ======
 ``formal-corr_lane``   6 of 6      417 s
-``formal-update_arb``  6 of 6      8 s
+``formal-update_arb``  8 of 8      25 s
 ``formal-async_fifo``  5 of 5      14 s
-``formal-dump_mgr``    3 of 3      54 s
+``formal-dump_mgr``    4 of 4      74 s
 =====================  ==========  ======
 
 Every prove task passed both the base case and the induction step. The cover
@@ -327,8 +359,13 @@ tasks reached every cover statement. From its start state the FIFO is full at
 step 7, reads back a gap entry with a count of 2 at step 20 and wraps its
 pointers at step 22 (``async_fifo/reach``). The lane flips the tracked slot at
 step 15 and applies a commit that replaced an armed one at step 16
-(``corr_lane/reach``). ``make formal`` as a whole, with its default of 8 jobs,
-was not run on this commit.
+(``corr_lane/reach``). In both builds the arbiter delivers its first record
+after reset, and delivers to the last lane, at step 3, and a source has waited
+3 cycles at step 6. The delivery and reset tasks check step 3 in their base
+case, and the cover task run with a depth of 3 reaches no delivery. The dump
+manager forwards a dump and holds one back for its channel at step 3, and a
+lane is passed over twice at step 5 (``dump_mgr/reach``). ``make formal`` as a
+whole, with its default of 8 jobs, was not run on this commit.
 
 The reset tasks found that the update arbiter and the lane took a record or a
 commit offered while ``rst_ni`` was low. Both ports now stay closed until the
@@ -361,8 +398,9 @@ cycles gives the trace, failing in cycle 12. The FIFO fault needs some 20 steps
 to read back a gap entry, beyond the base case of depth 8, and its induction
 fails on ``inv_pick_stored``. The arbiter takes its first record in step 2,
 because its port opens at the first edge after the reset, and delivers it in
-step 3, one step past the base case of depth 3. The delivery fault therefore
-leaves the induction failing on ``delivery_once`` and gives no trace.
+step 3, one step past the base case of depth 3 that the fault was run with.
+The delivery fault therefore left the induction failing on ``delivery_once``
+and gave no trace. The fault has not been run against the depth of 4.
 
 Simulation
 ----------
@@ -392,7 +430,5 @@ What is left out
   of no lane is dropped without notice.
 * The dump manager proofs cover collection and forwarding only, not the
   prompt FIFO or the integration-control posts.
-* The update arbiter and the dump manager have no cover task, so only
-  ``formal_sva`` shows that their assumptions leave traffic possible.
 * The reset properties cannot be shown in simulation, because legal traffic
   offers nothing in reset.

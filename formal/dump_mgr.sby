@@ -2,10 +2,13 @@
 forward
 progress
 reset
+reach
 
 [options]
-mode prove
-depth 7
+~reach: mode prove
+reach: mode cover
+~reach: depth 7
+reach: depth 12
 
 [engines]
 smtbmc yices
@@ -19,6 +22,7 @@ opt_clean
 forward: chformal -assert -remove c:* c:*.forward_* %d
 progress: chformal -assert -remove c:* c:*.progress_* %d c:*.inv_* %d
 reset: chformal -assert -remove c:* c:*.reset_* %d
+reach: chformal -assert -remove
 
 [files]
 ../rtl/csh_assert.svh

@@ -173,6 +173,16 @@ module csh_dump_mgr_fv
       reset_nothing_taken : assert (lane_dump_ready_o == '0);
     end
   end
+
+  // traffic the assumptions allow: a forwarded dump, a dump held back by its channel's spacing,
+  // and a lane passed over as often as the bound allows
+  always_comb begin
+    if (rst_ni) begin
+      reach_forward : cover (forwarded);
+      reach_spacing_hold : cover (open_q && room && lane_dump_valid_i[0] && !eligible[0]);
+      reach_lane_bound : cover (32'(passed_q[0]) == PassMax);
+    end
+  end
 `endif
 
   // simulation forms

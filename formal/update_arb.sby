@@ -5,12 +5,16 @@ large_reset large reset
 small_delivery small delivery
 small_progress small progress
 small_reset small reset
+large_reach large reach
+small_reach small reach
 
 [options]
-mode prove
-delivery: depth 3
-reset: depth 3
+~reach: mode prove
+reach: mode cover
+delivery: depth 4
+reset: depth 4
 progress: depth 20
+reach: depth 10
 
 [engines]
 smtbmc yices
@@ -22,6 +26,7 @@ prep -top csh_update_arb
 delivery: chformal -assert -remove c:* c:*.delivery_* %d
 progress: chformal -assert -remove c:* c:*.progress_* %d
 reset: chformal -assert -remove c:* c:*.reset_* %d
+reach: chformal -assert -remove
 
 [files]
 ../rtl/csh_assert.svh

@@ -143,6 +143,15 @@ module csh_update_arb_fv
       end
     end
   end
+
+  // traffic the assumptions allow: deliveries after reset, to the last lane, and the longest wait
+  always_comb begin
+    if (rst_ni) begin
+      reach_delivery : cover (|lane_valid_o);
+      reach_last_lane : cover (lane_valid_o[NumLanes-1]);
+      reach_longest_wait : cover (32'(wait_q[0]) == WaitMax);
+    end
+  end
 `endif
 
   // simulation forms

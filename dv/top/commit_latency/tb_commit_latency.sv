@@ -22,8 +22,9 @@ module tb_commit_latency;
     longint hs_cycle;
     longint resp_cycle;
     gen_t   gen;
-    longint first_epoch;
-    longint second_epoch;
+    longint next_epoch;
+    longint seen_round;
+    longint expected_epoch;
   } commit_log_t;
 
   csh_tb_harness #(
@@ -38,11 +39,24 @@ module tb_commit_latency;
   endfunction
 
   // first epoch of channel c whose pass comes after core cycle t
-  function automatic longint epoch_after(int c, longint t);
+  function automatic longint epoch_after_cycle(int c, longint t);
     longint e;
     e = env.epoch_after(c, (t - round0_cycle) / SLOTS);
     while (pass_cycle(c, e) <= t) e = env.epoch_after(c, e + 1);
     return e;
+  endfunction
+
+  // Round of the pass of channel c that first sees a commit whose COMMIT write handshake was
+  // in core cycle hs. The host makes one access at a time, so the register slave launches the
+  // write in the next cycle. The lane takes it from four cycles later, in the first slot 12 or
+  // 13 slots after the channel's own, and the channel's next head cycle sees it.
+  function automatic longint seen_round(int c, longint hs);
+    longint take;
+    int slot;
+    slot = c % SLOTS;
+    take = hs - round0_cycle + 1 + 4;
+    while (!(((take - slot) % SLOTS) inside {SLOTS - 2, SLOTS - 1})) take++;
+    return csh_round_map::index_of((take - slot) / SLOTS + 1);
   endfunction
 
   task automatic wait_tracking();
@@ -98,8 +112,11 @@ module tb_commit_latency;
       entry.hs_cycle = env.host.last_hs_cycle;
       entry.resp_cycle = env.host.last_resp_cycle;
       entry.gen = gen_before[order[k]] + 8'd1;
-      entry.first_epoch = epoch_after(order[k], entry.hs_cycle);
-      entry.second_epoch = epoch_after(order[k], entry.resp_cycle);
+
+      // the pass of sample r sees it, so it applies at the first epoch from sample r + 1 on
+      entry.next_epoch = epoch_after_cycle(order[k], entry.hs_cycle);
+      entry.seen_round = seen_round(order[k], entry.hs_cycle);
+      entry.expected_epoch = env.epoch_after(order[k], entry.seen_round + 1);
       commits.push_back(entry);
     end
     $display("trial %0d: commit of channel %0d handshake %0d cycles before its pass in epoch round %0d",
@@ -125,6 +142,7 @@ module tb_commit_latency;
     longint worst;
     int worst_chan;
     int measured;
+    int deferred;
 
     // the harness sets its band handles at time 0
 
@@ -158,6 +176,7 @@ module tb_commit_latency;
     worst = 0;
     worst_chan = -1;
     measured = 0;
+    deferred = 0;
     foreach (commits[k]) begin
       commit_log_t entry;
       prompt_rec_t all[$];
@@ -177,14 +196,16 @@ module tb_commit_latency;
         continue;
       end
       latency = pass_cycle(entry.chan, applied) - entry.hs_cycle;
-      check(applied == entry.first_epoch || applied == entry.second_epoch,
-            $sformatf("channel %0d: commit applied at %0d, next epochs %0d and %0d", entry.chan,
-                      applied, entry.first_epoch, entry.second_epoch));
+      check(applied == entry.expected_epoch,
+            $sformatf("channel %0d: commit seen in round %0d applied at %0d, expected epoch %0d",
+                      entry.chan, entry.seen_round, applied, entry.expected_epoch));
+      if (entry.expected_epoch != entry.next_epoch) deferred++;
       check(latency <= LimitCycles,
             $sformatf("channel %0d: commit applied %0d cycles after its handshake, limit %0d",
                       entry.chan, latency, LimitCycles));
-      $display("trial %0d channel %2d: handshake cycle %0d, answered after %0d, applied at sample %0d, latency %0d cycles",
-               entry.trial, entry.chan, entry.hs_cycle, entry.resp_cycle - entry.hs_cycle, applied, latency);
+      $display("trial %0d channel %2d: handshake cycle %0d, answered after %0d, seen in round %0d, applied at sample %0d, latency %0d cycles",
+               entry.trial, entry.chan, entry.hs_cycle, entry.resp_cycle - entry.hs_cycle,
+               entry.seen_round, applied, latency);
       if (latency > worst) begin
         worst = latency;
         worst_chan = entry.chan;
@@ -192,6 +213,11 @@ module tb_commit_latency;
       measured++;
     end
     check(measured == Trials * Committed, $sformatf("%0d commit latencies measured", measured));
+
+    // the timed commits put some on each side of the pass that ends a code period
+    $display("%0d of %0d commits seen too late for the first epoch after their handshake",
+             deferred, measured);
+    check(deferred > 0 && deferred < measured, "every commit fell on the same side of its epoch");
     $display("commit latency: worst %0d core cycles (channel %0d), limit %0d", worst, worst_chan,
              LimitCycles);
     $display("model: %0d prompt records, %0d measurement entries compared", env.prompt_matched,

@@ -21,6 +21,8 @@ SIGMA = 8.0
 BASE = 0x03000
 FIRST_RESET = 30000
 SECOND_RESET = 35100
+# the 12 dB level step, which must lock out a window within two windows of 1,024 samples
+LEVEL_STEP = 24000
 # indices of the two swaps after the second reset, counted from the reset
 RESET_SWAPS = (60, 155)
 
@@ -71,7 +73,7 @@ def build(seed, case):
     # CW tone for the adapting notch, then a 12 dB level step
     tone = (n >= 6000) & (n < 14000)
     x[tone] += 5 * noise_amp * np.exp(2j * np.pi * (3.1e6 * n[tone] / FS + 0.3))
-    x[n >= 24000] *= 10 ** (12 / 20)
+    x[n >= LEVEL_STEP] *= 10 ** (12 / 20)
 
     # pulses across the swaps after the second reset, so that notch 0 filters them
     for index in RESET_SWAPS:
@@ -341,6 +343,10 @@ def main(case="base"):
         last = [step for r, step in swap_steps if r < SECOND_RESET][-1]
         if not all(last):
             sys.exit(f"a notch does not step on the last cascade swap sample: {last}")
+    lockouts = [r for r, line in enumerate(lines) if line.split()[2] == "1"]
+    if not any(LEVEL_STEP <= r < LEVEL_STEP + 2048 for r in lockouts):
+        sys.exit(f"the level step locks out no window: lockouts in rounds {lockouts}")
+    print(f"lockouts in rounds {lockouts}")
     reset_swap = steps.get(SECOND_RESET + 1 + RESET_SWAPS[1] - 2)
     if reset_swap is None or reset_swap[0] == 0:
         sys.exit(f"notch 0 does not step on the last swap sample: {swap_steps}")

@@ -190,21 +190,34 @@ module tb_mitigation;
     req = '0;
   endtask
 
-  int lockouts_seen;
-  int lockouts_expected;
+  // Lockout pulses by round line. A round line runs from the slot 0 in which the loop below
+  // checks its sample to the next slot 0, so a pulse counts in the round that closed its window.
+  int line_now;
+  int lockout_rounds_seen[$];
+  int lockout_rounds_expected[$];
+
+  function automatic string round_list(int rounds[$]);
+    string text;
+    text = "";
+    foreach (rounds[k]) text = {text, k == 0 ? "" : ", ", $sformatf("%0d", rounds[k])};
+    return rounds.size() == 0 ? "none" : text;
+  endfunction
 
   always @(posedge clk) begin
-    if (rst_n && lockout) lockouts_seen++;
+    if (rst_n && lockout) begin
+      lockout_rounds_seen.push_back(line_now);
+      $display("lockout in round line %0d, slot %0d", line_now, round.slot);
+    end
   end
 
   initial begin
     int line;
+    bit lockouts_match;
     passed = 0;
     failed = 0;
     mismatches = 0;
     cycle = 0;
-    lockouts_seen = 0;
-    lockouts_expected = 0;
+    line_now = -1;
     req = '0;
     sample = '0;
     requant = 24'h30_20_10;
@@ -222,6 +235,7 @@ module tb_mitigation;
       bit is_reset;
       // slot 0: check the presented sample, then hand the round its sample
       while (round.slot != 0) @(negedge clk);
+      line_now = line;
       if (out != expected[line].out) begin
         mismatches++;
         if (mismatches < 20) begin
@@ -247,7 +261,7 @@ module tb_mitigation;
         check(word == expected[line].word, $sformatf("round line %0d: agc word %02h, expected %02h",
                                                      line, word, expected[line].word));
       end
-      if (expected[line].lockout) lockouts_expected++;
+      if (expected[line].lockout) lockout_rounds_expected.push_back(line);
       if (ops.exists(line)) begin
         op_t o;
         o = ops[line];
@@ -270,9 +284,20 @@ module tb_mitigation;
     end
 
     check(mismatches == 0, $sformatf("%0d sample mismatches", mismatches));
-    check(lockouts_seen == lockouts_expected, $sformatf("%0d lockouts, expected %0d",
-                                                        lockouts_seen, lockouts_expected));
-    $display("%0d rounds compared, %0d lockouts", stimulus.size(), lockouts_seen);
+
+    // the level step must lock out, so a case without a lockout is no test of it
+    check(lockout_rounds_expected.size() > 0, "the model predicts no lockout");
+    lockouts_match = lockout_rounds_seen.size() == lockout_rounds_expected.size();
+    foreach (lockout_rounds_expected[k]) begin
+      if (lockouts_match && lockout_rounds_seen[k] != lockout_rounds_expected[k]) begin
+        lockouts_match = 1'b0;
+      end
+    end
+    check(lockouts_match, $sformatf("lockouts in round lines %s, expected %s",
+                                    round_list(lockout_rounds_seen),
+                                    round_list(lockout_rounds_expected)));
+    $display("%0d rounds compared, lockouts in round lines %s", stimulus.size(),
+             round_list(lockout_rounds_seen));
     $display("%0d passed, %0d failed", passed, failed);
     if (failed == 0) $display("TEST PASSED");
     $finish;
