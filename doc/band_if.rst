@@ -57,9 +57,16 @@ Write side
 
 Every band clock edge advances a 16-bit sequence tag, whether ``band_valid_i``
 is high or not. A valid sample is written into a 16-entry ``csh_async_fifo``
-together with the tag of its edge. When the FIFO is full the sample is dropped,
-and the next entry that is stored carries the FIFO's gap flag and a count of
-the dropped samples that saturates at 15.
+together with the tag of its edge. The write side counts the entries it holds
+as the entries written less the pops it has seen, and drops a valid sample
+while that count is 16. The next entry that is stored carries the FIFO's gap
+flag and a count of the dropped samples that saturates at 15.
+
+The read pointer reaches the write side through three flops, so the write side
+sees a pop from the third band clock edge after the core clock edge that made
+it, and the sample of the fourth band clock edge is the first that can use the
+freed entry. With one pop a round near the nominal clock ratio, the last two
+or three pops are unseen, and drops begin when the FIFO holds 13 or 14 entries.
 
 The tag numbers the band's samples, so the read side can tell where every entry
 belongs. A missing sample (``band_valid_i`` low for an edge) shows as a tag
@@ -71,25 +78,48 @@ length of the run. The gap flag only tells a drop from a missing sample. A
 Read side
 ---------
 
+The write pointer reaches the read side through three flops, so the read side
+sees an entry from the third core clock edge after the band clock edge that
+wrote it. Every decision below uses the FIFO as the read side sees it in that
+cycle, and STATUS.LEVEL shows the same count.
+
 The read side holds an expected tag, the tag of the sample that belongs to the
 next round, and advances it by one at every round start. At a round start in
-the state Run it compares the tag of the head entry with the expected tag.
+the state Run it compares the tag of the head entry with the expected tag. A
+tag is behind when the tag less the expected tag is negative in 16 bits, and
+ahead when it is positive.
 
 =================  ===================================================================
 Head entry         Action at the round start
 =================  ===================================================================
-Equal tag          Popped and delivered as a valid sample
+Equal tag          Popped and delivered as a valid sample, unless the round
+                   recentres
 Tag ahead          Left in the FIFO. The round gets a substitute sample, because the
                    sample it expects was missing or dropped
-Tag behind         Discarded at the round start or in a later cycle. The round gets a
+Tag behind         Discarded in slot 0 or slot 1, as given below. The round gets a
                    substitute sample, because its own sample came too late
 FIFO empty         The round gets a substitute sample (underflow)
 =================  ===================================================================
 
-In the other cycles of a round in Run a head entry whose tag is behind is
-popped and discarded, at most one every second cycle, so a late sample never
-holds up the next round. Nothing else is popped outside a round start. A
-substitute sample is invalid and zero.
+In Run a head entry whose tag is behind is popped and discarded in the cycle
+after the first cycle in which it is the head, in any slot, round starts
+included. The entry behind it becomes the head in the cycle after the pop and
+is discarded one cycle later if it is behind as well, so late entries leave at
+most one every second cycle (cycles ``c``, ``c + 2``, ``c + 4``). Nothing else
+is popped outside a round start. A substitute sample is invalid and zero.
+
+The round start itself compares the head with the expected tag only for
+equality. It takes the lateness of the head from the cycle before, which is the
+last cycle of the previous round. The head is new at a round start when the read side saw the
+FIFO empty, or popped an entry, in that last cycle. A new head that does not
+carry the expected tag therefore counts as behind at the round start, for the
+bottom condition and for the cause, whatever its tag. It is discarded in slot
+1 only when its tag is behind. A new head whose tag is ahead stays in the
+FIFO and is delivered in its own round, although an event that starts at the
+round that saw it new is an underflow, not a missing sample or an overflow. A
+head that was already the head and behind in the last cycle of the previous
+round is discarded in slot 0 of the round start, and the entry behind it is not
+looked at in that round even when it carries the expected tag.
 
 The ``k``-th band clock edge after the edge of the first sample of a start is
 therefore carried by round ``START_INDEX + k``. A missing or dropped sample,
@@ -98,11 +128,11 @@ substitute, and every later sample keeps its round. This holds as long as the
 FIFO can hold the band's lead or lag, and only a recentring (below) moves the
 band against the time base.
 
-In the state Wait the band delivers substitutes. At a round start with at least
-8 entries the read side pops the head, delivers it, takes its tag as the
-expected tag and goes to Run. In the other cycles of a round it pops and
-discards the head while the FIFO holds more than 8. A core reset and a band
-reset both leave the read side in Wait.
+In the state Wait the band delivers substitutes. At a round start at which the
+read side sees at least 8 entries it pops the head, delivers it, makes its tag
+the expected tag of that round and goes to Run. In the other cycles of a round
+it pops and discards the head in every cycle in which it sees more than 8
+entries. A core reset and a band reset both leave the read side in Wait.
 
 The entry popped at the start of round ``r`` is presented to the correlators
 for the whole of round ``r + 34`` on every band (``BAND_LATENCY``). Band A
@@ -118,41 +148,60 @@ Recentring
 
 The FIFO normally sits at about 8 entries at a round start. A band that runs
 ahead of the core by more than the FIFO can absorb keeps the FIFO near the top,
-and a band that runs behind keeps it at the bottom. The read side counts the
-consecutive round starts in Run at which either condition holds.
+and a band that runs behind keeps it at the bottom. The read side keeps a count
+for each of the two conditions below. At every round start in Run a count is
+incremented when its condition holds and cleared when it does not, and both
+can hold at one round start. Both counts are cleared at every round start in
+Wait, at a round start that recentres or takes a reset fault, and by a core
+reset.
 
 =========  ==================================================================
 Condition  At the round start
 =========  ==================================================================
-Top        The FIFO holds 12 or more entries, as seen by the read side
-Bottom     The FIFO is empty, or its head entry is behind the expected tag
+Top        The read side sees 12 or more entries
+Bottom     The FIFO is empty, or its head counts as behind (see Read side)
 =========  ==================================================================
 
-The lateness of the head is registered a cycle before the round start uses it.
-A head entry that became the head in that cycle and does not carry the expected
-tag therefore counts as behind. The top lies below 16 because the write side
-sees the read side's pops a few band clocks late and starts to drop samples
-from about 14 entries on.
+The top lies below the level at which the write side starts to drop.
 
-When a condition has held at more than ``RECENTRE.LIMIT`` consecutive round
-starts (64 with the reset value of 63), the band is recentred. That round gets
-a substitute, the read side goes to Wait, discards every entry it holds, and
-then waits as after a reset until the FIFO holds 8 entries at a round start.
-The discard pops one entry in every cycle from the cycle after the recentring
-round start on, entries written meanwhile included, and ends in the first cycle
-in which the read side sees the FIFO empty. The read side sees an entry from
-the third core clock edge after the band clock edge that wrote it, because the
-write pointer crosses through three flops. Outside round starts, Wait then pops
-one entry a cycle while it sees more than 8.
-Emptying the FIFO first also removes the gap left by samples dropped while the
-band waited at the top. The expected tag keeps advancing during the wait.
+The band is recentred at a round start in Run at which a condition holds and
+its count is already ``RECENTRE.LIMIT`` or more, that is when the condition has
+held at more than LIMIT consecutive round starts (64 with the reset value of
+63). A LIMIT written below a running count therefore recentres at the next
+round start that meets the condition. A RECENTRE write whose request arrives by
+slot 12 of a round applies from the next round start, and one that arrives in
+slot 13 from the round start after.
+
+The recentring round gets a substitute, even when its head carries the expected
+tag, and the read side goes to Wait, discards every entry it holds, and then
+waits as after a reset until it sees 8 entries at a round start. A head that
+was behind in the last cycle before the recentring round start is popped in
+that round start. The discard then pops one entry in every cycle from the cycle
+after the recentring round start on, round starts and entries written meanwhile
+included, and ends in the first cycle in which the read side sees the FIFO
+empty. Outside round starts, Wait then pops one entry a cycle while it sees
+more than 8. Emptying the FIFO first also removes the gap left by samples
+dropped while the band waited at the top. The write side sees these pops late,
+as it sees every pop, so it can still drop samples just after the discard,
+which adds them to DROP_COUNT. The expected tag keeps advancing during the
+wait.
 
 The sample that ends the wait carries tag ``h`` where the old alignment
-expected tag ``e``. The shift ``h - e`` (16-bit two's complement, positive when
-the band had run ahead) is added to SLIP, which saturates at -32,768 and
-+32,767, and is subtracted from ``START_INDEX``, which does not saturate. The
-rule for ``START_INDEX + k`` then holds again with ``k`` still counted from the
-first sample of the start. A recentring is counted as a fault of its own.
+expected tag ``e`` at that round start. The shift ``h - e`` (16-bit two's
+complement, positive when the band had run ahead) is added to SLIP, which
+saturates at -32,768 and +32,767, and is subtracted from ``START_INDEX``, which
+does not saturate. The rule for ``START_INDEX + k`` then holds again with ``k``
+still counted from the first sample of the start. A recentring is counted as a
+fault of its own.
+
+Every edge count in this chapter holds in simulation, where no synchronizer
+flop goes metastable, and assumes that no band clock edge falls at the same
+instant as a core clock edge. On silicon a band clock edge close to a core clock
+edge can be seen one core clock edge later, and a pop close to a band clock
+edge one band clock edge later. An entry can then miss a round start by one
+cycle, which can move a recentring or the end of its wait by a round and its
+shift by one sample. Software must take the shift from SLIP and START_INDEX and
+must not rely on the exact round of a recentring.
 
 Faults
 ------
@@ -169,7 +218,7 @@ Cause       First round of the event
 ==========  ====================================================================
 reset       The FIFO went into reset since the previous round start
 recentre    A top or bottom condition passed the limit
-underflow   Run, and the FIFO is empty or its head entry is behind
+underflow   Run, and the FIFO is empty or its head counts as behind
 overflow    Run, and the head entry is ahead and carries the gap flag
 missing     Run, and the head entry is ahead without the gap flag
 ==========  ====================================================================
@@ -178,6 +227,29 @@ The causes are tested in this order, so an event has one cause. A band that
 misses samples for a long time empties the FIFO, which is an underflow and, once
 the limit passes, a recentring with a shift of 0 when the band comes back on
 time.
+
+The registers follow the pop rounds, 34 rounds ahead of the rounds that present
+the samples and pulse ``fault_o``. The table gives the cycle from which each
+register holds its new value. A register read returns the value of the cycle
+after its request arrives (Pipeline), so a read that arrives one cycle earlier
+already sees it.
+
+==========================  ===============================================  ================
+Register                    Changes in                                       New value from
+==========================  ===============================================  ================
+FAULT_COUNT, FAULT_CAUSE    The pop round whose start decided the event      Slot 2
+RECENTRES                   The recentring round                             Slot 2
+SLIP                        The round whose start ends the wait              Slot 2
+START_INDEX, recentring     The round whose start ends the wait              Slot 4
+START_INDEX, start          The round after the one whose start ends the     Slot 2
+                            wait
+STATUS.RUNNING              The round whose start changes the state          Slot 1
+DROP_COUNT                  The cycle ``c`` that pops the entry with the     Cycle ``c + 2``
+                            gap flag, in any slot
+==========================  ===============================================  ================
+
+Between a recentring and the end of its wait, RECENTRES has already counted it
+while SLIP and START_INDEX still hold the old alignment.
 
 The band interface testbench measured these cases at the nominal clock ratio
 (``make test-band_if``). In each case the testbench ties every valid sample to
@@ -335,8 +407,8 @@ Slot   Step
 0      Fault decision and pop, entry captured
 1      Requantization, magnitudes, squares, full-scale flags, fault counters,
        SLIP
-2      Power ``I^2 + Q^2``, START_INDEX moved by a recentring
-3      Window sums, AGC sample taken
+2      Power ``I^2 + Q^2``, START_INDEX parts summed for a recentring
+3      Window sums, AGC sample taken, START_INDEX moved by a recentring
 4      AGC window sums, window end, lockout decision
 5, 6   Target times count in four parts of the count, floor seed (slot 6)
 7..9   AGC error (the parts summed in a low and a high half in slot 7, the
@@ -348,8 +420,8 @@ A register request is registered before it is decoded, so a write takes effect
 and a read is taken in the cycle after the request arrives, and the response
 follows a cycle later.
 
-Late entries in Run and surplus entries in Wait are discarded in any slot but
-0. The FIFO is emptied for a recentring in any slot.
+Late entries in Run are discarded in any slot, surplus entries in Wait in any
+slot but 0, and the FIFO is emptied for a recentring in any slot.
 
 Timing
 ------

@@ -121,16 +121,27 @@ round carry the same sample index.
 
 Only when a band's FIFO stays at the top (12 or more entries) or at the bottom
 (empty, or its head entry late) at more than ``LIMIT`` consecutive round starts
-(band register ``RECENTRE``, 63 after reset) is the band re-centred. One round
-gets an invalid sample, the FIFO is emptied, and the band waits until the FIFO
-holds 8 entries at a round start. The shift in samples, positive when the band
-had run ahead, is added to the band's read-only ``SLIP`` register (16-bit two's
-complement, saturating at -32768 and +32767). It is also subtracted from
-``START_INDEX`` and counted as a fault. Every fault event raises the
-``band_fault`` interrupt source. Invalid samples are reported in the band's bit
-of the measurement header's ``band_fault``, in the entry flag ``band_fault`` of
-the channels that take them and in the dump flag ``invalid`` (see Measurement
-entries and Code epochs and dumps).
+(band register ``RECENTRE``, 63 after reset) is the band re-centred. The two
+conditions are counted apart, and the band interface chapter gives both in
+cycles (Read side and Recentring). One round gets an invalid sample, the FIFO
+is emptied, and the band waits until the FIFO holds 8 entries at a round start.
+The shift in samples, positive when the band had run ahead, is added to the
+band's read-only ``SLIP`` register (16-bit two's complement, saturating at
+-32768 and +32767). It is also subtracted from ``START_INDEX`` and counted as a
+fault. The round of a re-centring and its shift follow the synchronizers'
+timing, which on silicon can differ by a core or band clock edge from a
+simulation of the same inputs, so software takes the shift from ``SLIP`` and
+``START_INDEX`` and never from the round.
+
+Every fault event raises the ``band_fault`` interrupt source in slot 0 of the
+round that presents the event's first substitute, which is 34 rounds after the
+round start that decided the event. Its ``IRQ_PENDING`` bit is set from slot 1
+of that round and, with the source enabled, ``irq_o[3]`` is high from slot 2.
+The band's fault counters change 34 rounds earlier (band interface chapter,
+Faults). Invalid samples are reported in the band's bit of the measurement
+header's ``band_fault``, in the entry flag ``band_fault`` of the channels that
+take them and in the dump flag ``invalid`` (see Measurement entries and Code
+epochs and dumps).
 
 Round samples are requantized to 3 bits. The three bits ``{s, m1, m0}`` stand
 for the value ``(s ? -1 : 1) * (2 * m + 1)``, so the levels are ±1, ±3, ±5 and
