@@ -94,13 +94,19 @@ Stage 0 holds only the register-file reads. The lane forms the request's bank
 from flops of its stage 6, so the code fields are read for that bank alone.
 The tap offsets belong to the bank of chip ``n``, which is known only from the
 window read in the same cycle, so both banks of them are read and stage 1
-selects one. Stage 1 holds that selection and small compares. The
-secondary bit is looked up for both possible indices while the chip index
-settles. Stage 2
-holds one register step, a reload multiplexer, a 25-bit parity for the output
-and the tap adds. A seed needs two chips, chip 0 and chip 1, but only one
-step: chip 0 is the output of ``init0`` itself, and chip 1 is one step (or an
-``init1`` load when ``seg_chip`` is 1) from ``init0``.
+selects one. Stage 1 holds that selection and small compares. Every compare
+and increment of the stage starts from its registers, and the results are
+selected last, so none waits for another. The next chip index is ``chip + 1``,
+1 after a seed or 0 at the end of the code, and the segment compare tests
+``seg_chip`` against ``chip + 1`` bit by bit without an adder. The secondary
+index has three candidates (0, the alignment's ``sec_index`` and the window's
+index), and the secondary bits of each candidate and of its successor are
+looked up from the code and from a rotated copy of it while the chip index
+settles. Stage 2 holds one register step, a reload multiplexer, a 25-bit
+parity for the output and the tap adds. A seed needs two chips, chip 0 and
+chip 1, but only one step: chip 0 is the output of ``init0`` itself, and
+chip 1 is one step (or an ``init1`` load when ``seg_chip`` is 1) from
+``init0``.
 
 The state of a slot is read in stage 0 and written back at the edge that ends
 stage 2, so the read-to-write depth is three cycles. The next request of the

@@ -80,6 +80,14 @@ module csh_code_gen
     logic              out;
   } lfsr_gen_t;
 
+  // candidate secondary index with its successor and both bits
+  typedef struct packed {
+    logic [SEC_IDX_W-1:0] index;
+    logic [SEC_IDX_W-1:0] next;
+    logic                 index_bit;
+    logic                 next_bit;
+  } sec_choice_t;
+
   typedef struct packed {
     slot_t                          slot;
     logic                           bank;
@@ -146,9 +154,29 @@ module csh_code_gen
     return gen;
   endfunction
 
-  function automatic logic sec_next_wraps(logic [SEC_IDX_W-1:0] sec_len_m1,
-                                          logic [SEC_IDX_W-1:0] index);
-    return index == sec_len_m1;
+  // b is a + 1 exactly when each bit of a ^ b is the carry into it, and that carry is taken from
+  // the bit below of a and a ^ b, so no carry chain sits in front of the compare
+  function automatic logic is_successor(logic [CHIP_W-1:0] a, logic [CHIP_W-1:0] b);
+    logic [CHIP_W-1:0] flip;
+    logic [CHIP_W-1:0] carry;
+    flip  = a ^ b;
+    carry = {flip[CHIP_W-2:0] & a[CHIP_W-2:0], 1'b1};
+    return flip == carry;
+  endfunction
+
+  // the rotated copy of the code gives bit index + 1 without an adder in front of the lookup
+  function automatic sec_choice_t sec_choice(
+      logic [SEC_IDX_W-1:0] index, logic [SEC_IDX_W-1:0] sec_len_m1, logic [SEC_W-1:0] code);
+    sec_choice_t             choice;
+    logic        [SEC_W-1:0] code_next;
+    logic                    wraps;
+    code_next = {code[0], code[SEC_W-1:1]};
+    wraps = index == sec_len_m1;
+    choice.index = index;
+    choice.next = wraps ? '0 : index + 1'b1;
+    choice.index_bit = code[index];
+    choice.next_bit = wraps ? code[0] : code_next[index];
+    return choice;
   endfunction
 
   function automatic logic signed [TAP_OFF_W-1:0] clamp_offset(logic signed [TAP_OFF_W-1:0] offset);
@@ -357,29 +385,36 @@ module csh_code_gen
 
   // stage 1: chip index, period and tap offsets of the next chip
 
-  logic                     s1_seed;
-  logic     [   CHIP_W-1:0] s1_prompt;
-  logic     [   CHIP_W-1:0] s1_ahead;
-  logic                     s1_load0;
-  logic     [SEC_IDX_W-1:0] s1_base_sec;
-  logic                     s1_prompt_bank;
-  tap_cfg_t                 s1_tap;
-  stage2_t                  s2_d;
+  logic                  s1_seed;
+  logic     [CHIP_W-1:0] s1_ahead;
+  logic                  s1_load0;
+  logic                  s1_load1;
+  logic                  s1_prompt_bank;
+  tap_cfg_t              s1_tap;
+  stage2_t               s2_d;
 
   assign s1_seed = s1_req_q.start | s1_req_q.reseed;
 
-  // a seed restarts the secondary index, so it wins over an alignment of the same epoch
-  logic                 s1_align;
-  logic [SEC_IDX_W-1:0] s1_align_sec;
+  // A seed generates chip 1 after chip 0, an advance the chip after the lane's prompt of r+1. The
+  // compares and the increment all start from the registers and are selected last.
+  logic              s1_single_chip;
+  logic              s1_chip_last;
+  logic              s1_wrap;
+  logic [CHIP_W-1:0] s1_chip_inc;
+  logic              s1_inc_is_seg;
+  logic              s1_seg_next;
 
-  assign s1_align = s1_req_q.align && !s1_seed;
-  assign s1_align_sec = s1_req_q.sec_index > cfg_seq.sec_len_m1 ? '0 : s1_req_q.sec_index;
+  assign s1_single_chip = cfg_seq.len_m1 == '0;
+  assign s1_chip_last = s1_req_q.chip == cfg_seq.len_m1;
+  assign s1_wrap = s1_seed ? s1_single_chip : s1_chip_last;
+  assign s1_chip_inc = s1_req_q.chip + 1'b1;
+  assign s1_ahead = s1_wrap ? '0 : s1_seed ? CHIP_W'(1) : s1_chip_inc;
 
-  // a seed generates chip 1 after chip 0, an advance the chip after the lane's prompt of r+1
-  assign s1_prompt = s1_seed ? '0 : s1_req_q.chip;
-  assign s1_ahead = (s1_prompt == cfg_seq.len_m1) ? '0 : s1_prompt + 1'b1;
-  assign s1_load0 = s1_ahead == '0;
-  assign s1_base_sec = s1_seed ? '0 : s1_align ? s1_align_sec : window_q.sec_index;
+  // the increment of the top chip index wraps to 0 as well
+  assign s1_load0 = s1_wrap | (!s1_seed & (&s1_req_q.chip));
+  assign s1_inc_is_seg = is_successor(s1_req_q.chip, cfg_seq.seg_chip);
+  assign s1_seg_next = s1_seed ? cfg_seq.seg_chip == CHIP_W'(1) : s1_inc_is_seg;
+  assign s1_load1 = !s1_load0 && cfg_seq.seg_en && s1_seg_next;
 
   // A memory code reads the word of the next chip in the slot's own RAM cycle. A seed reads word
   // 0, which holds chips 0 and 1. Bit 13 of the chip index is not part of the address, so a
@@ -391,10 +426,29 @@ module csh_code_gen
   assign ram_slot_o = s1_req_q.slot;
   assign ram_word_o = s1_ahead[CODE_BIT_W+:CODE_WORD_W];
 
-  // the secondary bits of both possible indices are looked up while the chip index settles
-  logic [SEC_IDX_W-1:0] s1_next_sec;
+  // Secondary index candidates: 0 for a seed or an alignment past the length, the alignment's
+  // index and the window's index. Each is looked up with its successor while the chip index
+  // settles.
+  logic        s1_align;
+  logic        s1_align_past;
+  logic        s1_sec_zero;
+  logic        s1_align_bit;
+  sec_choice_t s1_sec_from_zero;
+  sec_choice_t s1_sec_from_align;
+  sec_choice_t s1_sec_from_window;
+  sec_choice_t s1_sec;
 
-  assign s1_next_sec = sec_next_wraps(cfg_seq.sec_len_m1, s1_base_sec) ? '0 : s1_base_sec + 1'b1;
+  assign s1_align = s1_req_q.align && !s1_seed;
+  assign s1_align_past = s1_req_q.sec_index > cfg_seq.sec_len_m1;
+  assign s1_sec_from_zero = sec_choice('0, cfg_seq.sec_len_m1, cfg_sec);
+  assign s1_sec_from_align = sec_choice(s1_req_q.sec_index, cfg_seq.sec_len_m1, cfg_sec);
+  assign s1_sec_from_window = sec_choice(window_q.sec_index, cfg_seq.sec_len_m1, cfg_sec);
+
+  // a seed restarts the secondary index, so it wins over an alignment of the same epoch
+  assign s1_sec_zero = s1_seed | (s1_req_q.align & s1_align_past);
+  assign s1_sec = s1_sec_zero ? s1_sec_from_zero :
+      s1_req_q.align ? s1_sec_from_align : s1_sec_from_window;
+  assign s1_align_bit = s1_align_past ? s1_sec_from_zero.index_bit : s1_sec_from_align.index_bit;
 
   // tap offsets are those of the bank of chip n
   assign s1_prompt_bank = window_q.chips[ChipPrompt].bank;
@@ -424,13 +478,12 @@ module csh_code_gen
     s2_d.lfsr[1].init0 = cfg_b.init0 & stage_mask(cfg_b.len_m1);
     s2_d.lfsr[1].init1 = cfg_b.init1 & stage_mask(cfg_b.len_m1);
     s2_d.load0 = s1_load0;
-    s2_d.load1 = !s1_load0 && cfg_seq.seg_en && s1_ahead == cfg_seq.seg_chip;
-    s2_d.sec_index = s1_load0 ? s1_next_sec : s1_base_sec;
-    s2_d.ahead_sec = cfg_seq.sec_en & (s1_load0 ? cfg_sec[s1_next_sec] : cfg_sec[s1_base_sec]);
+    s2_d.load1 = s1_load1;
+    s2_d.sec_index = s1_load0 ? s1_sec.next : s1_sec.index;
+    s2_d.ahead_sec = cfg_seq.sec_en & (s1_load0 ? s1_sec.next_bit : s1_sec.index_bit);
     s2_d.prompt_sec = cfg_seq.sec_en & cfg_sec[0];
     // chip 0 was generated a chip early under the old index, so its secondary bit is swapped
-    s2_d.prompt_flip = cfg_seq.sec_en & s1_align
-        & (cfg_sec[window_q.sec_index] ^ cfg_sec[s1_align_sec]);
+    s2_d.prompt_flip = cfg_seq.sec_en & s1_align & (s1_sec_from_window.index_bit ^ s1_align_bit);
     s2_d.boc = s1_tap.boc;
     for (int k = 0; k < TAPS; k++) begin
       s2_d.tap_off[k] = clamp_offset(s1_tap.tap_off[k]);
