@@ -460,7 +460,9 @@ The loop engine and the lock unit set ``apply_index`` to the dump index plus
 T_apply, and T_apply is 256 rounds. A host write to ``CODE_SLEW`` or
 ``CARR_SLEW`` builds a record with ``host`` set and ``apply_index`` equal to
 the round index of the cycle that presents the write request plus 2, and the
-record reaches the lane after that request and before the write response.
+record reaches the lane after that request and before the write response. The
+cycle in which each record reaches its lane is given under Delivery of update
+records.
 
 A preset of the round index (time base chapter, Preset) changes the index of
 the later rounds only. Waiting records keep their apply indices, and the epoch
@@ -506,6 +508,91 @@ The reseed generation never trails the generation by more than 64. An applied
 commit that would leave it 65 behind moves it up by one, so records of the
 current generation are never taken for old ones however many commits pass
 without a reseed.
+
+Delivery of update records
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every update record reaches its lane through the update arbiter, which grants
+at most one record per cycle. A record granted in cycle ``g`` is taken by the
+lane of its channel in cycle ``g + 1`` and is seen by the first pass of the
+channel whose head cycle is later than ``g + 1``. Whether a slew meets a
+waiting slew of its kind, the pass at which a record of an old generation is
+discarded and whether a record is replaced before it applies all follow from
+that pass. The cycle of the grant is set by the latencies and queue rules
+below. It depends on the dumps and records of other channels, which share the
+dump manager, the loop engine, the lock unit's queue and the arbiter, so a
+model has to run these rules for all channels together. Cycles are counted
+from 0, the first cycle after the core reset is released.
+
+===================================================================  ======
+Step                                                                 Cycles
+===================================================================  ======
+Head cycle of the closing pass to the write into the dump buffer     11
+Write into an empty dump buffer to the dump offered                  1
+Dump taken by the dump manager to its earliest forward               1
+Forward to the write into the loop engine's input queue              2
+Issue in the loop engine to the record offered                       49
+Forward to the write into the lock unit's queue                      20
+Dump taken by the dump manager to an integration-control write       6
+Write into a lock or integration-control queue to its earliest move  3
+Move to the output register to the record offered                    1
+Cycle in which a host slew write is new to the record offered        2
+Grant to the take by the lane                                        1
+===================================================================  ======
+
+The shared steps follow these rules.
+
+1. Dump buffer. A lane keeps its dumps in pass order. The oldest is offered to
+   the dump manager from the cycle after it was written, and each later one
+   from the cycle after the one before it was taken.
+2. Collection. From cycle 1 on, the dump manager takes at most one dump per
+   cycle, and only when its output register is empty or is forwarded in that
+   cycle. It takes the dump of the first lane, counting from the lane after
+   the one it last took from (lane 0 after reset) and wrapping, whose offered
+   dump belongs neither to the channel of the dump in the output register nor
+   to a channel whose dump was forwarded in one of the four previous cycles.
+   A dump taken in cycle ``a`` is in the output register from cycle ``a + 1``.
+3. Forward. The dump in the output register is forwarded in the first cycle
+   ``t`` in which fewer than 64 of the dumps forwarded before ``t`` have not
+   been issued by the loop engine before ``t``. The loop engine and the lock
+   unit both take it in that cycle.
+4. Issue. The loop engine issues dumps in the order in which they were
+   forwarded, only in cycles whose round slot is even, from cycle 2 on. The
+   oldest dump not yet issued, forwarded in cycle ``f``, is issued in the first
+   such cycle ``t >= f + 3`` in which no dump of its channel was issued in
+   cycles ``t - 48`` to ``t - 1`` and fewer than 16 issued dumps hold a credit.
+   A dump issued in cycle ``i`` holds a credit from cycle ``i + 1`` up to cycle
+   ``i + 48`` when it sends no record, and otherwise up to the cycle in which
+   its record is granted, both included. Records are offered from cycle
+   ``i + 49`` in the order of issue. Which dumps send a record is given in the
+   loop engine chapter (Updates).
+5. Lock and integration-control queues. The lock unit writes the record of a
+   dump that restarts or completes a window (lock chapter) in cycle ``f + 20``,
+   where ``f`` is the dump's forward. The dump manager writes an
+   integration-control record, when it posts one (dump manager chapter), in
+   cycle ``a + 6``, where ``a`` is the cycle in which it took the dump. Each
+   queue holds at most one record per channel. A record written in cycle
+   ``w`` replaces, in place, a record of its channel that is still in the
+   queue at the end of cycle ``w - 1``, and otherwise joins the end of the
+   queue. The record at the head moves to the output register in cycle ``t``
+   when it joined the queue in cycle ``t - 3`` or earlier, the output register
+   is empty or granted in cycle ``t``, and no record of its channel is written
+   in cycle ``t``. It is offered from cycle ``t + 1`` until it is granted.
+6. Host records. The channel manager holds one host slew record at a time and
+   offers it from the second cycle after the cycle in which the write is new
+   (``L + 1`` for a write launched in cycle ``L``, see Configuration banks and
+   commits) until it is granted.
+7. Arbiter. The sources are, in this order, the loop engine, the lock unit,
+   the integration control and the host. In each cycle the arbiter grants the
+   first source that offers a record, searching from the source after the one
+   it granted last and wrapping, and from the loop engine after reset.
+
+With no other dump and no other record in flight, the loop engine's record of
+a dump closed by the pass with head cycle ``h`` is granted in cycle ``h + 65``
+when the channel's slot is even and in ``h + 66`` when it is odd. The lock
+unit's record is granted in ``h + 37`` and an integration-control record in
+``h + 22``. The channel's passes first see them five, three and two rounds
+after the closing pass.
 
 Synchronization
 ~~~~~~~~~~~~~~~

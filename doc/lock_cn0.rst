@@ -232,13 +232,20 @@ keeps its position, and ``LOCK_LOST`` counts it. The lanes would replace the
 older record in the same way, because both records carry the apply index of
 their dump plus T_apply and the older one cannot have applied before the
 newer one arrives. Records leave in the order in which their channels joined
-the FIFO. A record in the output register is no longer replaced. Nothing is
-ever dropped, and the queue cannot overflow, so no record of one channel
-depends on how many other channels have records waiting. With the arbiter
-serving this port at least one cycle in four, a record waits at most 4 x 84
-cycles, so a replacement needs windows that complete faster than that, such
-as windows of one dump on codes shorter than 24 samples, which the channel
-manager refuses (codes under 32 samples), or a held update port.
+the FIFO. A record in the output register is no longer replaced. A record is
+written to the queue in cycle 20 of its dump (see Pipeline). It replaces a
+record of its channel that is still in the queue at the end of cycle 19, and
+otherwise its channel joins the FIFO. The channel at the head moves to the
+output register three or more cycles after it joined, in a cycle in which the
+register is empty or taken by the arbiter and no record of the same channel is
+written, and its record is offered from the next cycle. The interface
+specification gives the whole path to the lane (Updates, Delivery of update
+records). Nothing is ever dropped, and the queue cannot overflow, so no record
+of one channel depends on how many other channels have records waiting. With
+the arbiter serving this port at least one cycle in four, a record waits at
+most 4 x 84 cycles, so a replacement needs windows that complete faster than
+that, such as windows of one dump on codes shorter than 24 samples, which the
+channel manager refuses (codes under 32 samples), or a held update port.
 
 Pipeline
 --------

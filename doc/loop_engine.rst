@@ -23,37 +23,43 @@ Step                   Size or latency
 =====================  ==============================================================
 Input normalization    2 cycles, one dump per cycle
 Input queue            64 entries
-Issue                  at most one dump every 2 cycles, 16 output credits
+Issue                  at most one dump in each even round slot, 16 output credits
 State and registers    read at issue, discriminators start 2 cycles later
 Discriminators         30 cycles
 Loop filters           16 cycles, integrators and coefficients read 1 cycle before
 Write-back             48 cycles after issue
-Output queue           16 entries
+Output queue           16 entries, a record offered 49 cycles after issue
 =====================  ==============================================================
 
 Dumps are normalized as they arrive (one per cycle, without stalls) and written
 to the input queue. ``dump_ready_o`` is low only while the queue and the two
-normalization stages together hold 64 dumps, and during reset. The queue absorbs
-the burst of up to 84 dumps in one round. A dump holds one of 16 credits from
-issue until its update record leaves the output queue, so with the update port
-ready the engine drains about one dump every 3 cycles, and the burst fills at
-most about 60 entries. When the update port is held back, the queue fills and
+normalization stages together hold 64 dumps, and during reset. With the update
+port ready, the queue absorbs the burst of up to 84 dumps in one round. A dump
+holds one of 16 credits from the cycle after its issue up to the cycle in which
+the update arbiter takes its record from the output queue, or up to its
+write-back when it sends no record.
+With the update port ready the engine therefore drains about one dump every 3
+cycles. Records leave more slowly while the update arbiter serves its other
+sources, and when the update port is held back the queue fills and
 back-pressure reaches the dump manager.
 
-The engine issues at most one dump on every second cycle (the issue phase). In
-the other cycles the datapath reads the coefficient RAM, and host accesses to it
-take the issue phase. A dump is issued when the queue is not empty, its channel
-has no dump in the pipeline and a credit is free. The channel at the head of the
-queue is looked up in the cycle before each issue phase, so that the issue
-decision starts from registers. Issue reads the channel's tracking state
-(previous prompt and bump-jump counter) and its control, aiding and nominal code
-registers. The integrators and the active coefficient set are read 31 cycles
-after issue, in a cycle that is not an issue phase, and both state rows are
-written back 48 cycles after issue. Because a channel's next dump
-comes at least one code period later, a channel never has two dumps in flight,
-and the issue check is a guard that is not expected to act. The initiation
-interval is therefore 2 cycles, and updates leave in the order in which their
-dumps were accepted.
+The engine issues at most one dump in each issue phase, which is every cycle
+of an even round slot except the first cycle after the core reset. In the other
+cycles the datapath reads the coefficient RAM, and host accesses to it take the
+issue phase. A dump is issued when the queue is not empty, its channel has no
+dump in the pipeline and a credit is free. The channel at the head of the queue
+is looked up in the cycle before each issue phase, so that the issue decision
+starts from registers. A dump taken in cycle ``f`` is written to the queue in
+cycle ``f + 2`` and can be issued from cycle ``f + 3``. Issue reads the
+channel's tracking state (previous prompt and bump-jump counter) and its
+control, aiding and nominal code registers. The integrators and the active
+coefficient set are read 31 cycles after issue, in a cycle that is not an issue
+phase, and both state rows are written back 48 cycles after issue. A channel's
+next dump normally comes at least one code period later. A disable now soon
+after an epoch dump can bring a second dump of the channel to the head of the
+queue while the first is still in the pipeline, and the issue check then holds
+it, with every dump behind it, until the first has been written back. The initiation interval is therefore 2 cycles, and updates leave
+in the order in which their dumps were accepted.
 
 A host write to a per-channel register takes effect for every dump that reads
 the register after the write has been answered. A dump already in the pipeline
@@ -386,9 +392,13 @@ update is still sent. It sets ``ERROR.LATE``, increments ``LATE_COUNT``, pulses
 ``irq_loop_late_o`` for one cycle and fails an assertion in simulation.
 
 The engine meets T_apply when every channel of the large build dumps in the
-same round. The last of 84 dumps is issued about 260 cycles after the first
-arrives and leaves 48 cycles later, about 22 rounds after the dump index, against
-the 240 rounds available. The measured margins are in the results table below.
+same round. With the update port always ready, the last record of that burst
+leaves 22 rounds after its dump index in ``make test-loop_engine`` (a margin of
+218 rounds over the reserve, results table below), against the 240 rounds
+available. In the whole design the other sources of the update arbiter and the
+dump collection add to that delay. The cycle in which each record reaches its
+lane is given by the rule in the interface specification (Updates, Delivery of
+update records).
 
 Ports
 -----
