@@ -220,7 +220,7 @@ not exist says so.
        so one channel's integration edges depend on the others.
      - medium
      - A commit whose code period is below 32 samples is refused with SLVERR.
-       The bound follows from the worst delay of such a record, 443 cycles.
+       The bound follows from the worst delay of such a record, 442 cycles.
      - ``make test-chan_mgr`` (codes of 1, 2, 7, 12 and 15 chips at exactly 32
        samples, one word below and one word above)
    * - 24

@@ -203,7 +203,7 @@ dropped. Assertions check both.
 
 With the update arbiter serving this port at least one cycle in four, a record
 waits at most 4 x 84 cycles behind the other channels. The interface
-specification (section Integration-control delay) adds the other steps, 443
+specification (section Integration-control delay) adds the other steps, 442
 cycles from the head read of the closing pass to the lane in all, and the
 channel manager refuses commits of codes shorter than 32 samples, for which
 that would pass the next epoch. A replacement therefore only happens while

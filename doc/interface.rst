@@ -719,21 +719,23 @@ Step                                               Cycles
 =================================================  ======
 Head read to the dump offered by the lane           12
 Dumps of the 83 other channels taken first          83
-Dump taken to the post decision                     7
+Dump taken to the post decision                     6
 Post to the record offered on the update port       4
 83 records ahead, each taken within 4 cycles        332
 Own record taken by the update arbiter              3
 Arbiter register to the lane, seen at a head read   2
-Total                                               443
+Total                                               442
 =================================================  ======
 
 A code period of 32 samples gives 448 cycles, and 31 samples only 434, so 32
 samples is the shortest period at which no other channel can delay the
 record past its epoch. The dump manager forwards dumps of different channels
-without holding any, and the loop engine's input queue absorbs a burst of 84
-dumps, so the collection step never stalls. With codes of at least 32
-samples a channel posts at most once in 448 cycles, so a waiting record is
-never replaced by a newer one of its channel.
+without holding any. The loop engine's input queue absorbs a burst of 84
+dumps, but with one-dump lock windows and integration-control posts in the
+same burst it can fill and hold a forward for several cycles. The worst such
+stall has not been worked out, so the table assumes none. With codes of at
+least 32 samples a channel posts at most once in 448 cycles, so a waiting
+record is never replaced by a newer one of its channel.
 
 Measurement entries
 ~~~~~~~~~~~~~~~~~~~
