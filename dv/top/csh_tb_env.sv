@@ -371,7 +371,7 @@ package csh_tb_env_pkg;
     endtask
 
     // keeps the model a few rounds behind the block and reads the rings
-    function void service();
+    virtual function void service();
       longint target;
       target = round_now() - model_lag;
       if (target >= model.next_round) model.run_until(target);

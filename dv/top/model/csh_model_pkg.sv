@@ -5,9 +5,6 @@ package csh_model_pkg;
   localparam longint unsigned INDEX_MASK = (64'd1 << INDEX_W) - 1;
   localparam int ROUND_CYCLES = SLOTS;
 
-  // a commit is taken somewhere between its write handshake and its response,
-  // and the lane decides at a pipeline stage near the slot cycle, so passes
-
   function automatic int parity25(logic [LFSR_W-1:0] value);
     return int'(^value);
   endfunction
@@ -360,9 +357,12 @@ package csh_model_pkg;
     endfunction
   endclass
 
+  // first_pass is the index of the first pass that the record reaches, -1 when it reaches
+  // the lane well before its apply pass
   typedef struct {
     bit     valid;
     update_t upd;
+    longint first_pass;
   } pending_update_t;
 
   // waiting slew of one kind: the first record's apply index, generation and source, and
@@ -507,6 +507,8 @@ package csh_model_pkg;
     dump_t       dump_q[$];
     meas_expect_t meas_q[$];
     bit          pass_is_epoch;
+    // a commit with disable_ch applied at the epoch of this pass
+    bit          stopped_at_epoch;
 
     csh_lock_state lock_state;
 
@@ -566,11 +568,11 @@ package csh_model_pkg;
       slew_count = '0;
       blanked = 0;
       flags_seen = '0;
-      upd_lock.valid = 1'b0;
+      upd_lock = '{valid: 1'b0, first_pass: -1, default: '0};
       lock_state = new();
       loop_state = new();
-      upd_loop.valid = 1'b0;
-      upd_int.valid = 1'b0;
+      upd_loop = '{valid: 1'b0, first_pass: -1, default: '0};
+      upd_int = '{valid: 1'b0, first_pass: -1, default: '0};
       code_wait = '{valid: 1'b0, first_pass: -1, default: '0};
       carr_wait = '{valid: 1'b0, first_pass: -1, default: '0};
       late_passes = 0;
@@ -783,6 +785,9 @@ package csh_model_pkg;
     int              cos_table[64];
     int              sin_table[64];
     longint          next_round;
+    // rounds counted since the core reset: the next one, and the one whose passes run
+    longint          next_count;
+    longint          round_count;
     bit              epochs_on;
     longint          epoch_first;
     longint          epoch_period;
@@ -797,6 +802,8 @@ package csh_model_pkg;
     logic [7:0]      fault_covered;
     logic [7:0]      fault_unknown;
     bit              code_ram[][];
+    // first pass reached by the loop and lock records of a dump, by channel and dump index
+    longint          arrival[int][longint];
     code_ram_write_t code_ram_q[$];
     int              code_ram_writes;
 
@@ -834,6 +841,8 @@ package csh_model_pkg;
         sin_table[p] = round_away(15.0 * $sin(angle));
       end
       next_round = 0;
+      next_count = 0;
+      round_count = 0;
       fault_covered = '0;
       fault_unknown = '0;
       code_ram = new[channels];
@@ -854,12 +863,16 @@ package csh_model_pkg;
     endfunction
 
     // the time base counts epochs in rounds, so a preset does not move them
+    function bit epoch_at_count(longint count);
+      if (!epochs_on || count < epoch_first || epoch_period <= 0) return 1'b0;
+      return ((count - epoch_first) % epoch_period) == 0;
+    endfunction
+
     function bit is_meas_epoch(longint r);
       longint count;
       count = csh_round_map::count_of(r);
-      if (!epochs_on || count < epoch_first || epoch_period <= 0) return 1'b0;
       if (csh_round_map::index_of(count) != r) return 1'b0;
-      return ((count - epoch_first) % epoch_period) == 0;
+      return epoch_at_count(count);
     endfunction
 
     // First pass of channel c that sees a commit whose COMMIT write handshake was in core
@@ -899,6 +912,17 @@ package csh_model_pkg;
         m.commit_hs = hs_cycle;
         m.take_round = csh_round_map::index_of(take_round_of(c, hs_cycle));
       end
+    endfunction
+
+    // the loop and lock records of channel c's dump at index reach the lane only for the
+    // pass of round index pass_index and later
+    function void late_arrival(int c, longint index, longint pass_index);
+      arrival[c][index] = pass_index;
+    endfunction
+
+    function longint arrival_of(int c, longint index);
+      if (arrival.exists(c) && arrival[c].exists(index)) return arrival[c][index];
+      return -1;
     endfunction
 
     // host slew record of the channel manager
@@ -984,27 +1008,37 @@ package csh_model_pkg;
       end
     endfunction
 
-    // runs every round up to and including index last; the bands and the code RAM
-    // writes are kept by round count, which a preset does not move
+    // runs every round up to and including index last
     function void run_until(longint last);
+      while (next_round <= last) if (!step_round()) break;
+    endfunction
+
+    // runs every round up to and including count last, which a backward preset needs
+    // because it gives two rounds one index
+    function void run_to_count(longint last);
+      while (next_count <= last) if (!step_round()) break;
+    endfunction
+
+    // one round, once the bands are known there; the bands, the epochs and the code RAM
+    // writes are kept by round count, which a preset does not move
+    function bit step_round();
       round_sample_t samples[MAX_BANDS];
-      longint count;
-      count = csh_round_map::count_of(next_round);
-      while (next_round <= last && band_known(count)) begin
-        code_ram_due(count);
-        for (int b = 0; b < num_bands; b++) sample_of(b, count, samples[b]);
-        if (keep_band >= 0 && next_round >= keep_from && next_round <= keep_to) begin
-          kept.push_back(samples[keep_band]);
-        end
-        band_faults(next_round, samples);
-        for (int c = 0; c < num_chan; c++) begin
-          csh_chan_model next_set[$];
-          for (int h = 0; h < cand[c].size(); h++) pass(cand[c][h], next_round, samples, next_set);
-          cand[c] = next_set;
-        end
-        count++;
-        next_round = csh_round_map::index_of(count);
+      if (!band_known(next_count)) return 1'b0;
+      round_count = next_count;
+      code_ram_due(round_count);
+      for (int b = 0; b < num_bands; b++) sample_of(b, round_count, samples[b]);
+      if (keep_band >= 0 && next_round >= keep_from && next_round <= keep_to) begin
+        kept.push_back(samples[keep_band]);
       end
+      band_faults(next_round, samples);
+      for (int c = 0; c < num_chan; c++) begin
+        csh_chan_model next_set[$];
+        for (int h = 0; h < cand[c].size(); h++) pass(cand[c][h], next_round, samples, next_set);
+        cand[c] = next_set;
+      end
+      next_count++;
+      next_round = csh_round_map::index_of(next_count);
+      return 1'b1;
     endfunction
 
     // passes of all channels that saw a late record, as the lanes count them
@@ -1021,7 +1055,7 @@ package csh_model_pkg;
         if (!samples[b].valid) fault_covered[b] = 1'b1;
         if (!samples[b].known) fault_unknown[b] = 1'b1;
       end
-      if (is_meas_epoch(r)) begin
+      if (epoch_at_count(round_count)) begin
         band_fault_expect_t x;
         x.index = r;
         x.covered = fault_covered;
@@ -1174,6 +1208,7 @@ package csh_model_pkg;
         u.lock.sync = window_end && m.sy_synced;
         m.upd_lock.valid = 1'b1;
         m.upd_lock.upd = u;
+        m.upd_lock.first_pass = arrival_of(m.chan, longint'(d.index));
       end
     endfunction
 
@@ -1293,14 +1328,18 @@ package csh_model_pkg;
 
     // a record whose apply index a preset skipped applies at the first pass after the skip,
     // and it is late only when the first pass that sees it is already past that index;
-    // only host records carry that pass, the others reach the lane long before
+    // host records carry that pass, and loop and lock records only where a test sets it
     function void apply_updates(csh_chan_model m, longint r);
+      int late_before;
+      late_before = m.late_passes;
       discard_stale(m);
       intctl_due(m, r);
       apply_one(m, r, m.upd_lock);
       apply_one(m, r, m.upd_loop);
       apply_slew(m, r, m.code_wait, 1'b0);
       apply_slew(m, r, m.carr_wait, 1'b1);
+      // the lane counts a pass once, however many of its records are late
+      if (m.late_passes > late_before + 1) m.late_passes = late_before + 1;
     endfunction
 
     // a sum of slews applies or is discarded as the record that started it, and every
@@ -1331,7 +1370,8 @@ package csh_model_pkg;
     function void apply_one(csh_chan_model m, longint r, ref pending_update_t pending);
       update_t u;
       byte age;
-      if (!pending.valid || !index_reached(r, pending.upd.apply_index)) return;
+      if (!pending.valid || (pending.first_pass >= 0 && r < pending.first_pass) ||
+          !index_reached(r, pending.upd.apply_index)) return;
       u = pending.upd;
       pending.valid = 1'b0;
       age = byte'(u.gen - m.reseed_gen);
@@ -1340,6 +1380,12 @@ package csh_model_pkg;
         if (verbose) $display("model: channel %0d discards a record of generation %0d at %0d (reseed %0d)",
                               m.chan, u.gen, r, m.reseed_gen);
         return;
+      end
+      if (pending.first_pass >= 0 && r == pending.first_pass && INDEX_W'(r) != u.apply_index) begin
+        m.flags_seen.late_update = 1'b1;
+        m.late_passes++;
+        if (verbose) $display("model: channel %0d applies a late record at %0d (apply index %0d)",
+                              m.chan, r, u.apply_index);
       end
       if (u.cn0_vld) m.cn0 = u.cn0;
       if (u.lock_vld) m.lock = u.lock;
@@ -1766,6 +1812,7 @@ package csh_model_pkg;
       if (u.carr_freq_vld || u.code_freq_vld) begin
         m.upd_loop.valid = 1'b1;
         m.upd_loop.upd = u;
+        m.upd_loop.first_pass = arrival_of(m.chan, longint'(d.index));
       end
     endfunction
 
@@ -1812,7 +1859,17 @@ package csh_model_pkg;
       m.gen = m.gen + 8'd1;
       if (8'(m.gen - m.reseed_gen) > 8'd64) m.reseed_gen = m.reseed_gen + 8'd1;
       m.commit_valid = 1'b0;
+      // a disabling commit still loads what it asks for (correlator lane chapter, Starts
+      // and commits), and the idle channel shows the words in its entries
       if (m.commit_cfg.disable_ch) begin
+        if (m.commit_cfg.load_freq) begin
+          m.carr_freq = m.commit_cfg.carr_freq;
+          m.code_freq = m.commit_cfg.code_freq;
+        end
+        if (m.commit_cfg.load_freq || m.commit_cfg.loop_reset) begin
+          m.reseed_gen = m.gen;
+          m.reseed_flag = 1'b1;
+        end
         m.state = ChIdle;
         m.integrating = 1'b0;
         m.clear_acc();
@@ -1858,17 +1915,26 @@ package csh_model_pkg;
               (m.state == ChPreroll || m.state == ChTracking) && r - 1 >= m.prev_take_round;
       if (m.commit_valid && m.prev_valid && taken(m, r) && !bound) m.prev_valid = 1'b0;
       swapped = 1'b0;
+      m.stopped_at_epoch = 1'b0;
       if (m.prev_valid) begin
         swap_commits(m);
         swapped = 1'b1;
       end
-      pass_body(m, r, samples, out);
+      pass_body(m, r, samples, out, 1'b0);
       // the replaced commit, consumed or not, goes back behind its successor
       if (swapped) swap_commits(m);
+      // The channel is idle from the epoch of this pass, which sees the idle state at its
+      // start, so a successor seen by this pass arms the channel here and can start it.
+      if (m.stopped_at_epoch && m.commit_valid && taken(m, r)) begin
+        csh_chan_model again[$];
+        pass_body(m, r, samples, again, 1'b1);
+      end
     endfunction
 
+    // again is the second look of a pass at a channel that a commit stopped at its epoch,
+    // after the entry of the pass was latched
     function void pass_body(csh_chan_model m, longint r, round_sample_t samples[MAX_BANDS],
-                            ref csh_chan_model out[$]);
+                            ref csh_chan_model out[$], input bit again);
       round_sample_t s;
       bit epoch;
       longint code_sum;
@@ -1881,7 +1947,7 @@ package csh_model_pkg;
       end
 
       // measurement latch shows the state at the start of the pass
-      if (is_meas_epoch(r)) latch_entry(m, r);
+      if (!again && epoch_at_count(round_count)) latch_entry(m, r);
 
       if (m.commit_valid && taken(m, r) && m.commit_cmd == CmdDisableNow) begin
         if (m.state == ChTracking && m.integrating) begin
@@ -1912,8 +1978,10 @@ package csh_model_pkg;
       if (epoch) begin
         // an epoch at sample r takes a commit that the pass of sample r - 1 saw
         code_epoch(m, r, m.commit_valid && taken(m, r - 1));
+        // idle from this epoch on, so this pass discards every waiting record
         if (m.state == ChIdle) begin
-          apply_updates(m, r);
+          discard_waiting(m);
+          m.stopped_at_epoch = 1'b1;
           out.push_back(m);
           return;
         end
@@ -1989,6 +2057,11 @@ package csh_model_pkg;
         probe = m.clone("");
         probe.epoch_next = 1'b0;
         code_epoch(probe, r, probe.commit_valid && taken(probe, r - 1));
+        // a successor taken before this pass arms the channel that the epoch stopped
+        if (probe.state == ChIdle && probe.prev_valid && probe.prev_cmd == CmdCommit &&
+            r >= probe.prev_take_round) begin
+          probe.state = ChArmed;
+        end
         x.entry = probe.entry_now(r);
       end else begin
         x.entry = m.entry_now(r);
