@@ -502,7 +502,11 @@ newer replaces the older, except for slews. A carrier or code slew that
 arrives while a slew of the same kind waits for the same channel is added to
 it (modulo 2^32), the sum applies at the pass where the waiting one would have
 applied, and the slew count increments once for every record in the sum. No
-commanded slew is lost.
+commanded slew is lost. A record with ``host`` low that is of an old
+generation when it arrives is discarded and counted, and never joins a sum.
+When the reseed generation moves past the loop records of a waiting sum, those
+records are discarded and counted, and the host slews of the sum still apply
+at the pass where the sum would have applied, counted once each.
 
 The reseed generation never trails the generation by more than 64. An applied
 commit that would leave it 65 behind moves it up by one, so records of the
