@@ -365,17 +365,24 @@ package csh_model_pkg;
     longint first_pass;
   } pending_update_t;
 
-  // waiting slew of one kind: the first record's apply index, generation and source, and
-  // the sum of every record that arrived while it waited
+  // waiting slew of one kind: the first record's apply index and source, and the host and
+  // loop parts of the sum, each with its own total and record count
   typedef struct {
     bit          valid;
     logic [31:0] value;
     int          records;
     index_t      apply_index;
-    logic [7:0]  gen;
     bit          host;
     // first pass that examines a host record, -1 when it is examined from its own round on
     longint      first_pass;
+    logic [31:0] host_value;
+    int          host_records;
+    logic [31:0] loop_value;
+    int          loop_records;
+    // Generation of the newest loop record. Within the T_APPLY rounds that a record waits,
+    // only a re-seeding commit can move the reseed generation past it, and that commit
+    // passes every loop record of the sum at once.
+    logic [7:0]  gen;
   } slew_wait_t;
 
   // code RAM page of a channel: 8,192 chips in 256 words, chip k in bit k mod 32 of word k / 32
@@ -931,26 +938,54 @@ package csh_model_pkg;
     function void host_update(int c, update_t u, longint first_pass = -1);
       for (int h = 0; h < cand[c].size(); h++) begin
         csh_chan_model m = cand[c][h];
-        if (u.code_slew_vld) wait_slew(m.code_wait, u, u.code_slew, first_pass);
-        if (u.carr_slew_vld) wait_slew(m.carr_wait, u, u.carr_slew, first_pass);
+        if (u.code_slew_vld) wait_slew(m, m.code_wait, u, u.code_slew, first_pass);
+        if (u.carr_slew_vld) wait_slew(m, m.carr_wait, u, u.carr_slew, first_pass);
       end
     endfunction
 
-    // a slew that finds one of its kind waiting joins its sum and keeps its apply pass
-    static function void wait_slew(ref slew_wait_t w, input update_t u, input logic [31:0] value,
-                                   input longint first_pass);
-      if (w.valid) begin
-        w.value = w.value + value;
-        w.records++;
+    // A slew that finds one of its kind waiting joins its sum and keeps its apply pass. A
+    // loop record of an old generation is dropped on arrival and joins nothing.
+    function void wait_slew(csh_chan_model m, ref slew_wait_t w, input update_t u,
+                            input logic [31:0] value, input longint first_pass);
+      if (!u.host && byte'(u.gen - m.reseed_gen) < 0) begin
+        m.flags_seen.discarded = 1'b1;
+        if (verbose) $display("model: channel %0d discards an arriving slew of generation %0d (reseed %0d)",
+                              m.chan, u.gen, m.reseed_gen);
         return;
       end
-      w.valid = 1'b1;
-      w.value = value;
-      w.records = 1;
-      w.apply_index = u.apply_index;
-      w.gen = u.gen;
-      w.host = u.host;
-      w.first_pass = first_pass;
+      if (!w.valid) begin
+        w.valid = 1'b1;
+        w.apply_index = u.apply_index;
+        w.host = u.host;
+        w.first_pass = first_pass;
+        w.host_value = '0;
+        w.host_records = 0;
+        w.loop_value = '0;
+        w.loop_records = 0;
+        w.gen = u.gen;
+      end
+      if (u.host) begin
+        w.host_value = w.host_value + value;
+        w.host_records++;
+      end else begin
+        w.loop_value = w.loop_value + value;
+        w.loop_records++;
+        w.gen = u.gen;
+      end
+      w.value = w.host_value + w.loop_value;
+      w.records = w.host_records + w.loop_records;
+    endfunction
+
+    // drops the loop part of a waiting sum once the reseed generation has passed it; the
+    // host part still applies at the sum's pass
+    function bit drop_stale_loop(csh_chan_model m, ref slew_wait_t w);
+      if (!w.valid || w.loop_records == 0 || byte'(w.gen - m.reseed_gen) >= 0) return 1'b0;
+      w.loop_value = '0;
+      w.loop_records = 0;
+      w.value = w.host_value;
+      w.records = w.host_records;
+      w.valid = (w.host_records > 0);
+      return 1'b1;
     endfunction
 
     // the pending commit has been seen by the pass of round r
@@ -1288,14 +1323,8 @@ package csh_model_pkg;
         m.upd_int.valid = 1'b0;
         stale = 1'b1;
       end
-      if (m.code_wait.valid && !m.code_wait.host && byte'(m.code_wait.gen - m.reseed_gen) < 0) begin
-        m.code_wait.valid = 1'b0;
-        stale = 1'b1;
-      end
-      if (m.carr_wait.valid && !m.carr_wait.host && byte'(m.carr_wait.gen - m.reseed_gen) < 0) begin
-        m.carr_wait.valid = 1'b0;
-        stale = 1'b1;
-      end
+      if (drop_stale_loop(m, m.code_wait)) stale = 1'b1;
+      if (drop_stale_loop(m, m.carr_wait)) stale = 1'b1;
       if (stale) m.flags_seen.discarded = 1'b1;
     endfunction
 
@@ -1342,19 +1371,24 @@ package csh_model_pkg;
       if (m.late_passes > late_before + 1) m.late_passes = late_before + 1;
     endfunction
 
-    // a sum of slews applies or is discarded as the record that started it, and every
-    // record in the sum counts once
+    // a sum of slews applies at the pass of the record that started it, and every record
+    // left in the sum counts once
     function void apply_slew(csh_chan_model m, longint r, ref slew_wait_t w, input bit carrier);
-      byte age;
       if (!w.valid || (w.first_pass >= 0 && r < w.first_pass) || !index_reached(r, w.apply_index)) return;
-      w.valid = 1'b0;
-      age = byte'(w.gen - m.reseed_gen);
-      if (m.state == ChIdle || m.state == ChArmed || (!w.host && age < 0)) begin
+      if (m.state == ChIdle || m.state == ChArmed) begin
+        w.valid = 1'b0;
         m.flags_seen.discarded = 1'b1;
-        if (verbose) $display("model: channel %0d discards a %s slew of generation %0d at %0d (reseed %0d)",
-                              m.chan, carrier ? "carrier" : "code", w.gen, r, m.reseed_gen);
+        if (verbose) $display("model: channel %0d discards a %s slew at %0d", m.chan,
+                              carrier ? "carrier" : "code", r);
         return;
       end
+      if (drop_stale_loop(m, w)) begin
+        m.flags_seen.discarded = 1'b1;
+        if (verbose) $display("model: channel %0d discards the loop part of a %s slew at %0d (reseed %0d)",
+                              m.chan, carrier ? "carrier" : "code", r, m.reseed_gen);
+        if (!w.valid) return;
+      end
+      w.valid = 1'b0;
       if (w.first_pass >= 0 && r == w.first_pass && INDEX_W'(r) != w.apply_index) begin
         m.flags_seen.late_update = 1'b1;
         m.late_passes++;
@@ -1808,7 +1842,7 @@ package csh_model_pkg;
       u.carr_freq = u.carr_freq_vld ? 32'(fc) : '0;
       u.code_freq_vld = cfg.code_en;
       u.code_freq = cfg.code_en ? 32'(code_word) : '0;
-      if (slew != 0) wait_slew(m.code_wait, u, 32'(slew), -1);
+      if (slew != 0) wait_slew(m, m.code_wait, u, 32'(slew), -1);
       if (u.carr_freq_vld || u.code_freq_vld) begin
         m.upd_loop.valid = 1'b1;
         m.upd_loop.upd = u;
