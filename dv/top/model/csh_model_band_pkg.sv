@@ -2,13 +2,26 @@ package csh_model_band_pkg;
   import csh_pkg::*;
   import csh_model_mit_pkg::BAND_LATENCY;
 
-  // levels of the band interface chapter, as the read side sees them
+  // FIFO levels of the band interface chapter
+  localparam int FIFO_DEPTH = 16;
   localparam int FIFO_HALF = 8;
   localparam int FIFO_TOP = 12;
   // core clock edges from a band clock edge to the read side seeing its entry
   localparam int SEEN_EDGES = 3;
-  // the write side drops from about 14 entries on, so no level near it is predicted
-  localparam int DROP_NEAR = 13;
+  // band clock edges from the core clock edge of a pop to the write side seeing it
+  localparam int POP_SEEN_EDGES = 3;
+  localparam int GAP_COUNT_MAX = 15;
+  localparam int LIMIT_RESET = 63;
+
+  // slots and delays from which the registers hold a new value
+  localparam int SLOT_RUNNING = 1;
+  localparam int SLOT_FAULTS = 2;
+  localparam int SLOT_SLIP = 2;
+  localparam int SLOT_START_FIRST = 2;
+  localparam int SLOT_START_MOVED = 4;
+  localparam int DROP_DELAY = 2;
+  // a host write to RECENTRE holds its value from the fourth cycle after its handshake
+  localparam int WRITE_DELAY = 4;
 
   localparam int CAUSE_UNDERFLOW = 0;
   localparam int CAUSE_OVERFLOW = 1;
@@ -22,11 +35,49 @@ package csh_model_band_pkg;
     ReadEmpty
   } read_state_e;
 
+  // registers kept with the cycle of every change
+  typedef enum int {
+    RegFaults,
+    RegUnderflow,
+    RegOverflow,
+    RegMissing,
+    RegResetCause,
+    RegRecentres,
+    RegSlip,
+    RegStart,
+    RegRunning,
+    RegDrops,
+    RegLimit,
+    RegCount
+  } band_reg_e;
+
+  typedef struct {
+    longint cycle;
+    longint value;
+  } band_change_t;
+
+  typedef struct {
+    band_reg_e reg_id;
+    longint    cycle;
+  } band_reg_change_t;
+
   typedef struct {
     longint tag;
     longint pos;
     longint seen;
+    bit     gap;
+    int     gap_count;
   } band_entry_t;
+
+  typedef struct {
+    longint cycle;
+    longint pos;
+  } band_edge_t;
+
+  typedef struct {
+    longint cycle;
+    longint usable;
+  } band_pop_t;
 
   // what one round start delivered, by pop round
   typedef struct {
@@ -45,32 +96,54 @@ package csh_model_band_pkg;
   typedef struct {
     longint round;
     bit     top;
+    bit     bottom;
+    bit     late_popped;
     longint wait_end;
     longint shift;
   } band_recentre_t;
 
-  // Read side of one band interface, cycle by cycle from the core cycle of every
-  // band clock edge that wrote an entry. Tags count band clock edges.
+  function automatic bit tag_behind(longint tag, longint expected);
+    return shortint'(16'(tag - expected)) < 0;
+  endfunction
+
+  // Write and read side of one band interface, cycle by cycle from the core cycle of
+  // every band clock edge. Tags count band clock edges.
   class csh_band_read_model;
     int             band;
-    int             limit;
     longint         round0_cycle;
     longint         next_cycle;
+
+    // write side
+    band_edge_t     edges[$];
+    longint         edge_index;
+    band_pop_t      pops[$];
+    longint         written;
+    longint         pops_seen;
+    int             dropping;
+    longint         dropped;
+
+    // read side
     read_state_e    state;
     band_entry_t    fifo[$];
     int             seen;
     longint         expected;
     bit             head_before;
     longint         head_tag_before;
-    longint         expected_before;
-    bit             late_pop_before;
-    int             run_count;
-    bit             run_top;
+    bit             behind_before;
+    int             top_count;
+    int             bottom_count;
     bit             in_event;
     int             level_max;
     int             start_level;
     int             bottom_run;
     int             bottom_runs[$];
+    int             top_runs_max;
+
+    // cases reached
+    int             late_at_start;
+    int             new_ahead;
+    int             new_behind;
+    int             top_and_bottom;
 
     // registers
     bit             started;
@@ -79,70 +152,114 @@ package csh_model_band_pkg;
     int             recentres;
     longint         faults;
     longint         causes[4];
+    longint         drop_count;
+    band_change_t   history[RegCount][$];
+    band_change_t   levels[$];
+    band_reg_change_t changes[$];
 
     band_round_t    rounds[$];
     band_event_t    events[$];
+    longint         pulses[$];
     band_recentre_t moves[$];
-    longint         last_change;
-    string          unspecified[$];
 
-    function new(int b, int recentre_limit, longint first_cycle);
+    function new(int b, longint first_cycle);
+      band_change_t init;
       band = b;
-      limit = recentre_limit;
       round0_cycle = first_cycle;
       next_cycle = first_cycle;
+      edge_index = 0;
+      written = 0;
+      pops_seen = 0;
+      dropping = 0;
+      dropped = 0;
       state = ReadWait;
       seen = 0;
       expected = 0;
       head_before = 1'b0;
-      late_pop_before = 1'b0;
-      run_count = 0;
+      head_tag_before = 0;
+      behind_before = 1'b0;
+      top_count = 0;
+      bottom_count = 0;
       in_event = 1'b0;
       level_max = 0;
       start_level = 0;
       bottom_run = 0;
+      top_runs_max = 0;
+      late_at_start = 0;
+      new_ahead = 0;
+      new_behind = 0;
+      top_and_bottom = 0;
       started = 1'b0;
+      start_index = 0;
       slip = 0;
       recentres = 0;
       faults = 0;
       causes = '{0, 0, 0, 0};
-      last_change = -1;
+      drop_count = 0;
+      init.cycle = -1;
+      init.value = 0;
+      for (int k = 0; k < RegCount; k++) history[k].push_back(init);
+      history[RegLimit][0].value = LIMIT_RESET;
+      levels.push_back(init);
     endfunction
 
-    // an entry written on the band clock edge with this tag in core cycle edge_cycle
-    function void add_entry(longint tag, longint pos, longint edge_cycle);
-      band_entry_t e;
-      e.tag = tag;
+    // every rising band clock edge in order, with the core cycle in which it falls and the
+    // file position of its sample (-1 for an edge without a valid sample)
+    function void add_edge(longint edge_cycle, longint pos);
+      band_edge_t e;
+      e.cycle = edge_cycle;
       e.pos = pos;
-      e.seen = edge_cycle + SEEN_EDGES;
-      fifo.push_back(e);
+      edges.push_back(e);
     endfunction
 
-    function void note(longint r, string what);
-      unspecified.push_back($sformatf("band %0d round %0d: %s", band, r, what));
+    function longint cycle_of(longint r, int slot);
+      return round0_cycle + r * longint'(SLOTS) + longint'(slot);
     endfunction
 
-    function void pop();
-      void'(fifo.pop_front());
-      seen--;
+    function void set_reg(band_reg_e id, longint from_cycle, longint value);
+      band_change_t x;
+      band_reg_change_t y;
+      x.cycle = from_cycle;
+      x.value = value;
+      history[id].push_back(x);
+      if (id != RegLimit) begin
+        y.reg_id = id;
+        y.cycle = from_cycle;
+        changes.push_back(y);
+      end
     endfunction
 
-    function void deliver(longint r, bit valid, longint pos);
-      band_round_t x;
-      x.round = r;
-      x.valid = valid;
-      x.pos = pos;
-      rounds.push_back(x);
+    // a RECENTRE write whose handshake was in cycle t0
+    function void write_limit(longint t0, int value);
+      set_reg(RegLimit, t0 + WRITE_DELAY, longint'(value));
     endfunction
 
-    function void add_event(longint r, int cause);
-      band_event_t x;
-      x.round = r;
-      x.cause = cause;
-      events.push_back(x);
-      faults++;
-      if (cause < CAUSE_RECENTRE) causes[cause]++;
-      last_change = r;
+    function longint value_at(band_reg_e id, longint c);
+      for (int k = history[id].size() - 1; k >= 0; k--) begin
+        if (history[id][k].cycle <= c) return history[id][k].value;
+      end
+      return 0;
+    endfunction
+
+    function int level_at(longint c);
+      for (int k = levels.size() - 1; k >= 0; k--) begin
+        if (levels[k].cycle <= c) return int'(levels[k].value);
+      end
+      return 0;
+    endfunction
+
+    // the registers as a read taken in cycle c returns them
+    function logic [31:0] status_at(longint c);
+      return {2'(band), 17'd0, 5'(level_at(c)), 6'd0, 1'b0, 1'(value_at(RegRunning, c))};
+    endfunction
+
+    function logic [31:0] causes_at(longint c);
+      return {8'(value_at(RegResetCause, c)), 8'(value_at(RegMissing, c)),
+              8'(value_at(RegOverflow, c)), 8'(value_at(RegUnderflow, c))};
+    endfunction
+
+    function logic [31:0] slip_at(longint c);
+      return {8'(value_at(RegRecentres, c)), 8'd0, 16'(value_at(RegSlip, c))};
     endfunction
 
     // every core cycle up to and including last
@@ -159,104 +276,184 @@ package csh_model_band_pkg;
       return (next_cycle - 1 - round0_cycle) / longint'(SLOTS);
     endfunction
 
+    // write side at one band clock edge, once every pop it can have seen is known
+    function void write_edge(band_edge_t e);
+      band_entry_t x;
+      foreach (pops[k]) begin
+        if (pops[k].usable >= 0) continue;
+        if (pops[k].cycle + 1 > e.cycle) break;
+        pops[k].usable = edge_index + POP_SEEN_EDGES;
+      end
+      while (pops.size() > 0 && pops[0].usable >= 0 && pops[0].usable <= edge_index) begin
+        void'(pops.pop_front());
+        pops_seen++;
+      end
+
+      if (e.pos >= 0) begin
+        if (written - pops_seen >= FIFO_DEPTH) begin
+          dropping++;
+          dropped++;
+        end else begin
+          x.tag = edge_index;
+          x.pos = e.pos;
+          x.seen = e.cycle + SEEN_EDGES;
+          x.gap = (dropping > 0);
+          x.gap_count = (dropping > GAP_COUNT_MAX) ? GAP_COUNT_MAX : dropping;
+          fifo.push_back(x);
+          written++;
+          dropping = 0;
+        end
+      end
+      edge_index++;
+    endfunction
+
+    function void pop(longint c);
+      band_entry_t x;
+      band_pop_t p;
+      x = fifo.pop_front();
+      seen--;
+      p.cycle = c;
+      p.usable = -1;
+      pops.push_back(p);
+      if (x.gap) begin
+        drop_count += x.gap_count;
+        set_reg(RegDrops, c + DROP_DELAY, drop_count);
+      end
+    endfunction
+
+    function void deliver(longint r, bit valid, longint pos);
+      band_round_t x;
+      x.round = r;
+      x.valid = valid;
+      x.pos = pos;
+      rounds.push_back(x);
+    endfunction
+
+    function void add_event(longint r, int cause);
+      band_event_t x;
+      x.round = r;
+      x.cause = cause;
+      events.push_back(x);
+      faults++;
+      set_reg(RegFaults, cycle_of(r, SLOT_FAULTS), faults);
+      case (cause)
+        CAUSE_UNDERFLOW: set_reg(RegUnderflow, cycle_of(r, SLOT_FAULTS), ++causes[CAUSE_UNDERFLOW]);
+        CAUSE_OVERFLOW: set_reg(RegOverflow, cycle_of(r, SLOT_FAULTS), ++causes[CAUSE_OVERFLOW]);
+        CAUSE_MISSING: set_reg(RegMissing, cycle_of(r, SLOT_FAULTS), ++causes[CAUSE_MISSING]);
+        CAUSE_RESET: set_reg(RegResetCause, cycle_of(r, SLOT_FAULTS), ++causes[CAUSE_RESET]);
+        default: ;
+      endcase
+      // band_fault source in slot 0 of the round that presents the first substitute
+      pulses.push_back(cycle_of(r + BAND_LATENCY, 0));
+    endfunction
+
     function void step(longint c);
       longint r;
       int slot;
       bit head;
       longint head_tag;
       bit head_new;
-      bit late_pop;
-      longint expected_now;
+      bit late;
+
       r = (c - round0_cycle) / longint'(SLOTS);
       slot = int'((c - round0_cycle) % longint'(SLOTS));
+      while (edges.size() > 0 && edges[0].cycle + SEEN_EDGES <= c) write_edge(edges.pop_front());
       while (seen < fifo.size() && fifo[seen].seen <= c) seen++;
       if (seen > level_max) level_max = seen;
-      if (seen >= DROP_NEAR) note(r, $sformatf("%0d entries, near the level at which the write side drops", seen));
+      if (longint'(seen) != levels[$].value) begin
+        band_change_t x;
+        x.cycle = c;
+        x.value = seen;
+        levels.push_back(x);
+        if (levels.size() > 4096) void'(levels.pop_front());
+      end
+
       head = (seen > 0);
       head_tag = head ? fifo[0].tag : 0;
       head_new = head && !(head_before && head_tag_before == head_tag);
-      late_pop = 1'b0;
-      expected_now = expected;
+      // a head that was the head and behind in the cycle before leaves now, round starts included
+      late = head && !head_new && behind_before;
 
       if (slot == 0) begin
-        round_start(r, head, head_tag, head_new);
+        round_start(c, r, head, head_tag, head_new, late);
       end else begin
         case (state)
-          ReadRun: begin
-            // a late head is popped on its lateness of the cycle before, at most every second cycle
-            if (head && !head_new && head_tag_before < expected_before && !late_pop_before) begin
-              pop();
-              late_pop = 1'b1;
-            end
-          end
+          ReadRun: if (late) pop(c);
           ReadEmpty: begin
-            if (seen > 0) pop();
+            if (seen > 0) pop(c);
             else state = ReadWait;
           end
-          default: begin
-            if (seen > FIFO_HALF) pop();
-          end
+          default: if (seen > FIFO_HALF) pop(c);
         endcase
       end
 
       head_before = head;
       head_tag_before = head_tag;
-      expected_before = expected_now;
-      late_pop_before = late_pop;
+      behind_before = head && tag_behind(head_tag, expected);
     endfunction
 
-    function void round_start(longint r, bit head, longint head_tag, bit head_new);
+    function void round_start(longint c, longint r, bit head, longint head_tag, bit head_new, bit late);
+      int limit;
       start_level = seen;
+      limit = int'(value_at(RegLimit, c));
       case (state)
         ReadRun: begin
           bit behind;
           bit top;
           bit bottom;
-          // the lateness is registered a cycle ahead, so a new head without the expected tag counts as behind
-          behind = head && (head_new ? (head_tag != expected) : (head_tag < expected));
-          if (head && head_tag < expected) begin
-            note(r, "a late entry at a round start, whose discard cycle is not given");
-          end
-          if (head && head_new && head_tag > expected) begin
-            note(r, "a new head ahead of the expected tag, which counts as behind and may be discarded");
-          end
+          bit up;
+          bit down;
+          behind = head && (head_new ? (head_tag != expected) : late);
           top = (seen >= FIFO_TOP);
           bottom = !head || behind;
-          if (top || bottom) begin
-            if (run_count > 0 && top != run_top) note(r, "a top round start next to a bottom one");
-            run_count++;
-            run_top = top;
-          end else begin
-            run_count = 0;
+          up = top && top_count >= limit;
+          down = bottom && bottom_count >= limit;
+          if (top && bottom) top_and_bottom++;
+          if (head && head_new && head_tag != expected) begin
+            if (tag_behind(head_tag, expected)) new_behind++;
+            else new_ahead++;
           end
+          if (late) late_at_start++;
+          top_count = top ? top_count + 1 : 0;
+          bottom_count = bottom ? bottom_count + 1 : 0;
+          if (top_count > top_runs_max) top_runs_max = top_count;
           if (bottom) begin
             bottom_run++;
           end else if (bottom_run > 0) begin
             bottom_runs.push_back(bottom_run);
             bottom_run = 0;
           end
+          if (late) pop(c);
 
-          if (run_count > limit) begin
+          if (up || down) begin
             band_recentre_t m;
             m.round = r;
-            m.top = top;
+            m.top = up;
+            m.bottom = down;
+            m.late_popped = late;
             m.wait_end = -1;
             m.shift = 0;
             moves.push_back(m);
             if (bottom_run > 0) bottom_runs.push_back(bottom_run);
             bottom_run = 0;
             recentres++;
+            set_reg(RegRecentres, cycle_of(r, SLOT_FAULTS), recentres);
             add_event(r, CAUSE_RECENTRE);
+            set_reg(RegRunning, cycle_of(r, SLOT_RUNNING), 0);
             in_event = 1'b1;
-            run_count = 0;
+            top_count = 0;
+            bottom_count = 0;
             state = ReadEmpty;
             deliver(r, 1'b0, -1);
-          end else if (head && !behind && head_tag == expected) begin
+          end else if (head && !late && head_tag == expected) begin
             deliver(r, 1'b1, fifo[0].pos);
-            pop();
+            pop(c);
             in_event = 1'b0;
           end else begin
-            if (!in_event) add_event(r, bottom ? CAUSE_UNDERFLOW : CAUSE_MISSING);
+            if (!in_event) begin
+              if (bottom) add_event(r, CAUSE_UNDERFLOW);
+              else add_event(r, fifo[0].gap ? CAUSE_OVERFLOW : CAUSE_MISSING);
+            end
             in_event = 1'b1;
             deliver(r, 1'b0, -1);
           end
@@ -264,34 +461,40 @@ package csh_model_band_pkg;
         end
 
         ReadEmpty: begin
-          if (seen > 0) pop();
+          if (seen > 0) pop(c);
           else state = ReadWait;
+          top_count = 0;
+          bottom_count = 0;
           deliver(r, 1'b0, -1);
           expected++;
         end
 
         default: begin
+          top_count = 0;
+          bottom_count = 0;
           if (seen >= FIFO_HALF) begin
             longint shift;
             deliver(r, 1'b1, fifo[0].pos);
             if (!started) begin
               started = 1'b1;
               start_index = r + BAND_LATENCY;
+              set_reg(RegStart, cycle_of(r + 1, SLOT_START_FIRST), start_index);
             end else begin
-              shift = head_tag - expected;
+              shift = longint'(shortint'(16'(head_tag - expected)));
               slip = slip + shift;
               if (slip > 32767) slip = 32767;
               if (slip < -32768) slip = -32768;
               start_index = start_index - shift;
+              set_reg(RegSlip, cycle_of(r, SLOT_SLIP), slip);
+              set_reg(RegStart, cycle_of(r, SLOT_START_MOVED), start_index);
               moves[$].wait_end = r;
               moves[$].shift = shift;
             end
+            set_reg(RegRunning, cycle_of(r, SLOT_RUNNING), 1);
             expected = head_tag;
-            pop();
+            pop(c);
             state = ReadRun;
             in_event = 1'b0;
-            run_count = 0;
-            last_change = r;
           end else begin
             deliver(r, 1'b0, -1);
           end
