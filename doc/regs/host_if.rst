@@ -16,10 +16,10 @@ BUILD           0x008   3:0    build        Bands, read only
 \                       19:16  build        FFT pipelines, read only
 \                       31:20  build        Acquisition MAC lanes, read only
 SCRATCH         0x00C   31:0   0            Free for software
-IRQ_PENDING     0x010   13:0   0            Pending bit per source, write 1 to clear
-IRQ_ENABLE      0x014   13:0   0            Enable bit per source
-IRQ_STATUS      0x018   13:0   0            IRQ_PENDING and IRQ_ENABLE, read only
-IRQ_SET         0x01C   13:0   \-           Writing 1 sets the pending bit, write only
+IRQ_PENDING     0x010   15:0   0            Pending bit per source, write 1 to clear
+IRQ_ENABLE      0x014   15:0   0            Enable bit per source
+IRQ_STATUS      0x018   15:0   0            IRQ_PENDING and IRQ_ENABLE, read only
+IRQ_SET         0x01C   15:0   \-           Writing 1 sets the pending bit, write only
 IRQ_OUT         0x020   4:0    0            Levels of ``irq_o``, read only
 REG_TIMEOUTS    0x024   15:0   0            Unit accesses ended by the timeout, read only, saturates
 ==============  ======  =====  ===========  ========================================================
