@@ -324,11 +324,11 @@ fan-out alone, before any repair), and no timing exception applies to the core.
 =========================  ==========================================
 Figure                     Result
 =========================  ==========================================
-Worst slack                +39.9 ps
-Failing data endpoints     0 of 75,016
-Cells                      259,834
-Registers                  62,060
-Area                       95,791 um2, of which 56,505 um2 in 63 macros
+Worst slack                +58.1 ps
+Failing data endpoints     0 of 75,029
+Cells                      259,316
+Registers                  62,073
+Area                       95,759 um2, of which 56,505 um2 in 63 macros
 =========================  ==========================================
 
 The FFT forms each twiddle product from sub-products of a 9 or 10-bit data
@@ -345,6 +345,13 @@ one-hot, so placing a sample in the staged word needs no decode of the count. Op
 the cells and bins entering the peak search, its block end flags) are
 registered in copies that carry the ``keep`` attribute, because synthesis would
 otherwise join equal registers and restore the load.
+
+The search sequencer registers the decodes that steer the FFT feed one cycle
+ahead, from the values that the position, the frame count and the state take
+next, so the frame control starts from registers rather than from comparators.
+These decode registers are set in every cycle rather than held. The row
+memory's read address and the tag select are driven by their own copies of the
+position and the read half.
 
 Clock gating
 ------------

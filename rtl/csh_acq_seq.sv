@@ -39,6 +39,8 @@ module csh_acq_seq
 
   localparam int unsigned Frames = NumHyp / NumFft;
   localparam int unsigned FrameW = Frames > 1 ? $clog2(Frames) : 1;
+  localparam logic OneFrame = Frames == 1;
+  localparam int unsigned RowPosW = $clog2(ACQ_SEGMENTS);
   localparam int unsigned AbsDriftW = ACQ_DRIFT_W + 1;
   localparam int unsigned LastDriftW = AbsDriftW + ACQ_MS_W;
   localparam int unsigned EdgeW = LastDriftW + 6;
@@ -63,6 +65,8 @@ module csh_acq_seq
   } half_e;
 
   state_e state_q;
+  logic idle_q;
+  logic run_q;
   logic [AbsDriftW-1:0] abs_drift_q;
   logic [ACQ_MS_W-1:0] noncoh_q;
   logic [LastDriftW-1:0] last_low_q;
@@ -78,7 +82,7 @@ module csh_acq_seq
   logic [AbsDriftW-1:0] abs_drift;
   logic start;
 
-  assign start = search_start_i && !abort_i && state_q == Idle;
+  assign start = search_start_i && !abort_i && idle_q;
   logic signed [AbsDriftW-1:0] wide_drift;
 
   assign wide_drift = AbsDriftW'(cfg_i.drift_per_bin);
@@ -111,6 +115,8 @@ module csh_acq_seq
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= Idle;
+      idle_q <= 1'b1;
+      run_q <= 1'b0;
       abs_drift_q <= '0;
       noncoh_q <= '0;
       last_low_q <= '0;
@@ -130,12 +136,19 @@ module csh_acq_seq
       build_q <= '0;
     end else if (abort_i) begin
       state_q <= Idle;
+      idle_q <= 1'b1;
+      run_q <= 1'b0;
       item_ready_q <= 1'b0;
       block_pending_q <= 1'b0;
       build_q <= '0;
     end else begin
+      // next state is Idle or Run
+      idle_q <= 1'b0;
+      run_q  <= state_q == SetupCheck || (state_q == Run && !peak_done_i);
+
       case (state_q)
         Idle: begin
+          idle_q <= !search_start_i;
           if (start) begin
             state_q <= SetupScale;
             abs_drift_q <= cfg_i.drift_en ? abs_drift : '0;
@@ -176,6 +189,7 @@ module csh_acq_seq
           block_pending_q <= block_cells_max_q > 0;
         end
         default: begin
+          idle_q <= peak_done_i;
           if (peak_done_i) begin
             state_q <= Idle;
           end
@@ -244,38 +258,75 @@ module csh_acq_seq
 
   // feeder, one frame of 128 positions per pipeline, 32 partials then zeros
   logic [ACQ_FFT_POS_W-1:0] pos_q;
+  logic [ACQ_FFT_POS_W-1:0] pos_next;
   logic live_q;
   logic [FrameW-1:0] frame_q;
   logic frame_open;
   logic live;
+  logic frame_step;
   logic release_half;
 
-  assign frame_open = state_q == Run && pos_q == '0 && half_state_q[read_half_q] == HalfFull;
-  assign live = pos_q == '0 ? frame_open : live_q;
-  assign release_half = live && pos_q == ACQ_FFT_POS_W'(ACQ_SEGMENTS - 1) &&
-      32'(frame_q) == Frames - 1;
+  // position and frame decodes, set in every cycle from the value their register takes next,
+  // so that none of them can hold a stale value
+  logic pos_zero_q;
+  logic pos_row_end_q;
+  logic pos_rows_q;
+  logic frame_last_q;
+
+  // the row memory and the tag take their own copies of the read half and position, so that
+  // the loads of the memory's address pins and of the tag select stay off the frame control
+  (* keep *) logic [RowPosW-1:0] row_pos_q;
+  (* keep *) logic row_half_q;
+  (* keep *) logic tag_half_q;
+
+  assign pos_next = idle_q ? '0 : pos_q + 1'b1;
+  assign frame_open = run_q && pos_zero_q && half_state_q[read_half_q] == HalfFull;
+  assign live = pos_zero_q ? frame_open : live_q;
+  assign frame_step = live && pos_row_end_q;
+  assign release_half = frame_step && frame_last_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pos_q <= '0;
+      pos_zero_q <= 1'b1;
+      pos_row_end_q <= 1'b0;
+      pos_rows_q <= 1'b1;
+      row_pos_q <= '0;
       live_q <= 1'b0;
       frame_q <= '0;
+      frame_last_q <= OneFrame;
       write_half_q <= 1'b0;
       read_half_q <= 1'b0;
+      row_half_q <= 1'b0;
+      tag_half_q <= 1'b0;
       half_state_q[0] <= HalfEmpty;
       half_state_q[1] <= HalfEmpty;
       half_item_q[0] <= '0;
       half_item_q[1] <= '0;
     end else if (abort_i || start) begin
       pos_q <= '0;
+      pos_zero_q <= 1'b1;
+      pos_row_end_q <= 1'b0;
+      pos_rows_q <= 1'b1;
+      row_pos_q <= '0;
       live_q <= 1'b0;
       frame_q <= '0;
+      frame_last_q <= OneFrame;
       write_half_q <= 1'b0;
       read_half_q <= 1'b0;
+      row_half_q <= 1'b0;
+      tag_half_q <= 1'b0;
       half_state_q[0] <= HalfEmpty;
       half_state_q[1] <= HalfEmpty;
     end else begin
-      pos_q <= state_q == Idle ? '0 : pos_q + 1'b1;
+      pos_q <= pos_next;
+      row_pos_q <= pos_next[RowPosW-1:0];
+
+      // decodes of pos_next, taken from pos_q, which wraps from all ones to zero
+      pos_zero_q <= idle_q || pos_q == '1;
+      pos_row_end_q <= !idle_q && pos_q == ACQ_FFT_POS_W'(ACQ_SEGMENTS - 2);
+      pos_rows_q <= idle_q || pos_q == '1 || pos_q < ACQ_FFT_POS_W'(ACQ_SEGMENTS - 1);
+
       if (issue) begin
         half_state_q[write_half_q] <= HalfWriting;
         half_item_q[write_half_q] <= item_q;
@@ -285,20 +336,26 @@ module csh_acq_seq
         half_state_q[mac_done_half_i] <= HalfFull;
       end
       live_q <= live;
+      row_half_q <= read_half_q ^ release_half;
+      tag_half_q <= read_half_q ^ release_half;
       if (release_half) begin
         half_state_q[read_half_q] <= HalfEmpty;
         read_half_q <= !read_half_q;
         frame_q <= '0;
-      end else if (live && pos_q == ACQ_FFT_POS_W'(ACQ_SEGMENTS - 1)) begin
+        frame_last_q <= OneFrame;
+      end else if (frame_step) begin
         frame_q <= frame_q + 1'b1;
+        frame_last_q <= 32'(frame_q) + 1 == Frames - 1;
+      end else begin
+        frame_last_q <= 32'(frame_q) == Frames - 1;
       end
     end
   end
 
-  assign row_re_o = live && pos_q < ACQ_FFT_POS_W'(ACQ_SEGMENTS);
-  assign row_raddr_o = {read_half_q, pos_q[4:0]};
+  assign row_re_o = live && pos_rows_q;
+  assign row_raddr_o = {row_half_q, row_pos_q};
   assign tag_push_o = frame_open;
-  assign tag_o = '{item: half_item_q[read_half_q], frame: 8'(frame_q)};
+  assign tag_o = '{item: half_item_q[tag_half_q], frame: 8'(frame_q)};
 
   // read data lands a cycle later and is registered once more before the fft
   logic read_q;
@@ -360,6 +417,16 @@ module csh_acq_seq
   `CSH_ASSERT_NEVER(WriteOverFull, issue && half_state_q[write_half_q] != HalfEmpty, clk_i, rst_ni)
   `CSH_ASSERT(DoneWhileWriting, mac_done_i |-> half_state_q[mac_done_half_i] == HalfWriting, clk_i,
               rst_ni)
+  `CSH_ASSERT(IdleFlag, idle_q == (state_q == Idle), clk_i, rst_ni)
+  `CSH_ASSERT(RunFlag, run_q == (state_q == Run), clk_i, rst_ni)
+  `CSH_ASSERT(PosZeroFlag, pos_zero_q == (pos_q == '0), clk_i, rst_ni)
+  `CSH_ASSERT(PosRowEndFlag, pos_row_end_q == (pos_q == ACQ_FFT_POS_W'(ACQ_SEGMENTS - 1)), clk_i,
+              rst_ni)
+  `CSH_ASSERT(PosRowsFlag, pos_rows_q == (pos_q < ACQ_FFT_POS_W'(ACQ_SEGMENTS)), clk_i, rst_ni)
+  `CSH_ASSERT(FrameLastFlag, frame_last_q == (32'(frame_q) == Frames - 1), clk_i, rst_ni)
+  `CSH_ASSERT(RowCopies, row_pos_q == pos_q[RowPosW-1:0] && row_half_q == read_half_q, clk_i,
+              rst_ni)
+  `CSH_ASSERT(TagCopy, tag_half_q == read_half_q, clk_i, rst_ni)
   `CSH_ASSERT(
       WindowInCode,
       start |-> cfg_i.hyp_first < ACQ_HYP_W'(cfg_i.spms) && cfg_i.hyp_count_m1 < ACQ_HYP_W'(cfg_i.spms),
