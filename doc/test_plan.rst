@@ -3,13 +3,16 @@ Test plan
 
 Every unit with state of its own has a unit test in ``dv/unit/<name>/``, and the
 block has top-level tests in ``dv/top/<name>/`` that compare the rings with the
-transaction-level reference model. ``make test`` runs all of them in the
-simulator and in Verilator, with assertions on, on fixed seeds and from a
-random start state, and fails when either fails. ``make test-<name>`` runs one
-in the simulator, and ``make test-<name> SIMULATOR=verilator`` in Verilator. Each test prints ``TEST PASSED`` only after its
-checks ran and compared a counted, non-zero number of results. The top-level
-tests are described in ``dv/top/README.rst`` and the proofs in the formal
-chapter.
+transaction-level reference model. ``make test`` runs every test in the
+simulator and every unit test in Verilator as well, with assertions on, on
+fixed seeds and from a random start state, and fails when any run fails. The
+top-level tests run in Verilator under ``make coverage``, outside CI, because
+each takes minutes to build there and several times its simulator time to run.
+``make test-<name>`` runs one test in the simulator, and
+``make test-<name> SIMULATOR=verilator`` in Verilator. Each test prints
+``TEST PASSED`` only after its checks ran and compared a counted, non-zero
+number of results. The top-level tests are described in ``dv/top/README.rst``
+and the proofs in the formal chapter.
 
 Unit tests
 ----------
@@ -23,8 +26,22 @@ prim_sync            Handshake crossing of the AGC word under resets of each sid
                      chained reset synchronizers from a reset low at time zero
 prim_reset           FIFO and handshake behind a chained core reset from a random start
 band_if              Tag alignment, faults, re-centring, requantizer, statistics, resets
+mitigation           Every output sample, AGC word and lockout round of 36,000 rounds
+                     against the unit model: pulses in bypass and blank mode, swaps, an
+                     adapting notch, hybrid mode, a late swap, a 12 dB level step,
+                     register reads and two core resets
+mitigation_cascade   The same cases with three more swaps after the first reset that
+                     load all four notches, the last on a sample where every notch steps
+mitigation_loss      Post-correlation SNR loss of blank and hybrid mode against two
+                     units without pulses, three DME/TACAN beacons at 3,000 pulse pairs
+                     a second and 100 times the noise, 1,000,000 samples
 timebase             Round counter carries, epochs, 1PPS, event marks
 chan_mgr             Shadow rows, commits and their refusal, slews, counters
+chan_handoff         Handoffs against stand-in lanes: idle channels of both lanes
+                     started with the handoff's fields in the shadow row, busy in every
+                     other state and with a commit pending, refused rows, a host request
+                     first in the same cycle. On a real lane, handoffs after a disable
+                     now swept over cycles, the answer against the lane's state
 update_arb           Delivery of every record once to its lane, progress
 code_gen             Gold, two-segment and C/A codes against galois, secondary codes,
                      BOC(1,1), re-seeds, Berlekamp-Massey recovery of the polynomials
@@ -39,8 +56,80 @@ loop_recip           Reciprocal over every seed bin against the loop model
 loop_accuracy        Closed-loop jitter, cycle slips and bump-jump on the engine alone
 host_if              AXI4-Lite responses, orderings, backpressure, interrupts
 ring_dma             Bursts, ring wrap, full rings, error stop, measurement hold and skip
+acq                  Acquisition engine of the small build between stand-ins for the
+                     channel manager and the ring: registers, refused starts, aborts in
+                     each phase, a core reset in mid-search, eight searches whose
+                     capture, record, handoff (started, busy, refused, late) and timing
+                     are checked against the testbench's models, and the gated capture
+                     against a free-running one
+acq_search           Search core with the large build's 32 hypotheses and 4 FFT
+                     pipelines: full and windowed searches, BOC(1,1), 10,230 chips with
+                     the drift shift over 4 and 20 ms, abort, reset, a slow capture, a
+                     drift span too large and a short capture. Every result field
+                     against the unit model, and the gated core against a free-running
+                     one
+acq_search_small     The same cases without the full 1 ms search and the 20 ms drift,
+                     with the small build's 8 hypotheses and 1 FFT pipeline
+acq_detect           200 windowed searches at 39 dB-Hz and 200 noise-only windows on the
+                     large build's core: at least 90 % detected, under 2 % false
+                     detections, and at most 5 % behind the floating-point reference
+acq_perf             A full search of a 2,046-chip code over ±10 kHz, 1 ms by 10
+                     noncoherent, on the large build's core: result against the unit
+                     model, under 2,000,000 cycles
 formal_sva           The formal properties as concurrent assertions in simulation
 ===================  ===================================================================
+
+Main path and block-wide cases
+------------------------------
+
+These top-level cases run the small build (``model_codes`` runs the model
+alone), and every record read from the rings is compared with the reference
+model.
+
+==============================================================  ==========================
+Case                                                            Test
+==============================================================  ==========================
+Six channels on band A with 2,046- and 1,023-chip codes, three  ``main_path``
+in closed loop (PLL, Costas, FLL-assisted PLL, carrier-aided
+DLL), two with longer integrations, host code and carrier
+slews of both signs
+The model's LFSR sequences for seven codes against galois       ``model_codes``
+sequences, and its logarithm, angle and reciprocal tables
+against their formulas, without the block
+Two copies of the block, one with a re-code, a spacing-only     ``isolation``
+commit and a disable of one channel. Every other channel's
+records identical between the copies
+Six to ten random channels on both lanes and both bands with    ``random_mix``
+random loops, integrations, taps, BOC(1,1) and secondary
+codes, missing samples on band B, and 8 to 14 random commits,
+slews, disables, restarts and setting changes
+All 28 channels in closed loop, started in one round, so that   ``full_load``
+every lane dumps all its slots in one round. No late update,
+and the loop engine's slack at least its reserve of 16 rounds
+Commits taken in pre-roll (a re-code, a disable and a           ``corners``
+frequency load), bump-jump from half a chip on either side of
+a BOC(1,1) signal, the segment chip on the last chip at the
+highest code rate, a stalled ring master, and band B gaps in a
+written and in a skipped interval
+Reset values, DECERR, unaligned and reserved addresses,         ``irq_and_regs``
+refused register values and channel rows, and the interrupt
+registers and pins against the testbench's own bits with an
+event mark and a 1PPS edge as sources. The register package
+must match the register header
+1PPS edges in slots 0, 5, 7, 12 and 13 with widths and periods  ``pps_event``
+at and past their limits, cycle by cycle against the time base
+chapter, and event marks in six slots with their stamps, a
+full queue, two lost marks and the interrupts
+SLVERR on the prompt ring and DECERR on the measurement ring    ``ring_errors``
+while the other goes on, a restart, and a prompt ring left
+unread until it drops. Written, dropped and skipped records
+must add up
+A start index already past (``late_start`` in exactly one       ``disable_cases``
+entry and the ``commit_error`` interrupt), and disable now on
+an armed channel, in pre-roll, on a tracking channel and on
+one held by ``code_freq`` 0, each tracking one closed by a
+single truncated dump, then a restart without a core reset
+==============================================================  ==========================
 
 Commits
 -------
@@ -63,6 +152,17 @@ Commits at exactly 32 samples a code period (codes of 1, 2, 7   ``short_code``
 and 15 chips and a 7-chip memory code) and at 16 chips with
 2^31 - 1, started and tracked between running neighbours, and
 one code word faster refused with SLVERR and nothing changed
+Eight spacing-only commits back to back, five times, the first  ``commit_latency``
+2 to 30 cycles before the pass of its channel's epoch. Each
+must apply at the epoch that the commit rule gives for its
+handshake cycle, within 1 ms plus 100 cycles (572,980 cycles)
+Eight re-code commits back to back, the first six cycles        ``reconfig``
+before the pass of its channel's epoch, each applied within
+572,980 cycles of its handshake
+A commit to a code absent from the signal, replaced 60 and 30   ``replace_commit``
+cycles before the pass of the epoch. The replacement applies
+at that epoch, the generation steps once, and every new record
+keeps the signal's power
 ==============================================================  ==========================
 
 Memory codes and the code RAM
@@ -178,6 +278,11 @@ the rise of ``rst_ni``, the registers at their reset values,
 no record, then a search that runs normally
 A disable now of an idle channel served just before the         ``handoff_disable``
 handoff of a search to that channel, which starts the channel
+Four windowed searches of signals whose code epochs lie 1.5 to  ``acq_accuracy``
+3.5 rounds from a hypothesis and whose carriers lie 40 to
+95 Hz from a bin. Every record must detect at the hypothesis
+of the signal's epoch and agree with the floating-point search
+of the same samples
 ==============================================================  ==========================
 
 Late updates and recentring
@@ -216,6 +321,149 @@ sample before the recentring
 ``FAULT_CAUSE`` and ``band_fault`` after the recentring, and
 the other band unchanged
 ==============================================================  ==========================
+
+Disabling commits, stale slews and late lock records
+----------------------------------------------------
+
+These top-level cases compare every record with the reference model, and each
+also checks the block's own records against the rule it covers.
+
+==============================================================  ==========================
+Case                                                            Test
+==============================================================  ==========================
+A commit with ``disable_ch`` seen inside a code period of 48    ``commit_disable``
+samples, then a plain commit whose handshake sweeps the 55
+cycles from 27 before to 27 after the head cycle of the pass
+that ends the period, with start indices at the epoch, 10
+rounds before it and 30 after it, on slot 9 (165 trials) and
+with the start at the epoch on slots 0 and 13 (110 trials)
+The second commit replaces the first when that pass sees it.    ``commit_disable``
+Otherwise the channel is idle from the epoch, and the second
+starts it at the first pass from the epoch on that sees it
+and has reached its start index, so a commit seen by the
+epoch pass with its start index at the epoch starts on time
+there. ``commit_error`` rises for exactly the late starts
+Entries latched at the epoch pass of such a trial and one and   ``commit_disable``
+two passes later, with a lock record waiting: the state
+(armed at the epoch pass when that pass sees the second
+commit), the generation, and the ``discarded`` flag of the
+record dropped at the epoch pass
+A host code slew added to a waiting bump-jump slew, and a       ``slew_stale``
+commit with ``loop_reset`` applied while the sum waits. The
+bump-jump slew is discarded and counted, and the host slew
+alone applies at the bump-jump slew's index: the dump that
+holds that index is the first slewed one, and the slew count
+rises by one
+A host code slew held across a preset that takes the index      ``slew_stale``
+back 300 rounds, a bump-jump slew added to it, and a commit
+with ``loop_reset`` applied while the sum waits. The bump-jump
+slew of the older generation is discarded and counted, and
+the host slew alone applies at its own index, so the slew
+count rises by one
+A lock record on its way to its lane when a forward preset of   ``late_lock``
+5,000 rounds lands. It applies late: ``LATE_UPDATE`` 1, the
+``loop_late`` interrupt and ``late_update`` in one entry of
+that channel only, with ``LATE_COUNT`` at 0
+A lock record waiting in its lane across a forward preset that  ``late_lock``
+skips its apply index, applied at the first pass after it and
+not late
+==============================================================  ==========================
+
+The interface chapter gives the time at which a loop or lock record reaches
+its lane only as about 22 rounds after the dump. These tests therefore write no
+host slew or commit and latch no entry in the 40 rounds after a dump whose
+record could meet it, and no waiting record of a channel applies within 40
+rounds after that channel's last dump. ``late_lock`` relies on the lower bound
+that the chapters do give. The lane offers a dump 12 cycles after the
+head of its pass and the lock unit queues its record 20 cycles after the dump,
+so a preset that takes effect in the round after the dump's pass precedes the
+record. Its model places the record at the earliest pass after the preset, and
+no entry is latched until 60 rounds later. ``commit_disable`` sets lock windows
+of 32 dumps and moves a trial by a period where its epoch would end a window,
+so that no lock record is on its way when the channel stops.
+
+A record on its way from the loop engine when a forward preset lands is not
+tested. The loop engine chapter makes such a record fail the engine's
+``UpdateLate`` assertion in simulation, so no passing test can send one.
+
+Band drift
+----------
+
+``band_drift`` runs the clock of band A 400 ppm fast and then 400 ppm slow
+against 1/14 of the core clock, with runs of missing samples (``band_valid_i``
+low), a stretch at 4 % fast and stretches in which single edges are placed in
+chosen core cycles, while band B runs at the nominal rate. Eight channels track
+on the two bands, three of them in closed loops. A model of the band
+interface's write and read sides (``dv/top/model/csh_model_band_pkg.sv``)
+takes the core cycle of every band clock edge and applies the rules of the band
+interface chapter cycle by cycle: the drop level of the write side with the
+pops it has seen, the discard of late heads in every slot, new heads at round
+starts, the separate top and bottom counts, the recentring discard and wait,
+and the cycle from which each register holds its new value. The reference
+model's band map follows the rounds the model gives, so every prompt record,
+measurement entry and header is compared exactly.
+
+The band clock is planned four edges ahead, with each sample fixed when its
+edge is planned, so the model runs about 50 cycles ahead of the block and the
+test can place a read or a ``RECENTRE`` write in a chosen cycle. Every rising
+band clock edge is kept at least 3 ps from a rising core clock edge, so the
+order in which the simulator takes events of one time step never decides which
+core clock edge first sees a write, and the test fails if an edge falls in
+another core cycle than the one planned.
+
+======================================================================  ==============
+Case                                                                    Test
+======================================================================  ==============
+Band A 400 ppm fast, recentred twice from the top with a shift of +4,   ``band_drift``
+with the channels of both bands tracking
+Three missing samples (a missing-sample fault), and runs of missing     ``band_drift``
+samples that leave the FIFO empty at 30 and at exactly ``LIMIT`` (63)
+round starts, each an underflow without a recentring
+``LIMIT`` 255 and band A 4 % fast until the write side drops samples    ``band_drift``
+(three overflow faults and ``DROP_COUNT``), then ``LIMIT`` 20 written
+to reach the band in slot 13, which recentres from the top at the
+round start after next. Samples dropped after that discard add to
+``DROP_COUNT``
+Band A 400 ppm slow, a run of missing samples that leaves the FIFO      ``band_drift``
+empty at ``LIMIT + 1`` round starts (recentred from the bottom)
+Every sample seen in slot 0 of the round before its own, then one       ``band_drift``
+missing sample, so a new head ahead of the expected tag counts as
+behind (an underflow) and is delivered in its own round
+Samples seen in slot 13 of their own round (discarded at the next       ``band_drift``
+round start) and in slot 0 of the next round (a new head behind,
+discarded in slot 1), with ``STATUS.LEVEL`` read in slots 0, 1 and 2
+of each. Then ``LIMIT`` 10 written to reach the band in slot 12, which
+recentres from the bottom at the next round start and pops the late
+head in it
+Band A 400 ppm slow again, until it runs off the bottom by itself       ``band_drift``
+``STATUS`` with ``LEVEL``, ``FAULT_COUNT``, ``FAULT_CAUSE``,            ``band_drift``
+``DROP_COUNT``, ``START_INDEX``, ``SLIP`` with ``RECENTRES`` and
+``RECENTRE`` of both bands every 3,000 rounds, and reads taken in the
+last cycle before a change of each and in its first cycle, each
+against the model in the cycle the read is taken
+``band_fault`` on ``irq_o[3]`` from slot 2 of the round that presents   ``band_drift``
+each fault's first substitute
+Band B and its channels unchanged                                       ``band_drift``
+======================================================================  ==============
+
+A band register read is taken in the cycle after its request reaches the band
+interface (band interface chapter, Pipeline). The test takes the request to
+arrive two cycles after the read's AR handshake, as the interface specification
+states for a host access to the channel manager (launched in the cycle after
+the handshake and new in the cycle after that), and checks every band read's R
+response in the fifth cycle after the handshake, which that timing gives. The
+host chapter does not give the arrival cycle for the other units. A
+``RECENTRE`` write is placed the same way. Only ``band_fault`` is enabled in
+interrupt group 3, and its pending bit is cleared whenever the next pulse is at
+least 150 cycles away, so every pulse that follows a clear must raise
+``irq_o[3]`` in exactly the cycle the model gives.
+
+A top round start next to a bottom one, or both conditions at one round
+start, cannot be reached with band clocks near the nominal rate. A round start
+in Run that sees 12 entries leaves no late entry behind it, and a bottom round
+start cannot be followed by 12 entries one round later. The test therefore
+cannot tell two counts from one shared count, and a copy of the model with one
+shared count passes it.
 
 Top-level assumptions
 ---------------------
