@@ -125,12 +125,12 @@ requirements' figures.
 | Post-correlation SNR loss, three beacons, 3,000 pulse pairs/s at 100 × noise, blanking / hybrid | under 1.0 / 1.5 dB | 0.270 / 0.340 dB | `make test-mitigation_loss` |
 | Commit to a 1 ms code applies within | 1 ms + 100 cycles (572,980 cycles) | 572,898 cycles worst, eight commits back to back | `make test-commit_latency` |
 | Same, first commit 6 cycles before its epoch | 572,980 cycles | 572,886 cycles worst | `make test-reconfig` |
-| PLL jitter against the thermal-noise formula, 35 / 45 dB-Hz | within 1 dB | +0.23 / -0.72 dB over six pooled runs of 2,000 updates (single runs -1.92 to +1.36 dB) | `make test-loop_accuracy` |
-| DLL jitter against the thermal-noise formula, 35 / 45 dB-Hz | within 1 dB | -0.94 / -0.21 dB over six pooled runs of 2,000 updates | `make test-loop_accuracy` |
+| PLL jitter against the thermal-noise formula, 35 / 45 dB-Hz | within 1 dB | +0.23 / -0.72 dB over six pooled runs of 2,000 updates (single runs -1.66 to +1.36 dB) | `make test-loop_accuracy` |
+| DLL jitter against the thermal-noise formula, 35 / 45 dB-Hz | within 1 dB | -0.94 / -0.21 dB over six pooled runs of 2,000 updates (single runs -1.92 to +0.65 dB) | `make test-loop_accuracy` |
 | Cycle slips in 1,000 bandwidth switches at 40 dB-Hz | at most 2 | 0 | `make test-loop_accuracy` |
 | Loop updates when 84 channels dump in one round | all within 256 rounds | worst margin 218 rounds beyond the 16-round reserve | `make test-loop_engine` |
 | Dump collection, 84 dumps ready at once | 84 cycles | 84 cycles | `make test-dump_mgr` |
-| Core clock 572.88 MHz, ASAP7 slow corner, large build | met | -9.4 ps on 2 endpoints by netlist timing, +47 ps by the synthesis layout estimate | `make synth` |
+| Core clock 572.88 MHz, ASAP7 slow corner, large build | met | met: +50.2 ps worst slack, no failing endpoint by netlist timing, +126 ps by the synthesis layout estimate | `make synth` |
 
 The acquisition and mitigation figures are long runs on the units (the search
 core with the large build's 32 hypotheses and 4 FFT pipelines, and one
@@ -138,25 +138,24 @@ mitigation unit), as the requirements' verification paragraph asks. The
 registers per lane and for the whole design are in `syn/README.rst`.
 
 Verification runs: `make test` passes every unit test in both simulators and
-every top-level test in the simulator, with no test listed as failing there in
-`dv/known_failures.txt`. Every test of the design starts it from a random
+every top-level test in the simulator except `slew_stale`, which finds a
+design fault and is listed in `dv/known_failures.txt`. Every test of the design starts it from a random
 state in both simulators (`model_codes` checks the model's codes alone). The top-level tests of the small build compare every
 record bit for bit with the reference model in `dv/top/model/`, and the
 acquisition results also against a floating-point acquisition of the same
 samples. The mutant table (`dv/mutants.tsv`, deliberate test bugs applied to
-copies of the RTL) runs in CI (`doc/mutants.rst`). The formal proofs of the
-lane and the dump manager were rerun and pass (`doc/formal.rst`); the others
-were not rerun.
+copies of the RTL) runs in CI (`doc/mutants.rst`). Every formal proof was
+rerun on the present design and passes, each with a cover task that shows its
+assumptions allow traffic (`make formal`, `doc/formal.rst`).
 
 ## Known issues
 
-- The whole design misses 572.88 MHz by 9.4 ps on 2 endpoints by netlist
-  timing (a code generator configuration path in a lane and the acquisition
-  sequencer's frame position), while the layout estimate meets it with 47 ps
-  to spare (`make synth`). Synthesis builds the netlist for 92 % of the period
-  and the netlist is timed against the full period. Place and route, hold
-  timing, equivalence of netlists and the small build's synthesis have not
-  been run (`syn/README.rst`).
+- Timing comes from synthesis alone: the whole large build meets 572.88 MHz
+  at the slow corner by netlist timing and by the layout estimate
+  (`make synth`), with the netlist built for 92 % of the period and timed
+  against the full period. Place and route, hold timing, equivalence of
+  netlists and the small build's synthesis have not been run
+  (`syn/README.rst`).
 - Top-level tests run in Verilator only under `make coverage`, outside CI,
   because each builds for about two minutes of CPU there and runs three to
   seven times its simulator time. On the present tree, one run of that target
@@ -168,13 +167,9 @@ were not rerun.
   before the other 32. `make coverage` has therefore not completed. The merge
   of those 44 tests gives 98.1 % of the lines and 98.6 % of the branches
   (`doc/coverage.rst`).
-- Single 2,000-update jitter runs scatter by about ±1.9 dB around the formula,
-  so several single runs miss the 1 dB target, while the pooled figure of six
-  runs meets it (`make test-loop_accuracy`).
-- C/N0 spread at 30 dB-Hz with 32-dump windows is 2.50 dB, over the 1.5 dB
-  limit the lock test set for itself (`make test-lock_cn0` reports it as a
-  known issue; the requirements give no figure). Its noise-only check rests on
-  one fixed noise sequence.
+- Single 2,000-update jitter runs range from -1.92 to +1.36 dB around the
+  formula, so several single runs miss the 1 dB target, while the pooled
+  figure of six runs meets it (`make test-loop_accuracy`).
 - A band that runs off by more than 32,767 samples leaves `SLIP` and
   `START_INDEX` wrong by a multiple of 65,536.
 - Loss of synchronization is found only by the sign checks of dumps that do
@@ -182,20 +177,37 @@ were not rerun.
   to the code's length in periods (the 20 ms setting for 50 bit/s data) every
   checked dump starts there, so sync is then given up only by a commit or a
   disable.
-- The specification gives the time at which a loop or lock record reaches its
-  lane only as about 22 rounds after the dump, not in cycles. Whether a host
-  slew meets a waiting loop slew, and at which pass a record of an old
-  generation that reaches the lane after a commit is discarded, are therefore
-  not fixed in cycles; `slew_mix` and `short_code` keep clear of those
-  windows. A slew sum started by a loop record of an old generation is
-  discarded whole with any host slew added to it, and a loop slew added to a
-  host sum escapes the generation check; neither case is tested.
-- No loop-engine or lock-unit update is forced late at the top level, and
-  re-centring after dropped samples or from a clock offset in ppm is tested
-  only on the band interface, not at the top level.
-- When a first commit has `disable_ch` and a second commit is seen by the pass
-  of the epoch itself, the model arms the channel from the next pass; no test
-  covers the case.
+- Design fault: a lane keeps one generation and one host bit for a waiting
+  slew sum. A host slew that joins a waiting loop slew of an older generation
+  is discarded with it, and a loop slew of an older generation that arrives
+  while a host slew waits is applied with it. The interface specification
+  (Updates) keeps every host slew and discards every such loop record.
+  `slew_stale` finds both and fails in both simulators; holding host and loop
+  sums apart in each slot would remove both (`doc/corr_lane.rst`).
+- The specification gives the delivery of loop, lock and integration-control
+  records to their lanes in cycles (Delivery of update records), but the
+  reference model does not follow it yet: it takes a loop record as waiting
+  from its dump round. Tests keep host slews and commits 40 or more rounds
+  from the delivery window. The worst stall of the loop engine's input queue
+  under a burst of dumps has not been bounded, so the 442-cycle bound of an
+  integration-control record assumes none.
+- With one-period integrations on codes under about 230 samples, every loop
+  and lock record is replaced by the next before it applies, so such loops
+  never update. The specification does not say so.
+- A loop-engine update cannot be made late at the top level without failing
+  the engine's own assertion, so only host slews (`late_update`) and a lock
+  record (`late_lock`) are forced late.
+- In the band interface, a late head seen in slot 13 is discarded at the next
+  round start without the entry behind it being looked at, so an on-time
+  sample can be lost with a band clock far from 14 core cycles, and a missing
+  sample whose next entry first appears in a round start cycle is counted as
+  an underflow (`doc/band_if.rst`). Recentring is tested at the top level by
+  `band_recentre` and `band_drift`, but the top and bottom counts cannot be
+  made to run apart there.
+- The specification does not give the cycle in which a register request
+  reaches a unit other than the channel manager, nor the cycle whose value a
+  read of a global register returns, nor whether a preset of the round index
+  is allowed while channels run (`slew_stale` uses one).
 - The acquisition record has no room for the second peak's Doppler bin.
 - The acquisition clock gates are built from a latch and an AND cell, because
   the platform bars the kit's integrated clock gates in synthesis.
