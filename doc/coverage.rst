@@ -128,27 +128,35 @@ Results
 -------
 
 ``make coverage`` has not completed on the present tree. Its test runs were
-started as the result targets of ``make coverage`` in a separate ``TEST_OUT``
-folder, four at a time, with the runner's own options and a random start
-state, after the last RTL change, and were stopped when the tree was handed
-over. ``scripts/coverage.py``, the last step of ``make coverage``, then merged
-the tests that had passed by then.
+made as the result targets of ``make coverage``, with the runner's own
+options and a random start state, in two clones of one commit whose RTL
+differs from the present one only in the code generator's first stage and
+the acquisition sequencer's decodes, each proved equivalent to the earlier
+RTL by an equivalence check. The top-level tests added since then
+(``band_drift``, ``commit_disable``, ``late_lock`` and ``slew_stale``) were not
+in those clones. The runs were stopped when the tree was handed over, and
+``scripts/coverage.py``, the last step of ``make coverage``, merged the tests
+that had passed by then, with the source paths of the second clone's data
+rewritten to those of the first.
 
 ======================  ==========================  ==========================
 Tests merged            Lines                       Branches
 ======================  ==========================  ==========================
-44 of 74                98.1% (1,842 of 1,877)      98.6% (1,970 of 1,998)
+62 of 74                98.3% (1,846 of 1,877)      98.7% (1,973 of 1,998)
 ======================  ==========================  ==========================
 
 Both figures are over the goal of 90%. The merged tests are every unit test
-and the top-level tests ``acq_accuracy``, ``acq_boc``, ``acq_busy``,
-``acq_drift``, ``acq_e6_full``, ``acq_handoff``, ``acq_isolation``,
-``acq_reset``, ``acq_ring``, ``acq_secondary``, ``agc_step``,
-``band_recentre``, ``code_ram_load``, ``commit_latency``, ``commit_replace``.
-No run failed, and the other 32 top-level tests had not run in Verilator on
-this tree. An earlier merge of 31 tests on a tree of a few hours before (every
-unit test, ``model_codes`` and ``pps_event``) gave 97.6% of 1,919 lines and
-98.2% of 2,044 branches.
+and 33 of the 45 top-level tests of that commit. ``acq_handoff`` and
+``acq_isolation`` were stopped while they built, ``sync_secondary`` and
+``sync_seg_wrap`` while they ran, and ``acq_reset``, ``acq_ring``,
+``acq_secondary``, ``agc_step``, ``band_recentre``, ``code_ram_load``,
+``commit_latency`` and ``commit_replace`` had not started. No run failed.
+The ten of these twelve that are not ``sync_*`` tests passed in Verilator on
+the RTL before both timing changes, and ``commit_latency`` with its present
+testbench, but their data is not in this merge. The longest runs were
+``sync_bits`` (5,706 s), ``sync_e6`` (4,206 s), ``commit_epoch`` (4,184 s) and
+``sync_loss`` (3,480 s) of wall-clock time, on a machine loaded with 10 to 25
+jobs on eight cores.
 
 Every merged run passed. ``ring_dma`` had stopped on ``HoldRisesAfterAdmit``
 of ``csh_ring_meas`` in a build with ``-fno-inline`` (349,453 ns, seed 1). The
@@ -167,12 +175,11 @@ The files with the most missed points are these
 ======================  ===========  ===========
 File                    Lines        Branches
 ======================  ===========  ===========
-``csh_band_agc.sv``     32 of 36     80 of 86
-``csh_band_regs.sv``    28 of 33     33 of 36
 ``csh_mit_notch.sv``    52 of 55     65 of 68
 ``csh_acq_regs.sv``     43 of 47     39 of 40
-``csh_host_if.sv``      68 of 71     78 of 80
 ``csh_ring_ptr.sv``     13 of 17     33 of 34
 ``csh_dump_sync.sv``    44 of 46     96 of 98
-``csh_lock_detect.sv``  12 of 14     18 of 20
+``csh_dump_intctl.sv``  34 of 37     58 of 58
+``csh_lock_detect.sv``  13 of 14     18 of 20
+``csh_lock_eval.sv``    25 of 28     28 of 28
 ======================  ===========  ===========

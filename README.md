@@ -157,16 +157,20 @@ assumptions allow traffic (`make formal`, `doc/formal.rst`).
   netlists and the small build's synthesis have not been run
   (`syn/README.rst`).
 - Top-level tests run in Verilator only under `make coverage`, outside CI,
-  because each builds for about two minutes of CPU there and runs three to
-  seven times its simulator time. On the present tree, one run of that target
-  passed in Verilator, from a random start state, every unit test and 15 of
-  the 47 top-level tests (`acq_accuracy`, `acq_boc`, `acq_busy`, `acq_drift`,
-  `acq_e6_full`, `acq_handoff`, `acq_isolation`, `acq_reset`, `acq_ring`,
+  because each builds for about five minutes there and runs three to
+  twenty times its simulator time. `make coverage` has not completed on the
+  present tree. Its test runs were made on one tree whose RTL differs from the
+  present one only in the two timing changes, each proved equivalent to the
+  earlier RTL. Of the 49 top-level tests, 33 passed there from a random start
+  state, 10 more (`acq_handoff`, `acq_isolation`, `acq_reset`, `acq_ring`,
   `acq_secondary`, `agc_step`, `band_recentre`, `code_ram_load`,
-  `commit_latency` and `commit_replace`), with no failure, and was stopped
-  before the other 32. `make coverage` has therefore not completed. The merge
-  of those 44 tests gives 98.1 % of the lines and 98.6 % of the branches
-  (`doc/coverage.rst`).
+  `commit_latency` and `commit_replace`) passed on the RTL before both
+  timing changes, and `band_drift`, `commit_disable`, `late_lock` and the
+  present `commit_latency` passed on the present testbench. `sync_secondary`
+  and `sync_seg_wrap` were stopped before their end and have no Verilator
+  result on this tree, and `slew_stale` fails in both simulators (a design
+  fault below). No run failed. Coverage merged from the runs of that tree is
+  in `doc/coverage.rst`.
 - Single 2,000-update jitter runs range from -1.92 to +1.36 dB around the
   formula, so several single runs miss the 1 dB target, while the pooled
   figure of six runs meets it (`make test-loop_accuracy`).
