@@ -78,6 +78,14 @@ eqy's SAT strategy takes an undefined value on the design side as a match and
 would otherwise pass faults in such registers. An undecided or failed proof
 leaves the row survived.
 
+A proof that has not ended after 300 s (``MUTANT_PROOF_LIMIT``) is undecided.
+The proofs of M002 and M032 put every matched net into one partition and prove
+it with ABC's PDR engine, because their thousands of one-bit partitions each
+started a process of their own and together ran past that limit under the
+load of a full run. Both were also run by hand on a copy with a real fault at
+or next to the mutant, an inverted low bit of the first shift stage for M002
+and ``>=`` for ``>`` for M032, and both of those proofs failed.
+
 Results
 -------
 

@@ -2,6 +2,7 @@
 # scripts/mutants.py writes the copy and both file lists under build/mutants/M032/ and runs this from the repository root
 # the mutant widens the cast of the write-back distance by one bit, which leaves the compared value the same
 # arrays become registers first, and registers without reset start at zero on both sides, because the strategy takes an undefined gold value as a match
+# every matched net goes into one partition, because thousands of one-bit partitions each start their own process and ran past the proof budget
 # the register files are the same on both sides, so they stay black boxes and the proof covers the module itself
 
 [gold]
@@ -16,6 +17,9 @@ prep -top csh_lane_ctrl
 memory
 setundef -init -zero
 
-[strategy sat]
-use sat
-depth 5
+[collect csh_lane_ctrl]
+group *
+
+[strategy pdr]
+use sby
+engine abc pdr
