@@ -47,17 +47,22 @@ Address range                      Target        Mapped part
 0x00000 to 0x00FFF                 global        all
 0x01000 to 0x01FFF                 TgtTimebase   all
 0x02000 + 0x100*b                  TgtBand0 + b  ``b`` below the build's band count
+0x03000 to 0x037FF                 TgtMitB       all
+0x03800 to 0x03FFF                 TgtMitC       large build only
 0x04000 to 0x04FFF                 TgtRing       all
 0x05000 to 0x05FFF                 TgtDump       all
 0x06000 to 0x06FFF                 TgtLock       all
+0x07000 to 0x07FFF                 TgtAcq        all
 0x08000 to 0x08FFF                 TgtChan       all
 0x10000 + 0x100*c                  TgtChan       ``c`` below the build's channel count
 0x20000 + 0x200*c                  TgtLoop       ``c`` below the build's channel count
 0x2F000 to 0x2FFFF                 TgtLoop       all
+0x40000 + 0x400*c                  TgtCodeRam    ``c`` below the build's channel count
 =================================  ============  ===================================
 
-Everything else is unmapped, including the mitigation, acquisition and code RAM
-windows, band windows beyond the build and 0x02300 to 0x02FFF.
+Everything else is unmapped, including band windows beyond the build, 0x02300
+to 0x02FFF and the shadow, loop engine and code RAM windows of channels beyond
+the build.
 
 A unit access drives ``valid`` on that unit's request with the full byte
 address and holds it until the unit answers with ``ready``. The request is
@@ -68,10 +73,15 @@ REG_TIMEOUTS counts one. An answer that arrives after the request was withdrawn
 is ignored, so it must not come while a later request to the same unit is
 valid.
 
-A local access takes one cycle after it starts. Counting from the cycle in
-which the slave accepts the last of its channels, a local access shows its
-response three cycles later and a unit access in the cycle after the unit's
-answer.
+An access launched in cycle ``L`` is carried out in cycle ``L + 1``. A local
+access reads or writes its register in that cycle and shows its response from
+``L + 2``. A unit access drives ``valid`` from ``L + 1`` and shows its
+response from the cycle after the unit's answer. An access answered at its
+launch (DECERR, an unaligned address or a write without strobes) shows its
+response from ``L + 1``. With the slave idle, ``L`` is the cycle after the one
+in which the slave accepts the last of the access's channels. The cycles in
+which each unit takes a write and samples a read are given in the interface
+specification (Registers, Register access timing).
 
 Interrupts
 ----------

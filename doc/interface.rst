@@ -895,6 +895,216 @@ which ``CHAN_STATUS`` shows it idle. The host interface serves one register
 access at a time, so a code RAM access issued after a ``COMMIT`` write to the
 same channel has been answered is refused.
 
+Register access timing
+~~~~~~~~~~~~~~~~~~~~~~
+
+Every access is timed from its launch. Let ``t0`` be the cycle of the AR
+handshake of a read, or of the later of the AW and W handshakes of a write. The
+register slave launches the access in the first cycle ``L >= t0 + 1`` in which
+it has no access in progress, and a read and a write that wait together
+alternate as given in Configuration banks and commits. With the slave idle,
+``L = t0 + 1``. A global register is read or written in cycle ``U = L + 1``,
+and a unit request is presented from cycle ``U`` until the unit answers. A
+unit that answers in cycle ``A`` has BVALID or RVALID high from cycle
+``A + 1``. An unmapped, unaligned or strobe-free access is answered without a
+unit, with its response from cycle ``U``.
+
+The table gives, for every unit or register group, the first cycle in which a
+write holds its new value and acts in the unit, the cycle in which a read
+samples its register, and the first cycle of the response. A read returns the
+register as it stands during that cycle, so a change made by the clock edge at
+the end of the cycle is not returned. A refused access (SLVERR) follows the
+row of its register. The timing is the same for every register of a row and
+depends on no traffic other than the cycles named below.
+
+=================================  ===============  ===============  ===============
+Unit or register group             Write acts from  Read samples in  Response from
+=================================  ===============  ===============  ===============
+Global registers                   U + 1            U                U + 1
+Time base                          U + 1            U                U + 2
+Band interface                     U + 2            U + 1            U + 3
+Mitigation                         U + 2            U + 1            U + 3
+Ring DMA                           U + 3            U + 1            U + 4
+Dump manager                       U + 2            U + 1            U + 3
+Lock and C/N0                      U + 1            U                U + 2
+Acquisition                        U + 1            U                U + 2
+Loop engine, other registers       U + 1            U                U + 2
+Loop engine, coefficients          W + 2            W                W + 3
+Channel manager, status            \-               S                S + 2
+Channel manager, shadow rows       S + 3            S                S + 4
+Channel manager, COMMIT            T + 1            \-               T + 2
+Channel manager, slews             G + 1            \-               G + 2
+Code RAM pages                     C + 1            C                C + 2
+=================================  ===============  ===============  ===============
+
+The status group of the channel manager is CHANNELS, the four event counters
+and CHAN_STATUS. The cycles other than ``U`` are these.
+
+* ``S`` is ``U`` when the channel manager serves no acquisition handoff in
+  cycle ``U``, and otherwise the cycle after the one in which it answers the
+  handoff.
+* ``T`` is the cycle in which the lane takes the commit or disable now, the
+  first cycle ``T >= S + 3`` that Configuration banks and commits allows. A
+  commit refused for its row has its response from ``S + 4``, and a COMMIT
+  with a channel at or above the channel count from ``S + 2``.
+* ``G`` is the cycle in which the update arbiter grants the slew record
+  (Delivery of update records), never before ``S + 2``.
+* ``W`` is the first cycle at or after ``U + 1`` whose round slot is even, so
+  ``U + 1`` or ``U + 2``.
+* ``C`` is the first cycle at or after ``U + 1`` in round slot
+  ``(s + 7) mod 14``, for channel slot ``s`` (Code RAM windows).
+
+Global registers. A source pulse in cycle ``U`` is not in the IRQ_PENDING
+value read in ``U`` and is kept against a clearing write in ``U``. A write of
+IRQ_PENDING, IRQ_SET or IRQ_ENABLE changes ``irq_o`` from cycle ``U + 2``.
+
+Time base. A read of INDEX_LO returns the index of the round that contains
+``U`` and latches INDEX_HI in ``U``, and a read of EVENT_LO removes its mark in
+``U``. A CTRL write that sets EPOCH_EN or PPS_EN from clear makes the first
+compare with EPOCH_FIRST or PPS_FIRST in the first slot 12 at or after
+``U + 1``, against the index of the next round. For ``U`` in slots 0 to 11 of
+round ``r``, round ``r + 1`` can therefore be the first epoch or 1PPS round,
+and for ``U`` in slot 12 or 13, round ``r + 2``. A preset is timed under
+Preset of the round index.
+
+Band interface and mitigation. The request is registered in ``U`` and decoded
+in ``U + 1``. A written AGC word reaches ``band_agc_o`` through the crossing
+into the band domain, which has no fixed number of core cycles.
+
+Ring DMA. A write is checked against the ring's state in ``U + 1`` and reaches
+the ring in ``U + 2``. A record taken by the ring DMA in ``U + 2`` or earlier
+sees the old CTRL, RD or SIZE value. One taken from ``U + 3`` sees the new
+CTRL. After an RD or SIZE write the ring takes no record in ``U + 3`` and
+``U + 4``, and records taken from ``U + 5`` see the new value.
+
+Dump manager. An INTCFG, SYNCCFG or SECCODE write applies to every dump that
+the dump manager takes in cycle ``U + 1`` or later. A counter counts an event
+of cycle ``e`` from cycle ``e + 1``. A CLEAR_STATS write makes the counters
+read 0 in ``U + 2``, with every event up to cycle ``U + 1`` cleared and every
+event from ``U + 2`` counted.
+
+Lock and C/N0. A counter counts an event of cycle ``e`` from cycle ``e + 2``. A
+CLEAR_STATS write makes the counters read 0 in ``U + 2``, with every event up
+to cycle ``U`` cleared and every event from ``U + 1`` counted.
+
+Acquisition. A START or ABORT write acts in the engine in ``U + 1``, so
+ACQ_STATUS.STATE changes from ``U + 2``, and a START copies the read-write
+registers as they stand in ``U + 1``. A CODE_MEM word is written in ``U + 1``.
+
+Loop engine. A dump issued in ``U + 1`` or later reads the new CTRL, AID and
+NOM. A coefficient write reads its set in ``W``, which the host takes from the
+issue phase, and writes it in ``W + 1``. A dump uses the new coefficient when
+its coefficient read (loop engine chapter) falls in ``W + 2`` or later.
+
+Channel manager. The four event counters count a lane event of cycle ``e``
+from cycle ``e + 2``. An access to shadow words 19 to 63 is answered like the
+status group, with its response from ``S + 2``. A shadow write is merged into the row as it stands in
+``S`` and written in ``S + 2``, so a COMMIT launched after its response carries
+it. A slew write builds a record whose ``apply_index`` is the round index of
+cycle ``S`` plus 2 and whose generation is the one CHAN_STATUS shows in ``S``,
+and offers it to the update arbiter from ``S + 2``. The record reaches the
+lane in ``G + 1``.
+
+Code RAM pages. A write is carried out in ``C`` and a read samples the word in
+``C``, both decided on the channel state in ``C``.
+
+Preset of the round index
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A preset is allowed in every state of the block. It changes the round index
+and nothing else, so every unit that compares an index with the round index
+sees the jump.
+
+A CTRL write with PRESET set arms a preset from ``U + 1``. When ``U`` lies in
+slots 0 to 11 of round ``r``, the preset round ``P`` is ``r + 1``, and when it
+lies in slot 12 or 13, ``P`` is ``r + 2``. Round ``P`` carries the PRESET value
+held in slot 12 of round ``P - 1``, and the rounds after it count on from it.
+CTRL.PRESET reads 1 up to slot 13 of round ``P - 1``. A second arming write
+whose request reaches the time base in slot 13 of round ``P - 1`` arms a new
+preset, so round ``P + 1`` also takes the PRESET value held in slot 12 of
+round ``P``.
+
+Let ``D`` be the PRESET value minus the index that round ``P`` would have had,
+as a 48-bit two's complement number. Every round from ``P`` on carries an index
+``D`` larger than without the preset, until the next preset. The preset is
+forward for ``D > 0`` and backward for ``D < 0``. Every compare of two indices
+in the lanes, the acquisition engine and the mitigation units takes their
+48-bit two's complement difference.
+
+==============================  ===============================================================
+Item                            Effect
+==============================  ===============================================================
+Running channels                Pre-roll and tracking channels are unchanged: NCOs, code
+                                epochs, dumps, integrations, synchronization, and commits,
+                                which apply at code epochs. A lane reads the index only to
+                                stamp dumps and to compare it with start and apply indices.
+Dump index                      The index of the closing pass's round plus 1 (the current
+                                index for a disable now). A dump closed in round ``P - 1``
+                                therefore carries an index ``D`` less than that of round
+                                ``P``, and so does its prompt record.
+Round stamps                    INDEX_LO, event marks and the measurement header take the
+                                round's own index, new from slot 0 of round ``P``.
+Epochs and 1PPS                 Both schedules count rounds. The next epoch or 1PPS edge comes
+                                EPOCH_PERIOD or PPS_PERIOD rounds after the previous one, and
+                                EPOCH_COUNT counts on. A schedule still waiting for
+                                EPOCH_FIRST or PPS_FIRST compares it with the new index from
+                                slot 12 of round ``P - 1``, so round ``P`` can be the first. A
+                                first index that the jump passes gives nothing until the index
+                                wraps.
+Armed channel                   Starts at its first pass in a round ``r`` with
+                                ``r - start_index >= 0`` in the new numbering. A forward
+                                preset past ``start_index`` starts it at its pass in round
+                                ``P`` with ``late_start`` and ``commit_error``. A backward
+                                preset starts it ``-D`` rounds later than without the preset.
+Seen record                     A record in a lane that a pass before round ``P`` has seen
+                                applies at the channel's first pass in a round ``r`` with
+                                ``r - apply_index >= 0``. A forward preset past
+                                ``apply_index`` applies it at the channel's pass in round
+                                ``P``, not late. After a backward preset it waits ``-D``
+                                rounds longer, unless a newer record of its group replaces it
+                                first. A replaced record is not counted. Integration-control
+                                fields then wait for their code epoch as usual.
+Unseen record                   A dump or record on its way to a lane, or a record in a lane
+                                that no pass before round ``P`` has seen, keeps the index or
+                                apply index it was given before round ``P``. When the first
+                                pass that sees it is in a round whose index is past its apply
+                                index, it applies there with ``late_update`` and ``loop_late``.
+                                Otherwise it waits like a seen record.
+Slew sum                        A slew sum waiting in a lane keeps the apply index of its
+                                first record, and every later slew of its kind for the
+                                channel joins it, from the host or from the loop engine.
+                                After a backward preset no slew of that kind applies to the
+                                channel until the new index reaches that apply index, ``-D``
+                                rounds later than without the preset.
+Loop engine late check          A loop-engine record is counted late (ERROR.LATE,
+                                LATE_COUNT, ``loop_late``) when, in the cycle the update
+                                arbiter grants it, the round index is greater than its dump
+                                index plus 240, both taken as unsigned 48-bit numbers with the
+                                sum modulo 2^48. After a forward preset this holds for every
+                                record of a dump closed before round ``P`` whose grant comes
+                                when the new index has passed that bound. SLACK_MIN takes the
+                                difference modulo 2^16 and follows the jump.
+Acquisition                     ACQ_START is compared with the new index. A capture that
+                                started before round ``P`` keeps ACQ_CAP_INDEX and the
+                                handoff's start index in the old numbering. The handoff
+                                compares that start index with the new index, and a channel
+                                it starts takes the code phase and carrier propagated for
+                                sample ``start_index`` at the round whose new index is
+                                ``start_index``, ``D`` samples before that sample.
+Mitigation swap                 SWAP_INDEX is compared with the new index. A forward preset
+                                past it swaps at the next decision with STATUS.LATE set, and
+                                a backward one delays the swap by ``-D`` rounds.
+Band START_INDEX and SLIP       SLIP is not changed. A START_INDEX that a band took from the
+                                index of a round before ``P`` is not moved, so from round
+                                ``P`` on the ``k``-th band clock edge after that band's first
+                                sample is carried by the round whose index is ``D`` larger
+                                than the one given in Time base and rounds.
+==============================  ===============================================================
+
+A host slew or commit written after round ``P`` takes the new index like any
+other. To keep a running channel's slews flowing, a backward preset must be
+made only while no slew waits for any running channel.
+
 Ring records
 ------------
 

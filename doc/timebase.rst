@@ -44,12 +44,17 @@ PRESET_LO and PRESET_HI hold a 48-bit value, and writing CTRL with PRESET set
 arms it. An armed preset becomes the index of the next round when it is armed
 by slot 11 of the current round, that is when the CTRL write request is first
 presented to the unit in slots 0 to 11. A write presented in slot 12 or 13
-takes effect one round later. CTRL.PRESET reads 1 until then.
+takes effect one round later. CTRL.PRESET reads 1 until then. The value
+loaded is the one PRESET_LO and PRESET_HI hold in slot 12. An arming write
+presented in slot 13 of the round that takes a preset is kept, so the next
+round takes the preset value again.
 
 The preset is meant for tests that start near a carry (2^24 or 2^47) and for
-aligning the index to an outside time. Channels should be idle and epochs and
-1PPS disabled while it is used, because armed start indices, update apply
-indices and the epoch and 1PPS schedules are not moved with it.
+aligning the index to an outside time. It moves only the round index. Start
+and apply indices, SWAP_INDEX, ACQ_START and START_INDEX keep their values, and
+the epoch and 1PPS schedules keep counting rounds once they have found their
+first round. The interface specification gives the effect on running channels,
+waiting records and the other units (Registers, Preset of the round index).
 
 Measurement epochs
 ------------------

@@ -34,7 +34,8 @@ and sends nothing. So does a commit (CMD 0) whose row has ``start_chip`` above
 samples (``(code.len_m1 + 1) * 2^32 < 32 * code_freq``), after the row has
 been read. A COMMIT write is answered once the lane has taken the
 commit, and a slew write once the update arbiter has taken the update record.
-CHAN_STATUS shows the lane's slot status in the cycle of the read.
+CHAN_STATUS shows the lane's slot status in the cycle in which the channel
+manager serves the read (cycle ``S`` under Register access timing).
 
 The shadow rows are at ``0x10000 + 0x100*c`` (see Shadow row). Words 0 to 18
 are read and written with byte strobes. The upper half of word 18 reads as 0

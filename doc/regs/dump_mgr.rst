@@ -52,5 +52,6 @@ Mask bits of channels that the build does not have read as 0 and ignore
 writes. A write of INTCFG whose result would have PERIODS outside 1 to 20 or
 PHASE not below PERIODS returns SLVERR and changes nothing. A write to a
 read-only register returns SLVERR. When a CLEAR_STATS write and a counter
-increment fall in the same cycle, the counter reads 0 afterwards. A new
-INTCFG value applies to every dump taken after the write is answered.
+increment fall in the same cycle, the counter reads 0 afterwards. Like a
+SYNCCFG write, an INTCFG write answered in cycle ``A`` applies to every dump
+taken in cycle ``A - 1`` or later.

@@ -23,7 +23,7 @@ LOCK_STATUS[c]  0x100   15:0   0       C/N0 of channel c, dB-Hz in unsigned 8.8,
 ==============  ======  =====  ======  ==========================================================
 
 A write of LOCK_CTRL with LOCK_COUNT equal to 0 returns SLVERR and changes
-nothing. A write to a read-only register returns SLVERR. When a CLEAR_STATS
-write and a counter increment fall in the same cycle, the counter reads 0
-afterwards. LOCK_STATUS shows the values of the channel's last update record,
-or 0 after a restart.
+nothing. A write to a read-only register returns SLVERR. A CLEAR_STATS write
+clears every event up to the cycle in which its request reaches the unit, and
+the counters count every later event (Register access timing). LOCK_STATUS
+shows the values of the channel's last update record, or 0 after a restart.

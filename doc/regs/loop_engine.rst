@@ -4,8 +4,10 @@ Loop engine
 Channel ``c`` has a 512-byte block at ``0x20000 + 0x200*c``. Blocks of channels
 that the build does not have are not decoded and return DECERR. Unlisted
 offsets inside a channel's block return SLVERR. Reserved bits
-read as 0 and ignore writes. Writes take effect for the channel's dumps issued
-after the write is answered, and a read returns the value last written.
+read as 0 and ignore writes. A write of CTRL, AID or NOM takes effect for the
+channel's dumps issued in the cycle of the unit's answer or later. A
+coefficient write is carried out in the issue phase (Register access timing),
+and a read returns the value last written.
 
 ================  ==========  ======  ==================================================
 Offset            Name        Access  Fields

@@ -33,5 +33,8 @@ below 64 returns SLVERR. A SIZE write that is taken also sets WR, RD and the
 internal reservation offset to 0. An RD write of a value not below SIZE returns
 SLVERR. Writes to WR, STATUS, DROPS and MEAS_SKIPS return SLVERR.
 
-A record admitted in the same cycle as an RD or CTRL write of its ring sees the
-old value. An ERR_CLEAR written while the ring is not stopped is ignored.
+A write reaches the ring two cycles after its request reaches the unit, and the
+unit answers a cycle later. A record taken by the ring in the cycle in which
+the write reaches it, or earlier, sees the old value of RD, SIZE or CTRL.
+After an RD or SIZE write the ring takes no record for two cycles, and every
+later record sees the new value (Register access timing). An ERR_CLEAR written while the ring is not stopped is ignored.
