@@ -66,7 +66,8 @@ The read pointer reaches the write side through three flops, so the write side
 sees a pop from the third band clock edge after the core clock edge that made
 it, and the sample of the fourth band clock edge is the first that can use the
 freed entry. With one pop a round near the nominal clock ratio, the last two
-or three pops are unseen, and drops begin when the FIFO holds 13 or 14 entries.
+or three pops are unseen, and drops begin when the FIFO holds 13 or 14 entries,
+which the read side counts as 14 or 15 with the head register (Read side).
 
 The tag numbers the band's samples, so the read side can tell where every entry
 belongs. A missing sample (``band_valid_i`` low for an edge) shows as a tag
@@ -80,46 +81,71 @@ Read side
 
 The write pointer reaches the read side through three flops, so the read side
 sees an entry from the third core clock edge after the band clock edge that
-wrote it. Every decision below uses the FIFO as the read side sees it in that
-cycle, and STATUS.LEVEL shows the same count.
+wrote it.
+
+The read side keeps the oldest entry it sees in a head register and reads the
+entry behind it at the FIFO's port. In this chapter ``R`` is the entry in the
+head register and ``F`` is the first entry that the FIFO shows, which is the
+head when the register is empty and the entry behind the head when it is not.
+In every cycle in which the register is empty or gives up ``R``, ``F`` moves
+into the register, unless that cycle delivers ``F``. An entry leaves the FIFO
+when it moves into the register or is delivered from the FIFO, and these are
+the pops that the write side sees. The read side therefore sees at most 17
+entries, ``R`` and the FIFO's level, and the Wait threshold, the top condition
+and STATUS.LEVEL all use this count. In every cycle in which the FIFO's read
+side is in reset the register counts as empty and is emptied.
 
 The read side holds an expected tag, the tag of the sample that belongs to the
-next round, and advances it by one at every round start. At a round start in
-the state Run it compares the tag of the head entry with the expected tag. A
-tag is behind when the tag less the expected tag is negative in 16 bits, and
-ahead when it is positive.
+next round start. The expected tag changes at the end of every round start
+cycle, so a round start compares with the tag of its own round and slots 1 to
+13 compare with the tag of the next round. It advances by one, except at a
+round start that delivers an entry in Wait, which sets it to the delivered tag
+plus one. An entry is behind when its tag less the expected tag is negative in
+16 bits, equal when the difference is zero and ahead when it is positive.
 
-=================  ===================================================================
-Head entry         Action at the round start
-=================  ===================================================================
-Equal tag          Popped and delivered as a valid sample, unless the round
-                   recentres
-Tag ahead          Left in the FIFO. The round gets a substitute sample, because the
-                   sample it expects was missing or dropped
-Tag behind         Discarded in slot 0 or slot 1, as given below. The round gets a
-                   substitute sample, because its own sample came too late
-FIFO empty         The round gets a substitute sample (underflow)
-=================  ===================================================================
+In Run, ``R`` is discarded in every cycle in which it is behind, round starts
+included. An entry that moves into the register in cycle ``c`` is thus
+discarded in cycle ``c + 1`` if it is behind, and late entries leave at one a
+cycle. Nothing is delivered outside a round start.
 
-In Run a head entry whose tag is behind is popped and discarded in the cycle
-after the first cycle in which it is the head, in any slot, round starts
-included. The entry behind it becomes the head in the cycle after the pop and
-is discarded one cycle later if it is behind as well, so late entries leave at
-most one every second cycle (cycles ``c``, ``c + 2``, ``c + 4``). Nothing else
-is popped outside a round start. A substitute sample is invalid and zero.
+At a round start in Run the read side looks at ``R`` and ``F`` only, and
+``F`` only when the register is empty or ``R`` is behind.
 
-The round start itself compares the head with the expected tag only for
-equality. It takes the lateness of the head from the cycle before, which is the
-last cycle of the previous round. The head is new at a round start when the read side saw the
-FIFO empty, or popped an entry, in that last cycle. A new head that does not
-carry the expected tag therefore counts as behind at the round start, for the
-bottom condition and for the cause, whatever its tag. It is discarded in slot
-1 only when its tag is behind. A new head whose tag is ahead stays in the
-FIFO and is delivered in its own round, although an event that starts at the
-round that saw it new is an underflow, not a missing sample or an overflow. A
-head that was already the head and behind in the last cycle of the previous
-round is discarded in slot 0 of the round start, and the entry behind it is not
-looked at in that round even when it carries the expected tag.
+=================================================  ==========================================================
+Entries at the round start                         Action
+=================================================  ==========================================================
+``R`` equal                                        ``R`` is delivered as a valid sample, and ``F`` moves
+                                                   into the register
+Register empty or ``R`` behind, and ``F`` equal    ``F`` is delivered as a valid sample from the FIFO, and
+                                                   ``R`` is discarded, so the register is empty in the next
+                                                   cycle
+Any other                                          The round gets a substitute. ``R`` is discarded if it is
+                                                   behind, and ``F`` moves into the register if the
+                                                   register is empty or ``R`` leaves
+=================================================  ==========================================================
+
+A round that recentres gets a substitute even when ``R`` or ``F`` is equal,
+and its entries are handled as in the last row. A substitute sample is invalid
+and zero.
+
+The first entry of a round is ``R`` when the register holds an entry that is
+not behind, and otherwise ``F`` when the FIFO shows one that is not behind. A
+round without a first entry holds nothing for the round, which is the underflow
+cause of Faults and the bottom condition of Recentring. A first entry that is
+not delivered is ahead, and the cause is then an overflow when it carries the
+gap flag and a missing sample when it does not. Only the delivery uses the
+equality with the expected tag, and the cause and the bottom condition use the
+full compare of ``F``.
+
+With a band clock slower than the core clock the read side sees at most one
+new entry a cycle, so a late entry has left by the cycle after the one in which
+it was first seen, and at a round start at most one entry that is behind stands
+before the entry of the round, always as ``R``. Every sample that the read
+side sees by the round start of its own round is then delivered in that round,
+whatever the phase of the band clock, and the first entry is the oldest entry
+seen that is not behind. A faster band clock can leave two late entries ahead
+of the entry of a round, which then rides its round as a substitute, because
+the read side looks no further than ``F``.
 
 The ``k``-th band clock edge after the edge of the first sample of a start is
 therefore carried by round ``START_INDEX + k``. A missing or dropped sample,
@@ -128,20 +154,24 @@ substitute, and every later sample keeps its round. This holds as long as the
 FIFO can hold the band's lead or lag, and only a recentring (below) moves the
 band against the time base.
 
-In the state Wait the band delivers substitutes. At a round start at which the
-read side sees at least 8 entries it pops the head, delivers it, makes its tag
-the expected tag of that round and goes to Run. In the other cycles of a round
-it pops and discards the head in every cycle in which it sees more than 8
-entries. A core reset and a band reset both leave the read side in Wait.
+In the state Wait the band delivers substitutes and no tag is compared. At a
+round start at which the register holds an entry and the read side sees at
+least 8 entries, it delivers ``R``, makes its tag the expected tag of that round
+and goes to Run, and ``F`` moves into the register. In the other cycles of a
+round it discards ``R`` in every cycle in which it sees more than 8 entries. A
+core reset and a band reset both leave the read side in Wait. A round start
+that takes a reset fault (Faults) delivers and discards nothing, ends a discard
+for a recentring and goes to Wait, in either state.
 
-The entry popped at the start of round ``r`` is presented to the correlators
-for the whole of round ``r + 34`` on every band (``BAND_LATENCY``). Band A
-requantizes it in round ``r`` and delays the result through 33 more rounds,
-and bands B and C take 34 rounds through mitigation. ``sample_o`` is
-registered and changes only into the cycle in which ``round_i.start`` is high.
-``fault_o`` is delayed with the samples, so it pulses in the first cycle of the
-round that presents the first substitute of an event, and START_INDEX is the
-round that presents the first sample (the pop round plus 34).
+The entry delivered at the start of round ``r``, its pop round, is presented to
+the correlators for the whole of round ``r + 34`` on every band
+(``BAND_LATENCY``). Band A requantizes it in round ``r`` and delays the result
+through 33 more rounds, and bands B and C take 34 rounds through mitigation.
+``sample_o`` is registered and changes only into the cycle in which
+``round_i.start`` is high. ``fault_o`` is delayed with the samples, so it
+pulses in the first cycle of the round that presents the first substitute of an
+event, and START_INDEX is the round that presents the first sample (the pop
+round plus 34).
 
 Recentring
 ----------
@@ -159,7 +189,7 @@ reset.
 Condition  At the round start
 =========  ==================================================================
 Top        The read side sees 12 or more entries
-Bottom     The FIFO is empty, or its head counts as behind (see Read side)
+Bottom     The read side holds nothing for the round (Read side)
 =========  ==================================================================
 
 The top lies below the level at which the write side starts to drop.
@@ -172,19 +202,20 @@ round start that meets the condition. A RECENTRE write whose request arrives by
 slot 12 of a round applies from the next round start, and one that arrives in
 slot 13 from the round start after.
 
-The recentring round gets a substitute, even when its head carries the expected
+The recentring round gets a substitute, even when an entry carries the expected
 tag, and the read side goes to Wait, discards every entry it holds, and then
-waits as after a reset until it sees 8 entries at a round start. A head that
-was behind in the last cycle before the recentring round start is popped in
-that round start. The discard then pops one entry in every cycle from the cycle
-after the recentring round start on, round starts and entries written meanwhile
-included, and ends in the first cycle in which the read side sees the FIFO
-empty. Outside round starts, Wait then pops one entry a cycle while it sees
-more than 8. Emptying the FIFO first also removes the gap left by samples
-dropped while the band waited at the top. The write side sees these pops late,
-as it sees every pop, so it can still drop samples just after the discard,
-which adds them to DROP_COUNT. The expected tag keeps advancing during the
-wait.
+waits as after a reset until it sees 8 entries at a round start. The entries of
+the recentring round start are handled as in the last row of the table in Read
+side. From the cycle after it on, ``R`` is discarded in every cycle, round
+starts included, and ``F`` moves into the register, so the entries held and
+those written meanwhile leave at one a cycle. The discard ends in the first
+cycle in which the read side sees no entry, and nothing is delivered before.
+Outside round starts, Wait then discards one entry a cycle while it sees more
+than 8. Emptying the FIFO first also removes the gap left by samples dropped
+while the band waited at the top. The write side sees the pops of these entries
+late, as it sees every pop, so it can still drop samples just after the
+discard, which adds them to DROP_COUNT. The expected tag keeps advancing during
+the wait.
 
 The sample that ends the wait carries tag ``h`` where the old alignment
 expected tag ``e`` at that round start. The shift ``h - e`` (16-bit two's
@@ -218,9 +249,10 @@ Cause       First round of the event
 ==========  ====================================================================
 reset       The FIFO went into reset since the previous round start
 recentre    A top or bottom condition passed the limit
-underflow   Run, and the FIFO is empty or its head counts as behind
-overflow    Run, and the head entry is ahead and carries the gap flag
-missing     Run, and the head entry is ahead without the gap flag
+underflow   Run, and the read side holds nothing for the round (Read side)
+overflow    Run, and the first entry of the round is ahead and carries the gap
+            flag
+missing     Run, and the first entry of the round is ahead without the gap flag
 ==========  ====================================================================
 
 The causes are tested in this order, so an event has one cause. A band that
@@ -244,8 +276,8 @@ START_INDEX, recentring     The round whose start ends the wait              Slo
 START_INDEX, start          The round after the one whose start ends the     Slot 2
                             wait
 STATUS.RUNNING              The round whose start changes the state          Slot 1
-DROP_COUNT                  The cycle ``c`` that pops the entry with the     Cycle ``c + 2``
-                            gap flag, in any slot
+DROP_COUNT                  The cycle ``c`` in which the entry with the      Cycle ``c + 2``
+                            gap flag leaves the FIFO, in any slot
 ==========================  ===============================================  ================
 
 Between a recentring and the end of its wait, RECENTRES has already counted it
@@ -263,10 +295,10 @@ One missing sample                                   1                 missing  
 Drop of 1, 15, 16, 17 or 32 samples                  1 per drop        overflow             0
 Band clock stopped for 14 rounds, then run at        16                underflow            0
 twice the rate until it has caught up
-Band clock stopped for 12 rounds                     71                underflow, recentre  -13
+Band clock stopped for 45 rounds                     71                underflow, recentre  -47
 Band clock 5000 ppm fast for 3,200 rounds            9 per recentring  4 recentres          +4 each
 Band clock 5000 ppm slow, ``LIMIT`` 20               28                underflow, recentre  -8
-Reads held for 20,000 band clocks, twice             58 each           overflow, recentre   +19,997,
+Reads held for 20,000 band clocks, twice             57 each           overflow, recentre   +19,998,
                                                                                             +19,999
 Band clock stopped for 20,000 rounds                 20,000            underflow, recentre  -20,000
 Band reset of 5 band clocks                          19                reset                none
@@ -274,13 +306,25 @@ Core reset                                           14 from the       none     
                                                      release
 ===================================================  ================  ===================  =========
 
-The shift of -13 for a band clock stopped for 12 rounds is the 12 samples the
-band lost and the one sample it had already been behind the centre. The two
-long holds of the reads took SLIP to +32,767, and the long stop then brought it
-to +12,767. The testbench also checks that the FIFO's read side and the AGC
-output change only at edges of their own clocks through both resets, and that
-``band_agc_o`` holds through a core reset. With the band clock 100 ppm fast or
-slow for 25,000 rounds no fault was seen.
+The two long holds of the reads took SLIP to +32,767, and the long stop then
+brought it to +12,767. The testbench also checks that the FIFO's read side and
+the AGC output change only at edges of their own clocks through both resets,
+and that ``band_agc_o`` holds through a core reset. With the band clock 100 ppm
+fast or slow for 25,000 rounds no fault was seen.
+
+The testbench carries a model of the write side and of the rules in Read side
+and Recentring, stepped once a core cycle from the band clock edges. Outside
+the band reset case it compares the count of entries seen in every cycle, and
+the sample and cause of every round start, with the model. After a core reset
+it places band clock edges in chosen slots, so that a late entry is seen in any
+slot from 6 to 13 with the entry of the round seen after it in any later slot
+up to slot 1, and a missing sample is followed by an entry that is first seen
+in any slot from 9 to 2. It then runs the band clock at periods from 1.3 to
+35.5 core cycles per sample, each from a random phase after a stop, with
+missing samples, and checks every presented sample, the fault counters, SLIP
+and DROP_COUNT against the model. In these runs no sample that was seen by the
+round start of its round was lost, and no cause differed from the one that the
+entries seen at the round start give.
 
 Resets
 ------
@@ -435,7 +479,7 @@ estimate of the laid-out path.
 ==============  =============  ========  ======  =========  ========
 Top             Netlist slack  Estimate  Cells   Registers  Area um2
 ==============  =============  ========  ======  =========  ========
-csh_band_if     147.4 ps       175 ps    9,064   2,260      1,452.5
+csh_band_if     58.1 ps        140 ps    9,238   2,293      1,481.2
 ==============  =============  ========  ======  =========  ========
 
 The STAT_WINDOW write and the STAT_SEQ read are decoded from the incoming
@@ -444,3 +488,13 @@ statistics. The power sum adds only its low 17 bits in the cycle of a sample
 and takes the high bits from a copy incremented in advance, which is ready
 because a sample comes at most once a round. The window count of STAT_SEQ is
 incremented in advance in the same way, so the window end only selects it.
+
+The read side decides a delivery and every pop from the equality of a tag with
+the expected tag and from the compare that the head register holds, because
+the full compare of the FIFO's first entry comes late through the FIFO's read
+mux. That compare only feeds registers, the cause, the bottom condition and
+the compare of an entry moving into the head register, and it is built from
+two 8-bit halves, the upper half subtracted with and without the borrow of the
+lower. The Wait threshold, the top and the surplus are compared with the
+FIFO's own level, one lower when the register holds an entry, so the sum
+shown in STATUS.LEVEL stays off the pop.

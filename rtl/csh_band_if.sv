@@ -34,7 +34,8 @@ module csh_band_if
   localparam int unsigned DropW = 4;
   localparam int unsigned EntryW = TagW + 16;
   localparam logic [PtrW-1:0] HalfLevel = PtrW'(Depth / 2);
-  // the write side sees pops a few band clocks late and drops from about 14 entries on
+  // the write side sees pops a few band clocks late and drops from about 14 entries on, 15 with
+  // the head register
   localparam logic [PtrW-1:0] TopLevel = PtrW'(Depth - 4);
   localparam int unsigned HalfIndexW = INDEX_W / 2;
   localparam int unsigned ThirdW = INDEX_W / 3;
@@ -68,6 +69,19 @@ module csh_band_if
     mag = magnitude(x);
     level = 2'(mag >= thresholds[7:0]) + 2'(mag >= thresholds[15:8]) + 2'(mag >= thresholds[23:16]);
     return {x[7], level};
+  endfunction
+
+  // sign of tag - reference in 16 bits; the high half is subtracted with and without the borrow
+  // while the low half settles, because the compare sits behind the fifo's read mux
+  function automatic logic tag_behind(logic [TagW-1:0] tag, logic [TagW-1:0] reference);
+    localparam int unsigned HalfW = TagW / 2;
+    logic [  HalfW:0] low;
+    logic [HalfW-1:0] high;
+    logic [HalfW-1:0] high_borrowed;
+    low = {1'b0, tag[HalfW-1:0]} - {1'b0, reference[HalfW-1:0]};
+    high = tag[TagW-1:HalfW] - reference[TagW-1:HalfW];
+    high_borrowed = tag[TagW-1:HalfW] + ~reference[TagW-1:HalfW];
+    return low[HalfW] ? high_borrowed[HalfW-1] : high[HalfW-1];
   endfunction
 
   function automatic logic [SLIP_W-1:0] add_saturated(logic [SLIP_W-1:0] sum,
@@ -159,82 +173,147 @@ module csh_band_if
   logic                        reset_event;
   logic                        reset_pending_q;
   logic         [    TagW-1:0] expect_tag_q;
-  logic         [    TagW-1:0] tag_diff;
-  logic                        head_late;
-  logic                        head_match;
   logic                        at_top;
+  logic                        at_half;
+  logic                        above_half;
   logic                        at_bottom;
   logic         [ LIMIT_W-1:0] top_count_q;
   logic         [ LIMIT_W-1:0] bottom_count_q;
   logic                        top_due;
   logic                        bottom_due;
-  logic                        late_seen_q;
-  logic                        head_known_q;
   logic                        discard;
+  logic                        take_head;
+  logic                        take_fifo;
   logic                        take;
+  logic                        load;
   fault_cause_t                cause;
-  logic                        deliver;
+
+  // head register: the oldest entry seen, with its compare against the expected tag kept current
+  entry_t                      head_q;
+  logic                        head_gap_q;
+  logic                        head_valid_q;
+  logic                        head_behind_q;
+  logic                        head_behind_d;
+  logic                        head_valid;
+  logic                        head_behind;
+  logic                        head_equal;
+  logic         [    TagW-1:0] head_next_tag;
+  logic                        head_leaves;
+
+  // first entry of the fifo, behind the head register
+  logic                        fifo_shown;
+  logic                        fifo_equal;
+  logic                        fifo_behind;
+  logic                        look_fifo;
+  logic                        first_found;
+  logic                        first_gap;
+  logic         [    PtrW-1:0] seen_level;
 
   // the index and epoch flag are not needed here
   logic                        unused_round;
-  assign unused_round = ^{round_i.index, round_i.meas_epoch};
+  assign unused_round  = ^{round_i.index, round_i.meas_epoch};
 
-  assign round_start = round_i.start;
-  assign last_slot = round_i.slot == LastSlot;
-  assign reset_event = live_q & rd_in_reset & ~in_reset_q;
+  assign round_start   = round_i.start;
+  assign last_slot     = round_i.slot == LastSlot;
+  assign reset_event   = live_q & rd_in_reset & ~in_reset_q;
 
-  // The head is late when its tag lies behind the expected one (modular compare). The round
-  // start uses only the equality and the lateness registered a cycle earlier, because the
-  // subtract behind the fifo's read mux does not fit in the same cycle as its users. A head
-  // that is new in that cycle and does not match is taken as late.
-  assign tag_diff = rd_entry.tag - expect_tag_q;
-  assign head_late = !rd_empty && tag_diff[TagW-1];
-  assign head_match = !rd_empty && rd_entry.tag == expect_tag_q;
-  assign at_top = rd_level >= TopLevel;
-  assign at_bottom = rd_empty || (!head_match && (late_seen_q || !head_known_q));
-  assign top_due = at_top && top_count_q >= limit;
-  assign bottom_due = at_bottom && bottom_count_q >= limit;
+  // Only equality with the expected tag decides a delivery, because the full compare of the
+  // fifo's entry sits behind its read mux. The head register carries its compare with it.
+  assign head_valid    = head_valid_q && !rd_in_reset;
+  assign head_behind   = head_valid && head_behind_q;
+  assign head_equal    = head_valid && head_q.tag == expect_tag_q;
+  assign head_next_tag = head_q.tag + TagW'(1);
+  assign fifo_shown    = !rd_empty;
+  assign fifo_equal    = fifo_shown && rd_entry.tag == expect_tag_q;
+  assign fifo_behind   = tag_behind(rd_entry.tag, expect_tag_q);
+  assign look_fifo     = !head_valid || head_behind;
+  assign seen_level    = rd_level + PtrW'(head_valid);
+
+  // first entry of the round that is not behind
+  assign first_found   = (head_valid && !head_behind) || (look_fifo && fifo_shown && !fifo_behind);
+  assign first_gap     = head_valid && !head_behind ? head_gap_q : rd_gap;
+
+  // levels against the fifo's own count, to keep the adder of seen_level off the pop
+  assign at_top        = head_valid ? rd_level >= TopLevel - PtrW'(1) : rd_level >= TopLevel;
+  assign at_half       = head_valid ? rd_level >= HalfLevel - PtrW'(1) : rd_level >= HalfLevel;
+  assign above_half    = head_valid ? rd_level >= HalfLevel : rd_level > HalfLevel;
+  assign at_bottom     = !first_found;
+  assign top_due       = at_top && top_count_q >= limit;
+  assign bottom_due    = at_bottom && bottom_count_q >= limit;
 
   always_comb begin
-    cause   = '0;
-    take    = 1'b0;
-    discard = 1'b0;
-    deliver = 1'b0;
+    cause     = '0;
+    take_head = 1'b0;
+    take_fifo = 1'b0;
+    discard   = 1'b0;
     if (round_start) begin
       if (reset_pending_q || reset_event) begin
         cause.reset = 1'b1;
       end else if (state_q == StRun) begin
-        discard = late_seen_q;
-        if (head_match && !top_due) begin
-          take    = 1'b1;
-          deliver = 1'b1;
+        discard = head_behind;
+        if (head_equal && !top_due) begin
+          take_head = 1'b1;
+        end else if (look_fifo && fifo_equal && !top_due) begin
+          take_fifo = 1'b1;
         end else if (top_due || bottom_due) begin
           cause.recentre = 1'b1;
-        end else begin
-          if (!in_fault_q) begin
-            if (at_bottom) begin
-              cause.underflow = 1'b1;
-            end else if (rd_gap) begin
-              cause.overflow = 1'b1;
-            end else begin
-              cause.missing = 1'b1;
-            end
+        end else if (!in_fault_q) begin
+          if (at_bottom) begin
+            cause.underflow = 1'b1;
+          end else if (first_gap) begin
+            cause.overflow = 1'b1;
+          end else begin
+            cause.missing = 1'b1;
           end
         end
       end else if (flush_q) begin
-        discard = !rd_empty;
-      end else if (!rd_empty && rd_level >= HalfLevel) begin
-        take    = 1'b1;
-        deliver = 1'b1;
+        discard = head_valid;
+      end else if (head_valid && at_half) begin
+        take_head = 1'b1;
       end
     end else if (state_q == StWait) begin
-      discard = !rd_empty && (flush_q || rd_level > HalfLevel);
+      discard = head_valid && (flush_q || above_half);
     end else begin
-      discard = late_seen_q;
+      discard = head_behind;
     end
   end
 
-  assign rd_pop = take | discard;
+  assign take        = take_head | take_fifo;
+  assign head_leaves = take_head | discard;
+  assign load        = fifo_shown && !take_fifo && (!head_valid || head_leaves);
+  assign rd_pop      = load | take_fifo;
+
+  // compare of the entry that the head register holds in the next cycle
+  always_comb begin
+    head_behind_d = head_behind_q;
+    if (load) begin
+      if (!round_start) begin
+        head_behind_d = fifo_behind;
+      end else if (take_head && state_q == StWait) begin
+        head_behind_d = tag_behind(rd_entry.tag, head_next_tag);
+      end else begin
+        head_behind_d = fifo_behind || fifo_equal;
+      end
+    end else if (round_start) begin
+      head_behind_d = head_behind_q || head_equal;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q        <= '0;
+      head_gap_q    <= 1'b0;
+      head_valid_q  <= 1'b0;
+      head_behind_q <= 1'b0;
+    end else begin
+      head_valid_q  <= load || (head_valid && !head_leaves);
+      head_behind_q <= head_behind_d;
+      if (load) begin
+        head_q     <= rd_entry;
+        head_gap_q <= rd_gap;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -242,8 +321,6 @@ module csh_band_if
       recentre_q      <= 1'b0;
       flush_q         <= 1'b0;
       in_fault_q      <= 1'b1;
-      late_seen_q     <= 1'b0;
-      head_known_q    <= 1'b0;
       live_q          <= 1'b0;
       in_reset_q      <= 1'b1;
       reset_pending_q <= 1'b0;
@@ -251,9 +328,7 @@ module csh_band_if
       top_count_q     <= '0;
       bottom_count_q  <= '0;
     end else begin
-      in_reset_q   <= rd_in_reset;
-      late_seen_q  <= head_late && !rd_pop;
-      head_known_q <= !rd_empty && !rd_pop;
+      in_reset_q <= rd_in_reset;
       if (!rd_in_reset) begin
         live_q <= 1'b1;
       end
@@ -268,13 +343,13 @@ module csh_band_if
       // at the top are not left behind as a gap
       if (round_start && cause.recentre) begin
         flush_q <= 1'b1;
-      end else if (rd_empty || (round_start && cause.reset)) begin
+      end else if ((!head_valid && rd_empty) || (round_start && cause.reset)) begin
         flush_q <= 1'b0;
       end
 
       if (round_start) begin
-        in_fault_q   <= !deliver;
-        expect_tag_q <= take ? rd_entry.tag + TagW'(1) : expect_tag_q + TagW'(1);
+        in_fault_q   <= !take;
+        expect_tag_q <= take_head && state_q == StWait ? head_next_tag : expect_tag_q + TagW'(1);
         if (cause.reset || cause.recentre) begin
           state_q    <= StWait;
           recentre_q <= cause.recentre;
@@ -292,6 +367,7 @@ module csh_band_if
       end
     end
   end
+
   // START_INDEX: set by the first sample after a start, moved by every recentring
   logic                         seed_q;
   logic                         seed_add_q;
@@ -338,7 +414,7 @@ module csh_band_if
       slip_q        <= '0;
     end else begin
       shift_valid_q <= round_start && take && state_q == StWait && recentre_q;
-      shift_q       <= SLIP_W'(tag_diff);
+      shift_q       <= SLIP_W'(head_q.tag - expect_tag_q);
       seed_add_q    <= round_start && seed_q;
       if (round_start) begin
         seed_q <= take && state_q == StWait && !recentre_q;
@@ -389,8 +465,12 @@ module csh_band_if
     end else begin
       count_q <= round_start;
       if (round_start) begin
-        ent_q       <= deliver ? '{i: rd_entry.i, q: rd_entry.q} : '0;
-        ent_valid_q <= deliver;
+        if (take_fifo) begin
+          ent_q <= '{i: rd_entry.i, q: rd_entry.q};
+        end else begin
+          ent_q <= take_head ? '{i: head_q.i, q: head_q.q} : '0;
+        end
+        ent_valid_q <= take;
         ent_cause_q <= cause;
       end
       ent_gap_q  <= rd_pop & rd_gap;
@@ -590,7 +670,7 @@ module csh_band_if
       .stat_read_o      (stat_read),
       .running_i        (state_q == StRun),
       .in_reset_i       (rd_in_reset),
-      .level_i          (rd_level),
+      .level_i          (seen_level),
       .fault_count_i    (fault_count_q),
       .underflow_count_i(underflow_count_q),
       .overflow_count_i (overflow_count_q),
@@ -608,10 +688,14 @@ module csh_band_if
 
   `CSH_ASSERT_STATIC(BandInRange, BandIndex < MAX_BANDS)
   `CSH_ASSERT_STATIC(TagOutlastsFifo, (1 << TagW) >= 2 * Depth)
-  `CSH_ASSERT(OnlyLatePopsBetweenStarts, state_q == StRun && !round_start && rd_pop |-> head_late,
-              clk_i, rst_ni)
-  `CSH_ASSERT(RunDiscardsOnlyLate, state_q == StRun && discard |-> head_late, clk_i, rst_ni)
-  `CSH_ASSERT(DeliverOnExpectedTag, deliver && state_q == StRun |-> head_match, clk_i, rst_ni)
+  `CSH_ASSERT(RunDiscardsOnlyBehind, state_q == StRun && discard |-> head_behind, clk_i, rst_ni)
+  `CSH_ASSERT(DeliverOnlyAtStart, take |-> round_start, clk_i, rst_ni)
+  `CSH_ASSERT(DeliverOnExpectedTag,
+              take && state_q == StRun |-> take_head ? head_equal : look_fifo && fifo_equal, clk_i,
+              rst_ni)
+  `CSH_ASSERT(HeadCompareCurrent,
+              head_valid |-> head_behind_q == tag_behind(head_q.tag, expect_tag_q), clk_i, rst_ni)
+  `CSH_ASSERT(OnePopPerCycle, !(load && take_fifo), clk_i, rst_ni)
   // the sampled reset keeps the attempt that starts on the release edge out, because the
   // flops leave reset only one edge later
   `CSH_ASSERT(ExpectAdvancesEveryRound, rst_ni && round_start && !take |=> expect_tag_q == $past
@@ -621,7 +705,7 @@ module csh_band_if
   `CSH_ASSERT(OneCausePerEvent, $onehot0(cause), clk_i, rst_ni)
   `CSH_ASSERT(CauseOnlyAtStart, cause != '0 |-> round_start, clk_i, rst_ni)
   `CSH_ASSERT(WaitDiscardsAboveHalf,
-              state_q == StWait && discard |-> flush_q || rd_level > HalfLevel, clk_i, rst_ni)
+              state_q == StWait && discard |-> flush_q || seen_level > HalfLevel, clk_i, rst_ni)
   `CSH_ASSERT_KNOWN(SampleKnown, sample_o, clk_i, rst_ni)
   `CSH_ASSERT_KNOWN(FaultKnown, fault_o, clk_i, rst_ni)
   `CSH_ASSERT_KNOWN(AgcKnown, band_agc_o, band_clk_i, band_rst_n)
@@ -630,6 +714,11 @@ module csh_band_if
   `CSH_COVER(SeenUnderflow, cause.underflow, clk_i, rst_ni)
   `CSH_COVER(SeenDiscard, discard, clk_i, rst_ni)
   `CSH_COVER(SeenRecentre, cause.recentre, clk_i, rst_ni)
-  `CSH_COVER(SeenLateHead, head_late && state_q == StRun, clk_i, rst_ni)
+  `CSH_COVER(SeenLateHead, head_behind && state_q == StRun, clk_i, rst_ni)
+  `CSH_COVER(SeenTakePastLateHead, take_fifo && head_behind, clk_i, rst_ni)
+  `CSH_COVER(
+      SeenNewAheadAtStart,
+      round_start && state_q == StRun && !head_valid && fifo_shown && !fifo_equal && !fifo_behind,
+      clk_i, rst_ni)
 
 endmodule

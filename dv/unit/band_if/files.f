@@ -9,4 +9,5 @@ rtl/csh_band_stats.sv
 rtl/csh_band_regs.sv
 rtl/csh_band_agc.sv
 rtl/csh_band_if.sv
+dv/unit/band_if/band_if_model_pkg.sv
 dv/unit/band_if/tb_band_if.sv

@@ -2,6 +2,7 @@
 
 module tb_band_if;
   import csh_pkg::*;
+  import band_if_model_pkg::*;
 
   localparam longint Watchdog = 8_000_000;
   localparam real CorePeriod = 1.746;
@@ -151,6 +152,25 @@ module tb_band_if;
 
   data_mode_e   data_mode;
   longint       n_next;
+
+  // read side model, stepped once a core cycle from each core reset release on
+  typedef struct {
+    longint round;
+    bit     valid;
+    longint edge_index;
+  } pop_round_t;
+
+  band_read_model model = new();
+  pop_round_t     model_pops[$];
+  bit             sweep_mode;
+  int unsigned    presented_checks;
+  bit             model_on;
+  longint         model_cycle;
+  bit             model_pending;
+  model_round_t   model_round;
+  int unsigned    model_rounds;
+  int unsigned    model_errors;
+  int unsigned    level_errors;
   band_sample_t history[longint];
   bit           drop_valid_once;
   longint       release_edge;
@@ -193,6 +213,7 @@ module tb_band_if;
   end
 
   always @(posedge band_clk) begin
+    if (model_on) model.band_edge(n_next, 16'(n_next), model_cycle, band_valid);
     drops_seen += dut.u_fifo.wr_drop_o;
     if (watch_release && band_rst_n && rst_n) begin
       release_edge = n_next;
@@ -256,6 +277,60 @@ module tb_band_if;
     return int'(code);
   endfunction
 
+  function automatic logic [4:0] cause_bits(cause_e cause);
+    case (cause)
+      CauseUnderflow: return 5'b00001;
+      CauseOverflow:  return 5'b00010;
+      CauseMissing:   return 5'b00100;
+      CauseRecentre:  return 5'b01000;
+      default:        return 5'b00000;
+    endcase
+  endfunction
+
+  // The model decides cycle c at the edge that ends it. The round start's sample and cause are
+  // in the unit's stage a registers in the next cycle.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      model_pending = 1'b0;
+      model.reset();
+    end else if (model_on) begin
+      if (model_pending) begin
+        csh_band_if_pkg::sample8_t got;
+        logic [4:0] got_cause;
+        got = dut.mit_sample_o;
+        got_cause = {dut.ent_cause_q.recentre, dut.ent_cause_q.missing, dut.ent_cause_q.overflow,
+                     dut.ent_cause_q.underflow} | {dut.ent_cause_q.reset, 4'b0};
+        model_rounds++;
+        if (sweep_mode) begin
+          model_pops.push_back('{round: longint'(round.index), valid: model_round.valid,
+                                 edge_index: model_round.edge_index});
+        end
+        if (got.valid != model_round.valid || got_cause != cause_bits(model_round.cause) ||
+            (model_round.valid && (!history.exists(model_round.edge_index) ||
+             got.iq.i != history[model_round.edge_index].i ||
+             got.iq.q != history[model_round.edge_index].q))) begin
+          model_errors++;
+          if (model_errors <= 10) begin
+            $error("round %0d: delivered valid %0b %02h/%02h cause %05b, model valid %0b edge %0d cause %05b",
+                   longint'(round.index) - 1, got.valid, got.iq.i, got.iq.q, got_cause,
+                   model_round.valid, model_round.edge_index, cause_bits(model_round.cause));
+          end
+        end
+      end
+      model.step(model_cycle, round.start, int'(dut.limit));
+      if (model.level != int'(dut.seen_level)) begin
+        level_errors++;
+        if (level_errors <= 10) begin
+          $error("cycle %0d: read side sees %0d entries, model %0d", model_cycle, dut.seen_level,
+                 model.level);
+        end
+      end
+      model_pending = model.round_done;
+      model_round = model.result;
+    end
+    model_cycle++;
+  end
+
   // output checker. Band edge n rides round n + offset from the first sample after a start on;
   // only a recentring may change the offset, and the change must show in SLIP.
   longint      offset;
@@ -282,7 +357,8 @@ module tb_band_if;
   int          slip_model;
   int unsigned pulse_runs[$];
 
-  // the fifo level at each round start, for the recentring limit (read at the fifo's port)
+  // entries the read side sees at each round start, for the recentring limit (the model checks
+  // the count in every cycle)
   int unsigned top_run;
   int unsigned top_run_prev;
   // top runs of the last rounds, because a fault pulse comes PadRounds rounds after its cause
@@ -337,9 +413,23 @@ module tb_band_if;
       longint r;
       r = longint'(round.index);
       top_run_prev = top_run_hist[PadRounds];
-      top_run = dut.u_fifo.rd_level_o >= TopLevel ? top_run + 1 : 0;
+      top_run = dut.seen_level >= TopLevel ? top_run + 1 : 0;
       for (int k = PadRounds; k > 0; k--) top_run_hist[k] = top_run_hist[k-1];
       top_run_hist[0] = top_run;
+      // in the sweeps the model gives the sample of every round, from its pop round
+      if (sweep_mode) begin
+        while (model_pops.size() > 0 && model_pops[0].round < r - PadRounds - 1) begin
+          void'(model_pops.pop_front());
+        end
+        if (model_pops.size() > 0 && model_pops[0].round == r - PadRounds - 1) begin
+          pop_round_t x;
+          x = model_pops.pop_front();
+          presented_checks++;
+          check(sample.valid == x.valid && (!x.valid || sample_matches(x.edge_index)), $sformatf(
+                "round %0d: presented valid %0b %0d/%0d, model valid %0b edge %0d", r,
+                sample.valid, sample.i, sample.q, x.valid, x.edge_index));
+        end
+      end
       if (fault) begin
         fault_pulses++;
         pulse_runs.push_back(invalid_run + 1);
@@ -363,7 +453,9 @@ module tb_band_if;
         end
         invalid_run = 0;
         check(!sample.blanked, "band interface set blanked");
-        if (!started || (restart_pending && in_invalid_run)) begin
+        if (sweep_mode) begin
+          n = -1;
+        end else if (!started || (restart_pending && in_invalid_run)) begin
           n = learn_edge();
           if (!history.exists(n) || !history[n].timeline) begin
             data_errors++;
@@ -635,7 +727,57 @@ module tb_band_if;
     watch_release = 1'b1;
     wait (!watch_release);
     first_n_after_reset = release_edge + CoreReleaseEdges;
+    model.first_edge = first_n_after_reset;
     expect_first = 1'b1;
+  endtask
+
+  // Explicit band clock edges for the directed cases: the periodic clock stops low, and each
+  // edge falls in the middle of the core cycle of the given slot, so its entry is seen three
+  // slots later. The stimulus peeks at the expected tag and the band's tag counter to place
+  // the edges; the model alone gives the expected results.
+  task automatic hold_band_clock();
+    if (!band_stopped) begin
+      @(negedge band_clk);
+      band_stopped = 1'b1;
+    end
+  endtask
+
+  task automatic edge_in_slot(int unsigned slot, bit valid = 1'b1);
+    @(negedge clk);
+    while (round.slot != slot) @(negedge clk);
+    band_valid = valid;
+    band_clk = 1'b1;
+    #(CorePeriod / 4);
+    band_clk = 1'b0;
+  endtask
+
+  // samples the read side expects before the sample of the next band edge
+  function automatic int band_lag();
+    return int'(shortint'(dut.expect_tag_q - dut.tag_q));
+  endfunction
+
+  // in slot 2 of a round, with the band lag samples behind the next round start and nothing
+  // seen, in Run (state 1); late edges are added in slots 3 to 8 to catch up
+  task automatic reach_lag(int target);
+    forever begin
+      int lag;
+      int extra;
+      @(negedge clk);
+      while (round.slot != 2) @(negedge clk);
+      lag = band_lag();
+      if (lag == target && dut.seen_level == 0 && dut.state_q == 1'b1) return;
+      extra = lag + 1 - target;
+      if (extra > 6) extra = 6;
+      for (int k = 0; k < extra; k++) edge_in_slot(3 + k);
+    end
+  endtask
+
+  // periodic band clock of period cycles core cycles, from a random phase
+  task automatic run_band(real cycles);
+    hold_band_clock();
+    #($urandom_range(999) / 1000.0 * CorePeriod);
+    band_half = cycles * CorePeriod / 2;
+    band_stopped = 1'b0;
   endtask
 
   initial begin
@@ -645,6 +787,7 @@ module tb_band_if;
     longint unsigned drop_counts[5];
     longint home;
     longint edges;
+    int unsigned stim_seed;
 
     passed = 0;
     failed = 0;
@@ -670,6 +813,13 @@ module tb_band_if;
     answer_seen = 1'b1;
     crossing_errors = 0;
     drop_valid_once = 1'b0;
+    sweep_mode = 1'b0;
+    presented_checks = 0;
+    model_on = 1'b1;
+    model_cycle = 0;
+    model_rounds = 0;
+    model_errors = 0;
+    level_errors = 0;
     data_mode = DataTimeline;
     n_next = 0;
     thresholds = '{8'd16, 8'd32, 8'd48};
@@ -681,7 +831,9 @@ module tb_band_if;
     band_q = '0;
     rst_n = 1'b0;
     band_rst_n = 1'b0;
-    void'($urandom(7));
+    // the stimulus seed can be changed with +stim_seed=N for more phases and periods
+    if (!$value$plusargs("stim_seed=%d", stim_seed)) stim_seed = 7;
+    void'($urandom(stim_seed));
 
     // band out of reset first, long enough for its side of the fifo to have settled, then the
     // core, whose release alone then decides the first sample
@@ -913,10 +1065,12 @@ module tb_band_if;
     repeat (12) @(posedge band_clk);
     check(band_agc == 6'h15, $sformatf("band_agc_o %02h after writing 15", band_agc));
 
-    // band reset alone in mid traffic: one fault, agc back to reset value, then resent
+    // band reset alone in mid traffic: one fault, agc back to reset value, then resent. The
+    // model has no band reset and is started again by the core reset below.
     data_mode = DataTimeline;
     wait_rounds(30 + PadRounds);
     snapshot_faults();
+    model_on = 1'b0;
     @(negedge band_clk);
     band_rst_n = 1'b0;
     restart_pending = 1'b1;
@@ -937,6 +1091,7 @@ module tb_band_if;
 
     // core reset alone in mid traffic: agc holds, counters clear, restart from half full
     assert_core_reset();
+    model_on = 1'b1;
     repeat (20) @(posedge clk);
     check(band_agc == 6'h15, "band_agc_o holds during core reset");
     check(!sample.valid && !fault, "outputs idle during core reset");
@@ -954,6 +1109,132 @@ module tb_band_if;
     base_causes = 0;
     base_slip = 0;
     expect_faults(0, 0, 0, 0, "core reset");
+
+    // Directed phases against the round, with random data and the model giving every sample
+    // and cause. A late entry seen in slot 13 with the round's own entry seen behind it in
+    // slot 0: the late entry is taken into the head register in slot 13, and the round start
+    // delivers the entry behind it. The grid moves both edges over the round.
+    sweep_mode = 1'b1;
+    model_pops.delete();
+    data_mode = DataRandom;
+    write_reg(Recentre, 32'd255);
+    wait_rounds(10);
+    hold_band_clock();
+    for (int x = 3; x <= 10; x++) begin
+      for (int y = x + 1; y <= 12; y++) begin
+        int unsigned passed_before;
+        int unsigned delivered_before;
+        passed_before = model.passed_late_head;
+        reach_lag(1);
+        edge_in_slot(x);
+        edge_in_slot(y);
+        wait_rounds(1);
+        if (x == 10 && y == 11) begin
+          check(model.passed_late_head == passed_before + 1,
+                "late head seen in slot 13: the round start did not pass over it");
+        end
+      end
+    end
+
+    // A missing sample whose next entry is first seen in a round start cycle is a missing
+    // sample, wherever the next entry lands in the round. One sample on time first ends the
+    // event of the rounds before, so that the missing sample starts one of its own.
+    for (int z = 6; z <= 13; z++) begin
+      int unsigned missing_before;
+      int unsigned underflow_before;
+      int unsigned new_ahead_before;
+      reach_lag(0);
+      edge_in_slot(5);
+      @(negedge clk);
+      while (round.slot != 2) @(negedge clk);
+      missing_before = model.causes[CauseMissing];
+      underflow_before = model.causes[CauseUnderflow];
+      new_ahead_before = model.new_ahead_at_start;
+      edge_in_slot(5, 1'b0);
+      edge_in_slot(z);
+      wait_rounds(2);
+      if (z <= 11) begin
+        check(model.causes[CauseMissing] == missing_before + 1 &&
+              model.causes[CauseUnderflow] == underflow_before, $sformatf(
+              "missing sample with the next entry sent in slot %0d: not counted as missing", z));
+      end
+      if (z == 11) begin
+        check(model.new_ahead_at_start == new_ahead_before + 1,
+              "missing sample: the next entry was not first seen at the round start");
+      end
+    end
+    run_band(14.0);
+    write_reg(Recentre, LimitDefault);
+    wait_rounds(LimitDefault + 40);
+
+    // Sweep of the band clock's period and phase, from far above to far below the core clock
+    // divided by 14. Each step stops the band for a while, runs it from a random phase with
+    // a missing sample now and then, and takes a recentring limit that lets it recentre often.
+    begin
+      real periods[] = '{1.3, 1.7, 2.2, 3.1, 4.9, 7.0, 9.7, 12.6, 13.97, 14.0, 14.03, 15.4,
+                         18.3, 21.0, 27.9, 35.5};
+      int  limits[] = '{4, 20, 63};
+      foreach (periods[k]) begin
+        write_reg(Recentre, limits[k % 3]);
+        hold_band_clock();
+        wait_rounds($urandom_range(25));
+        run_band(periods[k] * (1.0 + $urandom_range(3000) * 1.0e-6));
+        for (int step = 0; step < 8; step++) begin
+          wait_rounds(20 + $urandom_range(30));
+          @(negedge band_clk);
+          drop_valid_once = 1'b1;
+        end
+      end
+    end
+    run_band(14.0);
+    write_reg(Recentre, LimitDefault);
+    wait_rounds(2 * LimitDefault + 60 + PadRounds);
+
+    // the host's counters against the model since the core reset
+    begin
+      logic [31:0] total;
+      logic [31:0] causes;
+      logic [31:0] slip;
+      logic [31:0] drops;
+      read_reg(FaultCount, total);
+      read_reg(FaultCause, causes);
+      read_reg(Slip, slip);
+      read_reg(DropCount, drops);
+      check(causes == {8'd0, 8'(model.causes[CauseMissing]), 8'(model.causes[CauseOverflow]),
+                       8'(model.causes[CauseUnderflow])} &&
+            slip[31:24] == 8'(model.causes[CauseRecentre]) &&
+            total == model.causes[CauseUnderflow] + model.causes[CauseOverflow] +
+                     model.causes[CauseMissing] + model.causes[CauseRecentre], $sformatf(
+            "sweep: FAULT_COUNT %0d FAULT_CAUSE %08h RECENTRES %0d, model %0d/%0d/%0d/%0d",
+            total, causes, slip[31:24], model.causes[CauseUnderflow],
+            model.causes[CauseOverflow], model.causes[CauseMissing],
+            model.causes[CauseRecentre]));
+      check(slip_of(slip) == model.slip, $sformatf("sweep: SLIP %0d, model %0d", slip_of(slip),
+                                                   model.slip));
+      check(drops == model.drop_total, $sformatf("sweep: DROP_COUNT %0d, model %0d", drops,
+                                                 model.drop_total));
+      $display("sweep: causes underflow %0d overflow %0d missing %0d recentre %0d, SLIP %0d, DROP_COUNT %0d",
+               model.causes[CauseUnderflow], model.causes[CauseOverflow],
+               model.causes[CauseMissing], model.causes[CauseRecentre], model.slip, drops);
+    end
+    sweep_mode = 1'b0;
+    check(presented_checks > 1000, $sformatf("%0d presented samples checked in the sweeps",
+                                             presented_checks));
+    check(model.passed_late_head > 0 && model.new_ahead_at_start > 0 &&
+          model.new_behind_at_start > 0, $sformatf(
+          "cases reached: late head passed over %0d, new entry ahead %0d, behind %0d at a round start",
+          model.passed_late_head, model.new_ahead_at_start, model.new_behind_at_start));
+    check(model.lost_in_time == 0, $sformatf("%0d samples seen by their round start were lost",
+                                             model.lost_in_time));
+    check(model.cause_errors == 0, $sformatf("%0d causes that other entries seen contradict",
+                                             model.cause_errors));
+    $display("model: %0d rounds compared, %0d late discards, late head passed over %0d times, new entry at a round start ahead %0d and behind %0d times",
+             model_rounds, model.late_discards, model.passed_late_head,
+             model.new_ahead_at_start, model.new_behind_at_start);
+    check(model_rounds > 100000, $sformatf("%0d rounds compared with the model", model_rounds));
+    check(model_errors == 0, $sformatf("%0d rounds differ from the model", model_errors));
+    check(level_errors == 0, $sformatf("%0d cycles in which the count seen differs from the model",
+                                       level_errors));
 
     check(shift_errors == 0, $sformatf("%0d samples shifted without a fault", shift_errors));
     $display("%0d moves seen, adding up to %0d samples", shift_events, shift_total);
