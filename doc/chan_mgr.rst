@@ -73,6 +73,13 @@ the request. To meet the specification's bound of 40 cycles the lane must take
 a commit within 36 cycles of ``commit_valid_o`` rising. An assertion checks
 the bound.
 
+A commit of a row that the interface specification refuses (Configuration
+banks and commits) is answered with SLVERR instead of being sent. The code period test
+``(len_m1 + 1) * 2^32 < 255 * code_freq`` is made as
+``(len_m1 + 1) * 2^32 + code_freq < 256 * code_freq``, whose two sides are
+bit fields, so it needs a comparator and no adder. It is taken from the row
+as it is read and registered with it.
+
 Because accesses are served one at a time, a shadow write that follows a
 COMMIT is never mixed into that commit. Applying the commit, arming the slot
 and replacing an earlier commit are the lane's job. The command ``disable
@@ -144,9 +151,12 @@ with fake lanes that take each commit after 0 to 34 cycles. It checks 600
 strobed shadow writes against a reference row store, the reserved words and
 every illegal access, 145 commits (every channel at least once) for the lane,
 slot, command and row and for an answer only after the lane took the commit
-(the longest answer was 38 cycles), the status of every channel, 150 host
-slews across the 2^24 index carry, the four counters and three interrupts
-against random lane events, and a core reset while a commit waits.
+(the longest answer was 38 cycles), the status of every channel, commits of
+codes of 1, 2, 17, 64 and 127 chips at the fastest code word that gives a
+period of at least 255 samples and at the word below it (accepted) and above
+it (refused), 150 host slews across the 2^24 index carry, the four counters
+and three interrupts against random lane events, and a core reset while a
+commit waits.
 
 Alongside, the same testbench joins the host interface, a one-lane channel
 manager and a real lane, and sweeps two COMMIT writes to a tracking channel.

@@ -80,9 +80,11 @@ dump's channel is in the output register or was forwarded in one of the last
 four cycles. The lane keeps its dump and the other lanes are served meanwhile,
 so no dump is lost, and the dumps of a channel keep their order. A channel can
 only come back this quickly when a lane buffer has queued two of its dumps, for
-example a code epoch and a disable-now dump one pass later, or short codes
-behind a stalled loop engine. Dumps of different channels are never held, so
-84 dumps of 84 channels still leave in 84 cycles.
+example a code epoch and a disable-now dump one pass later. Dumps of
+different channels are never held, so 84 dumps of 84 channels still leave in
+84 cycles. The loop engine's input queue never holds the output register
+while every code period lasts at least 255 samples, which the channel
+manager checks at every commit (loop engine chapter, Input queue).
 
 Prompt records
 --------------
@@ -204,10 +206,10 @@ dropped. Assertions check both.
 With the update arbiter serving this port at least one cycle in four, a record
 waits at most 4 x 84 cycles behind the other channels. The interface
 specification (section Integration-control delay) adds the other steps, 442
-cycles from the head read of the closing pass to the lane in all, and the
-channel manager refuses commits of codes shorter than 32 samples, for which
-that would pass the next epoch. A replacement therefore only happens while
-the update port is held.
+cycles from the head read of the closing pass to the lane in all. The
+channel manager refuses commits of codes shorter than 255 samples, whose
+periods of 3,570 cycles leave a wide margin. A replacement therefore only
+happens while the update port is held.
 
 Verification
 ------------

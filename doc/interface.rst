@@ -119,8 +119,8 @@ their own round, and every later sample keeps its round. The latency from a
 band's FIFO to the correlators is the same for every band, so all bands in one
 round carry the same sample index.
 
-Only when a band's FIFO stays at the top (12 or more entries) or at the bottom
-(empty, or its head entry late) at more than ``LIMIT`` consecutive round starts
+Only when a band's FIFO stays at the top (12 or more entries seen) or at the
+bottom (no entry seen that is not late) at more than ``LIMIT`` consecutive round starts
 (band register ``RECENTRE``, 63 after reset) is the band re-centred. The two
 conditions are counted apart, and the band interface chapter gives both in
 cycles (Read side and Recentring). One round gets an invalid sample, the FIFO
@@ -210,13 +210,16 @@ bank in one operation and arms the channel. The ``COMMIT`` write is answered
 when the lane has taken the commit, at most 40 core cycles after the write
 handshake. Shadow writes after that belong to the next commit. A commit whose
 row has ``start_chip`` above ``code.len_m1``, a ``code_freq`` of 2^31 or
-more, or a code period below 32 samples is refused with SLVERR and nothing is
-sent to the lane. The code period is below 32 samples when
-``(code.len_m1 + 1) * 2^32 < 32 * code_freq``, which can only hold for codes
-of fewer than 16 chips. Shorter periods are refused because an
-integration-control record could then reach the lane after the epoch it was
-posted for (see Integration-control delay), and the channel's integration
-edges would depend on other channels' traffic.
+more, or a code period below 255 samples is refused with SLVERR and nothing is
+sent to the lane. The code period is below 255 samples when
+``(code.len_m1 + 1) * 2^32 < 255 * code_freq``, which can only hold for codes
+of fewer than 128 chips. A channel starts, and restarts after every commit,
+with one-period integrations, and its loop and lock records apply 256 rounds
+after their dump. With a shorter period the records of the next dump would
+reach the lane first and replace them, so the channel's loops would never
+update (see Delivery of update records). The check uses the committed
+``code_freq``. Later loop words and code slews are not checked, and a period
+that they shorten below 255 samples can lose records while it lasts.
 
 The pass that first sees a commit is fixed in cycles. Let ``t0`` be the core
 cycle of the later of the AW and W handshakes of the ``COMMIT`` write. The
@@ -557,14 +560,18 @@ The shared steps follow these rules.
    to a channel whose dump was forwarded in one of the four previous cycles.
    A dump taken in cycle ``a`` is in the output register from cycle ``a + 1``.
 3. Forward. The dump in the output register is forwarded in the first cycle
-   ``t`` in which fewer than 64 of the dumps forwarded before ``t`` have not
+   ``t`` in which fewer than 96 of the dumps forwarded before ``t`` have not
    been issued by the loop engine before ``t``. The loop engine and the lock
-   unit both take it in that cycle.
+   unit both take it in that cycle. While every code period lasts at least
+   255 samples, at most 72 dumps are ever waiting (loop engine chapter, Input
+   queue), so every dump is forwarded in the cycle after it is taken and the
+   loop engine never stalls the collection.
 4. Issue. The loop engine issues dumps in the order in which they were
    forwarded, only in cycles whose round slot is even, from cycle 2 on. The
    oldest dump not yet issued, forwarded in cycle ``f``, is issued in the first
-   such cycle ``t >= f + 3`` in which no dump of its channel was issued in
-   cycles ``t - 48`` to ``t - 1`` and fewer than 16 issued dumps hold a credit.
+   such cycle ``t >= f + 3`` in which fewer than 16 issued dumps hold a credit
+   and, unless the dump is truncated, no dump of its channel that is not
+   truncated was issued in cycles ``t - 48`` to ``t - 1``.
    A dump issued in cycle ``i`` holds a credit from cycle ``i + 1`` up to cycle
    ``i + 48`` when it sends no record, and otherwise up to the cycle in which
    its record is granted, both included. Records are offered from cycle
@@ -597,6 +604,14 @@ when the channel's slot is even and in ``h + 66`` when it is odd. The lock
 unit's record is granted in ``h + 37`` and an integration-control record in
 ``h + 22``. The channel's passes first see them five, three and two rounds
 after the closing pass.
+
+A loop or lock record of a dump with index ``x`` applies at the pass of round
+``x + 256``. The loop and lock records of the channel's next dump, with index
+``x'``, are first seen no earlier than the passes of rounds ``x' + 4`` and
+``x' + 2``. The loop record is therefore replaced before it applies only when
+``x' - x`` is 252 samples or less, and the lock record only when it is 254 or
+less. The commit check keeps every one-period dump at 255 samples or more, so
+every loop and lock record applies.
 
 Synchronization
 ~~~~~~~~~~~~~~~
@@ -731,15 +746,14 @@ Arbiter register to the lane, seen at a head read   2
 Total                                               442
 =================================================  ======
 
-A code period of 32 samples gives 448 cycles, and 31 samples only 434, so 32
-samples is the shortest period at which no other channel can delay the
-record past its epoch. The dump manager forwards dumps of different channels
-without holding any. The loop engine's input queue absorbs a burst of 84
-dumps, but with one-dump lock windows and integration-control posts in the
-same burst it can fill and hold a forward for several cycles. The worst such
-stall has not been worked out, so the table assumes none. With codes of at
-least 32 samples a channel posts at most once in 448 cycles, so a waiting
-record is never replaced by a newer one of its channel.
+The dump manager forwards dumps of different channels without holding any,
+and the loop engine's input queue never holds a forward while every code
+period lasts at least 255 samples (Delivery of update records, rule 3), so
+no step of the table waits for the loop engine. A period of 32 samples would
+already give 448 cycles, and the shortest period a commit accepts, 255
+samples, gives 3,570, so no other channel can delay the record past its
+epoch. A channel's code epochs are at least 3,570 cycles apart, so a waiting
+record is never replaced by one posted at its next epoch.
 
 Measurement entries
 ~~~~~~~~~~~~~~~~~~~

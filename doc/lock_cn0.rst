@@ -243,9 +243,14 @@ specification gives the whole path to the lane (Updates, Delivery of update
 records). Nothing is ever dropped, and the queue cannot overflow, so no record
 of one channel depends on how many other channels have records waiting. With
 the arbiter serving this port at least one cycle in four, a record waits at
-most 4 x 84 cycles, so a replacement needs windows that complete faster than
-that, such as windows of one dump on codes shorter than 24 samples, which the
-channel manager refuses (codes under 32 samples), or a held update port.
+most 4 x 84 cycles, so a replacement in the queue needs windows that complete
+faster than that, such as windows of one dump on codes shorter than 24
+samples, which the channel manager refuses (codes under 255 samples), or a
+held update port. At the lane a lock record applies 256 rounds after its
+dump, and the record of a one-dump window on a code of 254 samples or less
+would be replaced there by the next window's. The 255-sample limit of a
+commit is set for that reason (interface specification, Delivery of update
+records).
 
 Pipeline
 --------

@@ -22,7 +22,7 @@ Datapath
 Step                   Size or latency
 =====================  ==============================================================
 Input normalization    2 cycles, one dump per cycle
-Input queue            64 entries
+Input queue            96 entries
 Issue                  at most one dump in each even round slot, 16 output credits
 State and registers    read at issue, discriminators start 2 cycles later
 Discriminators         30 cycles
@@ -33,21 +33,19 @@ Output queue           16 entries, a record offered 49 cycles after issue
 
 Dumps are normalized as they arrive (one per cycle, without stalls) and written
 to the input queue. ``dump_ready_o`` is low only while the queue and the two
-normalization stages together hold 64 dumps, and during reset. With the update
-port ready, the queue absorbs the burst of up to 84 dumps in one round. A dump
-holds one of 16 credits from the cycle after its issue up to the cycle in which
-the update arbiter takes its record from the output queue, or up to its
-write-back when it sends no record.
-With the update port ready the engine therefore drains about one dump every 3
-cycles. Records leave more slowly while the update arbiter serves its other
-sources, and when the update port is held back the queue fills and
-back-pressure reaches the dump manager.
+normalization stages together hold 96 dumps, and during reset. A dump holds
+one of 16 credits from the cycle after its issue up to the cycle in which the
+update arbiter takes its record from the output queue, or up to its
+write-back when it sends no record. With the update port ready the engine
+drains about one dump every 3 cycles, and records leave more slowly while the
+update arbiter serves its other sources.
 
 The engine issues at most one dump in each issue phase, which is every cycle
 of an even round slot except the first cycle after the core reset. In the other
 cycles the datapath reads the coefficient RAM, and host accesses to it take the
-issue phase. A dump is issued when the queue is not empty, its channel has no
-dump in the pipeline and a credit is free. The channel at the head of the queue
+issue phase. A dump is issued when the queue is not empty, a credit is free and,
+unless the dump is truncated, its channel has no dump in the pipeline that is
+not truncated. The channel at the head of the queue
 is looked up in the cycle before each issue phase, so that the issue decision
 starts from registers. A dump taken in cycle ``f`` is written to the queue in
 cycle ``f + 2`` and can be issued from cycle ``f + 3``. Issue reads the
@@ -56,15 +54,51 @@ control, aiding and nominal code registers. The integrators and the active
 coefficient set are read 31 cycles after issue, in a cycle that is not an issue
 phase, and both state rows are written back 48 cycles after issue. A channel's
 next dump normally comes at least one code period later. A disable now soon
-after an epoch dump can bring a second dump of the channel to the head of the
-queue while the first is still in the pipeline, and the issue check then holds
-it, with every dump behind it, until the first has been written back. The initiation interval is therefore 2 cycles, and updates leave
-in the order in which their dumps were accepted.
+after an epoch dump brings a truncated dump of the channel to the head of the
+queue while the epoch dump is still in the pipeline. A truncated dump writes
+no state row, so it is issued without waiting, and a flag per channel marks
+the stored prompt stale from the truncated dump's first cycle after issue until
+the channel's next dump that is not truncated, which then takes the prompt as
+invalid. A full dump of a channel that is still in the pipeline would wait
+for its write-back, with every dump behind it, but the input queue bound
+below keeps every dump's wait far shorter than a code period, so this does
+not happen with legal codes. The initiation interval is therefore 2 cycles,
+and updates leave in the order in which their dumps were accepted.
 
 A host write to a per-channel register takes effect for every dump that reads
 the register after the write has been answered. A dump already in the pipeline
 uses the values it has read, so a coefficient write up to 31 cycles after a
 dump's issue can still reach that dump.
+
+Input queue
+~~~~~~~~~~~
+
+The queue is sized so that it never fills while every code period lasts at
+least 255 samples, which the channel manager checks at every commit. The
+dump manager is then never held by the engine, and the interface
+specification counts no such stall in its bounds (Delivery of update
+records, rule 3). The queue then holds at most 72 dumps, by the following
+count from a cycle in which the engine is empty.
+
+* Service. The update arbiter grants the engine at least once in every four
+  cycles in which it offers a record. The first 16 dumps are issued in cycles
+  4 to 34 after the first forward, the first record is granted by cycle 56,
+  and from then on a credit is freed and a dump issued at least every 4
+  cycles, the ``(17 + k)``-th by cycle ``58 + 4 * k``.
+* Arrivals. Code epochs of one channel are at least 3,570 cycles apart, so
+  each of the 84 channels forwards at most one epoch dump until the engine is
+  empty again. A disable now adds one truncated dump, and the host can launch
+  a ``COMMIT`` write at most every 7 cycles, so the first ``T`` cycles bring at
+  most ``min(T, 84 + ceil(T / 7))`` dumps.
+
+The difference is largest at ``T = 98``, with 98 dumps forwarded and 26
+issued, and the engine is empty again by cycle 763, well before any channel's
+next epoch. The ``ForwardNeverHeld`` assertion fails whenever a dump is offered
+while ``dump_ready_o`` is low. The bound needs the 255-sample limit, which
+the commit check sets for the loop and lock records (interface specification,
+Configuration banks and commits). With 32-sample codes, epochs 448 cycles
+apart and a disable now every 7 cycles would bring dumps faster than the
+engine's least service, and no queue size would do.
 
 Pipeline
 ~~~~~~~~
@@ -396,9 +430,10 @@ same round. With the update port always ready, the last record of that burst
 leaves 22 rounds after its dump index in ``make test-loop_engine`` (a margin of
 218 rounds over the reserve, results table below), against the 240 rounds
 available. In the whole design the other sources of the update arbiter and the
-dump collection add to that delay. The cycle in which each record reaches its
-lane is given by the rule in the interface specification (Updates, Delivery of
-update records).
+dump collection add to that delay, and the worst burst of the input queue
+bound still leaves a margin of 213 rounds over the reserve. The cycle in which
+each record reaches its lane is given by the rule in the interface
+specification (Updates, Delivery of update records).
 
 Ports
 -----
@@ -459,7 +494,21 @@ disabled channel and ``LONG_EN`` clear, re-seeding through a truncated dump, ski
 and invalid dumps, disabled channels, bump-jump slews of both signs, the
 register map (reset values, byte strobes, SLVERR cases) and the global counters
 against the model's counts. A burst of 84 dumps in one round, one per cycle, is
-run with the update port always ready and with it ready 30% of the time. A late
+run with the update port always ready and with it ready 30% of the time. The
+worst burst of the input queue bound is run as 84 epoch dumps and 14
+disable-now dumps in 98 consecutive cycles, each disable-now dump six cycles
+after its channel's epoch dump, with the update port granted only in the
+fourth cycle of each offer, as when the three other sources of the update
+arbiter are served first every time. No forward may be held and the queue
+peak (``QUEUE_MAX``) may not exceed 72. Six channels in FLL and FLL-assisted
+PLL modes get a disable-now dump six cycles after each epoch dump and, every
+other time, a full dump six cycles after that, so that the truncated dump is
+issued while its channel is in the pipeline (36 times) and the full dump
+behind it must find the prompt invalid. Every cycle of every case is checked
+against rules 3 and 4 of the interface specification (Delivery of update
+records): ``dump_ready_o`` against the count of dumps waiting, and the
+engine's issue against the head dump, its channel's earlier issues and the
+credits held by the dumps issued before. A late
 update is forced by holding the update port for 300 rounds, with the
 ``UpdateLate`` assertion switched off for that case only, and the sticky bit,
 counter and interrupt pulses are checked.
@@ -482,8 +531,10 @@ Results
 Target                                         Measured                              Make target
 =============================================  ====================================  =========================
 Every update on time, 84 dumps in one round    worst margin 218 rounds over the      make test-loop_engine
-                                               16-round reserve (216 with the port
-                                               ready 30%), queue peak 52 (60)
+                                               16-round reserve (214 with the port
+                                               ready 30%), queue peak 52 (61)
+Input queue never full, worst burst of 98      no forward held, queue peak 69 of     make test-loop_engine
+dumps with the arbiter's least share           96 (bound 72), margin 213 rounds
 PLL jitter within 1 dB at 35 dB-Hz             +0.23 dB (6 runs pooled), runs        make test-loop_accuracy
                                                -0.75 to +1.36 dB
 PLL jitter within 1 dB at 45 dB-Hz             -0.72 dB pooled, runs -1.66 to +0.58  make test-loop_accuracy

@@ -208,20 +208,23 @@ module csh_chan_mgr
 
   assign row_pad = PadW'(row_q);
 
-  // A code period under 2^MinPeriodLog2 samples is refused, because an integration-control
-  // record can take up to 443 cycles to reach its lane and must arrive before the next epoch.
-  localparam int unsigned MinPeriodLog2 = 5;
-  localparam int unsigned ScaledW = CHIP_W + 1 + NCO_W - MinPeriodLog2;
+  // Periods under 255 samples are refused, or one-period loop and lock records are replaced by
+  // the next dump's before they apply. The test chips * 2^32 + rate < 256 * rate needs no adder,
+  // and it is registered with the row.
+  localparam int unsigned MinPeriodLog2 = 8;
+  localparam int unsigned ScaledW = CHIP_W + 1 + NCO_W;
 
   logic [CHIP_W:0] code_chips;
   logic            period_short;
+  logic            period_short_q;
 
-  assign code_chips = {1'b0, row_q.code.len_m1} + 1'b1;
-  assign period_short = {code_chips, (NCO_W - MinPeriodLog2)'(0)} < ScaledW'(row_q.code_freq);
+  assign code_chips = {1'b0, fetched_row.code.len_m1} + 1'b1;
+  assign period_short = {code_chips, fetched_row.code_freq} <
+      ScaledW'({fetched_row.code_freq, MinPeriodLog2'(0)});
 
   // a start chip past the code, a code rate of half a chip per sample or more, or a short code
   assign row_illegal = cmd_q == CmdCommit &&
-      (row_q.start_chip > row_q.code.len_m1 || row_q.code_freq[NCO_W-1] || period_short);
+      (row_q.start_chip > row_q.code.len_m1 || row_q.code_freq[NCO_W-1] || period_short_q);
   assign row_written_pad = (2 ** CHAN_W)'(row_written_q);
 
   // word of the row, and the row with one word merged under its strobes
@@ -454,9 +457,11 @@ module csh_chan_mgr
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      row_q <= '0;
+      row_q          <= '0;
+      period_short_q <= 1'b0;
     end else if (fetch_q) begin
-      row_q <= fetched_row;
+      row_q          <= fetched_row;
+      period_short_q <= period_short;
     end
   end
 

@@ -21,7 +21,7 @@ module csh_loop_engine
     output logic     irq_loop_late_o
 );
 
-  localparam int unsigned QueueDepth = 64;
+  localparam int unsigned QueueDepth = 96;
   localparam int unsigned QueuePtrW = $clog2(QueueDepth);
   localparam int unsigned OutDepth = 16;
   localparam int unsigned OutPtrW = $clog2(OutDepth);
@@ -38,6 +38,7 @@ module csh_loop_engine
     logic                     run;
     logic                     reseed;
     logic                     write_state;
+    logic                     truncated;
     logic                     slew;
     carr_mode_e               carr_mode;
     logic                     code_en;
@@ -57,6 +58,7 @@ module csh_loop_engine
     gen_t                     gen;
     logic                     run;
     logic                     write_state;
+    logic                     truncated;
     logic                     carr_vld;
     logic                     code_vld;
     sum16_t                   prompt;
@@ -125,14 +127,21 @@ module csh_loop_engine
   end
 
   // input queue
-  logic      [QueuePtrW-1:0] wr_ptr_q;
-  logic      [QueuePtrW-1:0] rd_ptr_q;
-  logic      [  QueuePtrW:0] count_q;
-  logic                      queue_push;
-  logic                      issue;
-  chan_t                     head_chan;
-  chan_t                     queue_chan;
-  loop_job_t                 job_rdata;
+  typedef struct packed {
+    logic  truncated;
+    chan_t chan;
+  } queue_tag_t;
+
+  logic       [QueuePtrW-1:0] wr_ptr_q;
+  logic       [QueuePtrW-1:0] rd_ptr_q;
+  logic       [  QueuePtrW:0] count_q;
+  logic                       queue_push;
+  logic                       issue;
+  chan_t                      head_chan;
+  logic                       head_truncated;
+  queue_tag_t                 in_tag;
+  queue_tag_t                 queue_tag;
+  loop_job_t                  job_rdata;
 
   assign queue_push = in_valid_q[NORM_LAT-1];
   assign dump_ready_o = running_q &&
@@ -145,10 +154,10 @@ module csh_loop_engine
       count_q  <= '0;
     end else begin
       if (queue_push) begin
-        wr_ptr_q <= wr_ptr_q + 1'b1;
+        wr_ptr_q <= wr_ptr_q == QueuePtrW'(QueueDepth - 1) ? '0 : wr_ptr_q + 1'b1;
       end
       if (issue) begin
-        rd_ptr_q <= rd_ptr_q + 1'b1;
+        rd_ptr_q <= rd_ptr_q == QueuePtrW'(QueueDepth - 1) ? '0 : rd_ptr_q + 1'b1;
       end
       count_q <= count_q + (QueuePtrW + 1)'(queue_push) - (QueuePtrW + 1)'(issue);
     end
@@ -168,38 +177,46 @@ module csh_loop_engine
       .rdata_o(job_rdata)
   );
 
+  assign in_tag.truncated = in_job.flags.truncated;
+  assign in_tag.chan      = in_job.chan;
+
   csh_regfile #(
       .Depth        (QueueDepth),
-      .Width        (CHAN_W),
+      .Width        ($bits(queue_tag_t)),
       .ReadPorts    (1),
       .ResetContents(1'b0)
-  ) u_queue_chan (
+  ) u_queue_tag (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .we_i   (queue_push),
       .waddr_i(wr_ptr_q),
-      .wdata_i(in_job.chan),
+      .wdata_i(in_tag),
       .raddr_i(rd_ptr_q),
-      .rdata_o(queue_chan)
+      .rdata_o(queue_tag)
   );
 
   // Head channel, looked up in the cycle before each issue slot. With the queue empty, the head
   // is the dump written in that cycle, whose entry cannot be read yet.
   logic [NumChannels-1:0] head_select;
   logic [NumChannels-1:0] head_select_q;
+  logic                   head_truncated_q;
 
   always_comb begin
-    head_chan = count_q == '0 ? in_job.chan : queue_chan;
+    head_chan      = count_q == '0 ? in_tag.chan : queue_tag.chan;
+    head_truncated = count_q == '0 ? in_tag.truncated : queue_tag.truncated;
     for (int c = 0; c < NumChannels; c++) begin
       head_select[c] = head_chan == chan_t'(c);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    head_select_q <= head_select;
+    head_select_q    <= head_select;
+    head_truncated_q <= head_truncated;
   end
 
-  // issue, one dump every second cycle when its channel is idle and the output has room
+  // Issue, one dump every second cycle when the output has room. A truncated dump writes no
+  // state row and does not wait for its channel. Otherwise a disable-now dump right behind its
+  // channel's epoch dump would hold the whole queue for 48 cycles.
   logic  [NumChannels-1:0] busy_q;
   logic  [NumChannels-1:0] seeded_q;
   logic  [            4:0] inflight_q;
@@ -214,7 +231,8 @@ module csh_loop_engine
   end
 
   assign issue_slot = running_q && !phase_q;
-  assign issue = issue_slot && count_q != '0 && (busy_q & head_select_q) == '0 &&
+  assign issue = issue_slot && count_q != '0 &&
+      ((busy_q & head_select_q) == '0 || head_truncated_q) &&
       (32'(out_count_q) + 32'(inflight_q)) < OutDepth;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -230,9 +248,9 @@ module csh_loop_engine
       busy_q <= '0;
     end else begin
       for (int c = 0; c < NumChannels; c++) begin
-        if (issue && head_select_q[c]) begin
+        if (issue && head_select_q[c] && !head_truncated_q) begin
           busy_q[c] <= 1'b1;
-        end else if (done_valid && tail_done.chan == chan_t'(c)) begin
+        end else if (done_valid && !tail_done.truncated && tail_done.chan == chan_t'(c)) begin
           busy_q[c] <= 1'b0;
         end
       end
@@ -324,19 +342,22 @@ module csh_loop_engine
   );
 
   // dump handling
-  logic  d0_valid;
-  logic  seeded;
-  logic  enabled;
-  logic  run;
-  logic  reseed;
-  head_t head_d0;
-  head_t head_e0_q;
+  logic                    d0_valid;
+  logic                    seeded;
+  logic                    enabled;
+  logic                    run;
+  logic                    reseed;
+  logic                    prompt_stale;
+  logic  [NumChannels-1:0] prompt_stale_q;
+  head_t                   head_d0;
+  head_t                   head_e0_q;
 
   assign d0_valid = pipe_valid_q[0];
-  assign seeded   = (seeded_q & issue_select_q) != '0;
-  assign enabled  = ctrl.enable;
-  assign run      = enabled && !job_rdata.flags.truncated && !job_rdata.flags.invalid;
-  assign reseed   = enabled && !job_rdata.flags.truncated && (job_rdata.flags.reseed || !seeded);
+  assign seeded = (seeded_q & issue_select_q) != '0;
+  assign prompt_stale = (prompt_stale_q & issue_select_q) != '0;
+  assign enabled = ctrl.enable;
+  assign run = enabled && !job_rdata.flags.truncated && !job_rdata.flags.invalid;
+  assign reseed = enabled && !job_rdata.flags.truncated && (job_rdata.flags.reseed || !seeded);
 
   always_comb begin
     head_d0.chan        = job_rdata.chan;
@@ -345,12 +366,13 @@ module csh_loop_engine
     head_d0.run         = run;
     head_d0.reseed      = reseed;
     head_d0.write_state = enabled;
+    head_d0.truncated   = job_rdata.flags.truncated;
     head_d0.slew        = job_rdata.flags.slew;
     head_d0.carr_mode   = ctrl.carr_mode;
     head_d0.code_en     = ctrl.code_en;
     head_d0.set         = ctrl.set;
     head_d0.bump_count  = ctrl.bump_count;
-    head_d0.prev_valid  = seeded && !reseed && track_rdata.prev_valid;
+    head_d0.prev_valid  = seeded && !reseed && track_rdata.prev_valid && !prompt_stale;
     head_d0.bump        = reseed ? '0 : track_rdata.bump;
     head_d0.prompt      = job_rdata.sums[TapP];
     head_d0.carr_freq   = job_rdata.carr_freq;
@@ -367,6 +389,21 @@ module csh_loop_engine
           seeded_q[c] <= 1'b0;
         end else if (d0_valid && issue_select_q[c] && reseed) begin
           seeded_q[c] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // A truncated dump can overtake the write-back of its channel's previous dump, whose state row
+  // marks the prompt valid. The flag keeps the prompt stale from the truncated dump's first
+  // cycle until the channel's next dump that is not truncated.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prompt_stale_q <= '0;
+    end else begin
+      for (int c = 0; c < NumChannels; c++) begin
+        if (d0_valid && issue_select_q[c]) begin
+          prompt_stale_q[c] <= job_rdata.flags.truncated;
         end
       end
     end
@@ -618,6 +655,7 @@ module csh_loop_engine
     tail_filter.gen         = head_filter_q.gen;
     tail_filter.run         = head_filter_q.run;
     tail_filter.write_state = head_filter_q.write_state;
+    tail_filter.truncated   = head_filter_q.truncated;
     tail_filter.carr_vld    = head_filter_q.carr_mode != CarrOpen;
     tail_filter.code_vld    = head_filter_q.code_en;
     tail_filter.prompt      = head_filter_q.prompt;
@@ -682,7 +720,7 @@ module csh_loop_engine
 
   assign send = done_valid && tail_done.run && (tail_done.carr_vld || tail_done.code_vld ||
       tail_done.jump);
-  assign int_we = done_valid && tail_done.write_state;
+  assign int_we = done_valid && tail_done.write_state && !tail_done.truncated;
   assign int_wdata = int_new;
   assign track_we = int_we;
 
@@ -745,20 +783,29 @@ module csh_loop_engine
   // queues and handshakes
   `CSH_ASSERT_NEVER(QueueOverflow, queue_push && count_q == (QueuePtrW + 1)'(QueueDepth), clk_i,
                     rst_ni)
+
+  // with every code period at least 255 samples the queue never fills, so no dump waits
+  `CSH_ASSERT(ForwardNeverHeld, running_q && dump_valid_i |-> dump_ready_o, clk_i, rst_ni)
   `CSH_ASSERT(OutCredit, 32'(out_count_q) + 32'(inflight_q) <= OutDepth, clk_i, rst_ni)
   `CSH_ASSERT(DumpKnown, dump_valid_i |-> !$isunknown(dump_i.chan), clk_i, rst_ni)
   `CSH_ASSERT(DumpChannelInRange, dump_valid_i |-> 32'(dump_i.chan) < NumChannels, clk_i, rst_ni)
   `CSH_ASSERT(NoReadyInReset, !running_q |-> !dump_ready_o, clk_i, 1'b1)
 
-  // a channel is never in the pipeline twice, and its write-back matches its issue
-  `CSH_ASSERT(WriteBackWasBusy, done_valid |-> busy_q[ChanAddrW'(tail_done.chan)], clk_i, rst_ni)
+  // a channel never has two full dumps in the pipeline, and a full dump's write-back matches
+  // its issue
+  `CSH_ASSERT(WriteBackWasBusy,
+              done_valid && !tail_done.truncated |-> busy_q[ChanAddrW'(tail_done.chan)], clk_i,
+              rst_ni)
   `CSH_ASSERT(IssueAlternates, issue |=> !issue, clk_i, rst_ni)
-  `CSH_COVER(ChannelBlocked, issue_slot && count_q != '0 && (busy_q & head_select_q) != '0, clk_i,
-             rst_ni)
+  `CSH_COVER(ChannelBlocked,
+             issue_slot && count_q != '0 && (busy_q & head_select_q) != '0 && !head_truncated_q,
+             clk_i, rst_ni)
+  `CSH_COVER(TruncatedOvertakes, issue && head_truncated_q && (busy_q & head_select_q) != '0,
+             clk_i, rst_ni)
 
   // the head channel looked up a cycle early is still the one at the read pointer
-  `CSH_ASSERT(HeadChannelCurrent, issue_slot && count_q != '0 |-> head_chan_q == queue_chan, clk_i,
-              rst_ni)
+  `CSH_ASSERT(HeadChannelCurrent, issue_slot && count_q != '0 |-> head_chan_q == queue_tag.chan,
+              clk_i, rst_ni)
   `CSH_COVER(CreditBlocked,
              issue_slot && count_q != '0 && 32'(out_count_q) + 32'(inflight_q) >= OutDepth, clk_i,
              rst_ni)

@@ -17,7 +17,8 @@ module commit_sweep
   localparam int unsigned Chan = 9;
   localparam int unsigned SamplesPerChip = 8;
   localparam logic [31:0] CodeFreq = 32'h2000_0000;
-  localparam int unsigned Lengths[3] = '{4, 5, 6};
+  // periods of 256, 264 and 272 samples, just above the shortest a commit accepts
+  localparam int unsigned Lengths[3] = '{32, 33, 34};
   localparam int FirstOffset = -36;
   localparam int Positions = 28;
   localparam int unsigned RowWords = ($bits(chan_cfg_t) + 31) / 32;
@@ -412,7 +413,7 @@ module commit_sweep
 
     // both have applied two of the longest periods after the second is seen, and every dump of
     // the span is compared
-    while ((cyc - origin) / SLOTS < seen_round(take[1]) + 2 * 6 * SamplesPerChip + 4) begin
+    while ((cyc - origin) / SLOTS < seen_round(take[1]) + 2 * Lengths[2] * SamplesPerChip + 4) begin
       @(negedge clk);
     end
     run_reference((cyc - origin) / SLOTS - 2, expected);

@@ -5,7 +5,7 @@ module tb_chan_mgr;
 
   localparam int unsigned NumLanes = 6;
   localparam int unsigned NumChannels = NumLanes * SLOTS;
-  localparam int unsigned Watchdog = 12000000;
+  localparam int unsigned Watchdog = 40000000;
   localparam int unsigned RowW = $bits(chan_cfg_t);
   localparam int unsigned CommitBound = 40;
   localparam int unsigned MaxLaneDelay = 34;
@@ -312,9 +312,12 @@ module tb_chan_mgr;
                                      expected));
   endtask
 
-  // a code period (chips times 2^32 over the rate word) under 32 samples is refused
+  // a code period (chips times 2^32 over the rate word) under 255 samples is refused
+  localparam longint MinPeriod = 255;
+
   function automatic bit period_short(chan_cfg_t row);
-    return (longint'(row.code.len_m1) + 1) * (longint'(1) << 32) < 32 * longint'(row.code_freq);
+    return (longint'(row.code.len_m1) + 1) * (longint'(1) << 32) <
+        MinPeriod * longint'(row.code_freq);
   endfunction
 
   // rewrite a random row so that its start chip and code rate are ones a commit accepts
@@ -323,7 +326,7 @@ module tb_chan_mgr;
     logic [19*32-1:0] padded;
     row = shadow_ref[chan];
     row.code_freq[31] = 1'b0;
-    if (period_short(row)) row.code_freq = row.code_freq >> 5;
+    if (period_short(row)) row.code_freq = row.code_freq >> 8;
     if (row.start_chip > row.code.len_m1) row.start_chip = row.code.len_m1;
     padded = (19 * 32)'(row);
     for (int w = 0; w < 19; w++) shadow_write(chan, w, padded[w*32+:32], 4'hF);
@@ -484,9 +487,11 @@ module tb_chan_mgr;
       commit_channel(c, 1'b0);
       max_lane_delay = c % 3;
     end
-    // both sides of the shortest code period, 32 samples, for codes of 1 to 15 chips
+    // Both sides of the shortest code period, 255 samples, for codes of 1 to 127 chips: the
+    // fastest word that gives at least 255 samples, one word below it and one word above.
+    // Longer codes cannot be short, because a word of half a chip per sample is refused.
     begin
-      int unsigned lengths[5] = '{1, 2, 7, 12, 15};
+      int unsigned lengths[5] = '{1, 2, 17, 64, 127};
       int unsigned refused_before;
       refused_before = commits_refused;
       foreach (lengths[n]) begin
@@ -498,8 +503,7 @@ module tb_chan_mgr;
           row = shadow_ref[chan];
           row.code.len_m1 = CHIP_W'(lengths[n] - 1);
           row.start_chip = '0;
-          // exactly 32 samples, one word below, one word above
-          row.code_freq = 32'(lengths[n]) << 27;
+          row.code_freq = 32'((longint'(lengths[n]) << 32) / MinPeriod);
           if (side == 0) row.code_freq = row.code_freq - 1;
           if (side == 2) row.code_freq = row.code_freq + 1;
           padded = (19 * 32)'(row);

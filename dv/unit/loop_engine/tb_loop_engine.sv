@@ -9,6 +9,11 @@ module tb_loop_engine;
   localparam int unsigned NumChannels = NumLanes * SLOTS;
   localparam int unsigned Watchdog = 400000;
   localparam logic [19:0] Global = 20'h2f000;
+  // input queue, and the most dumps it can hold with every code period at least 255 samples
+  localparam int unsigned QueueDepth = 96;
+  localparam int unsigned QueueBound = 72;
+  localparam int unsigned Credits = 16;
+  localparam int unsigned IssueToDone = 48;
 
   logic     clk;
   logic     rst_n;
@@ -167,6 +172,18 @@ module tb_loop_engine;
   int unsigned late_seen;
   int unsigned updates_seen;
 
+  // what the model says of each dump, in the order of the dump queue
+  typedef struct {
+    int unsigned chan;
+    bit          truncated;
+    bit          sends;
+  } dump_meta_t;
+
+  dump_meta_t meta_q[$];
+  dump_meta_t forward_meta;
+  bit         worst_arbiter;
+  int unsigned offer_wait;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       dump_valid <= 1'b0;
@@ -189,7 +206,12 @@ module tb_loop_engine;
     if (!rst_n) begin
       upd_ready <= 1'b0;
     end else begin
-      upd_ready <= $urandom_range(99) < ready_percent;
+      // The worst share the update arbiter gives the engine: the three other sources are
+      // granted first whenever the engine offers, so each record waits three cycles.
+      if (upd_valid && !upd_ready) offer_wait = offer_wait + 1;
+      else offer_wait = 0;
+      if (worst_arbiter) upd_ready <= offer_wait == 3;
+      else upd_ready <= $urandom_range(99) < ready_percent;
       if (upd_valid && upd_ready) begin
         int slack;
         if ($test$plusargs("debug")) $display("%0t update ch %0d %p", $time, upd.chan, upd);
@@ -227,7 +249,114 @@ module tb_loop_engine;
       model_skips++;
     end
     dump_q.push_back(d);
+    meta_q.push_back('{chan: d.chan, truncated: d.flags.truncated, sends: sends});
   endtask
+
+  // Forward and issue in cycles, as the interface specification gives them (Delivery of update
+  // records, rules 3 and 4): cycle 0 is the first cycle after the reset is released.
+  typedef struct {
+    int unsigned chan;
+    bit          truncated;
+    bit          sends;
+    longint      forward;
+    longint      issue;
+    bit          granted;
+    longint      grant;
+  } flight_t;
+
+  flight_t     waiting_q[$];
+  flight_t     issued_q[$];
+  longint      since_reset;
+  int unsigned rule_errors;
+  int unsigned held_forwards;
+  int unsigned truncated_overtakes;
+  int unsigned issues_seen;
+
+  function automatic bit holds_credit(flight_t f, longint t);
+    if (t < f.issue + 1) return 0;
+    if (!f.sends) return t <= f.issue + IssueToDone;
+    return !f.granted || t <= f.grant;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      since_reset = 0;
+    end else begin
+      longint t;
+      int unsigned credits;
+      bit want_issue;
+      bit channel_busy;
+      bit want_ready;
+      t = since_reset;
+
+      // rule 3: forwarded before t and not issued before t
+      want_ready = t >= 1 && waiting_q.size() < QueueDepth;
+      if (dump_ready !== want_ready) begin
+        rule_errors++;
+        if (rule_errors < 10) $error("cycle %0d: dump_ready %b, rule 3 gives %b with %0d waiting", t,
+                                     dump_ready, want_ready, waiting_q.size());
+      end
+      if (dump_valid && !dump_ready) held_forwards++;
+
+      // rule 4
+      credits = 0;
+      foreach (issued_q[n]) if (holds_credit(issued_q[n], t)) credits++;
+      want_issue = 0;
+      channel_busy = 0;
+      if (t >= 2 && t % 2 == 0 && waiting_q.size() != 0 && t >= waiting_q[0].forward + 3 &&
+          credits < Credits) begin
+        foreach (issued_q[n]) begin
+          if (issued_q[n].chan == waiting_q[0].chan && !issued_q[n].truncated &&
+              issued_q[n].issue >= t - IssueToDone && issued_q[n].issue <= t - 1) begin
+            channel_busy = 1;
+          end
+        end
+        want_issue = waiting_q[0].truncated || !channel_busy;
+      end
+      if (dut.issue !== want_issue) begin
+        rule_errors++;
+        if (rule_errors < 10) $error("cycle %0d: issue %b, rule 4 gives %b (%0d credits held)", t,
+                                     dut.issue, want_issue, credits);
+      end
+      if (dut.issue && waiting_q.size() != 0) begin
+        flight_t f;
+        f = waiting_q.pop_front();
+        f.issue = t;
+        if (f.truncated && channel_busy) truncated_overtakes++;
+        issued_q.push_back(f);
+        issues_seen++;
+      end
+
+      // grants come in the order of issue
+      if (upd_valid && upd_ready) begin
+        foreach (issued_q[n]) begin
+          if (issued_q[n].sends && !issued_q[n].granted) begin
+            issued_q[n].granted = 1;
+            issued_q[n].grant = t;
+            break;
+          end
+        end
+      end
+      while (issued_q.size() != 0 && t > issued_q[0].issue + 2 * IssueToDone &&
+             (issued_q[0].granted || !issued_q[0].sends)) begin
+        void'(issued_q.pop_front());
+      end
+
+      if (dump_valid && dump_ready) begin
+        flight_t f;
+        forward_meta = meta_q.pop_front();
+        f.chan = forward_meta.chan;
+        f.truncated = forward_meta.truncated;
+        f.sends = forward_meta.sends;
+        f.forward = t;
+        f.issue = -1;
+        f.granted = 0;
+        f.grant = -1;
+        waiting_q.push_back(f);
+      end
+      since_reset = t + 1;
+    end
+  end
 
   task automatic drain();
     int unsigned waited;
@@ -625,9 +754,95 @@ module tb_loop_engine;
     check(int'($signed(data[15:0])) == worst_slack, $sformatf("SLACK_MIN %0d matches the measured %0d",
                                                        $signed(data[15:0]), worst_slack));
     reg_read(Global + 'h01c, data);
-    check(data <= 64 && data >= 1, $sformatf("queue peak %0d within the queue", data));
+    check(data <= QueueBound && data >= 1, $sformatf("queue peak %0d within %0d", data, QueueBound));
     $display("burst of %0d dumps, ready %0d%%: worst slack %0d rounds, margin %0d rounds, queue peak %0d",
              NumChannels, ready, worst_slack, margin, data);
+  endtask
+
+  // The worst burst: every channel's epoch dump and a disable-now dump every seventh cycle, one
+  // dump per cycle, each disable-now six cycles after its channel's epoch dump, with the engine
+  // granted the update port only after three other sources each time it offers.
+  task automatic test_worst_burst(output int unsigned peak, output int margin);
+    logic [31:0] data;
+    int unsigned order[NumChannels];
+    int unsigned placed[$];
+    int unsigned next;
+    int unsigned held_before;
+    for (int c = 0; c < NumChannels; c++) begin
+      chan_cfg_m k;
+      k = random_cfg();
+      k.enable = 1;
+      k.carr_mode = 2;
+      k.code_en = 1;
+      configure(c, k);
+    end
+    reg_write(Global + 'h01c, 0);
+    worst_slack = 1 << 30;
+    foreach (order[c]) order[c] = c;
+    order.shuffle();
+    send_percent = 100;
+    worst_arbiter = 1;
+    held_before = held_forwards;
+    next = 0;
+    for (int p = 0; p < NumChannels + NumChannels / 6; p++) begin
+      dump_t d;
+      if (p % 7 == 6) begin
+        d = random_dump(placed[p - 6 - (p / 7)], 0);
+        d.flags.truncated = 1'b1;
+      end else begin
+        d = random_dump(order[next], 0);
+        placed.push_back(order[next]);
+        next++;
+      end
+      send(d);
+    end
+    drain();
+    worst_arbiter = 0;
+    reg_read(Global + 'h01c, data);
+    peak = data;
+    margin = worst_slack - 16;
+    check(held_forwards == held_before, $sformatf("worst burst: %0d forwards held",
+                                                  held_forwards - held_before));
+    check(peak <= QueueBound, $sformatf("worst burst: queue peak %0d above %0d", peak, QueueBound));
+    $display("worst burst of %0d dumps: queue peak %0d of %0d, bound %0d, margin %0d rounds",
+             NumChannels + NumChannels / 6, peak, QueueDepth, QueueBound, margin);
+  endtask
+
+  // A disable-now dump six cycles behind its channel's epoch dump is issued without waiting for
+  // the write-back, and the next full dump then finds the prompt marked invalid.
+  task automatic test_truncated_pairs();
+    chan_cfg_m k;
+    dump_t d;
+    int unsigned overtakes_before;
+    overtakes_before = truncated_overtakes;
+    for (int c = 40; c < 46; c++) begin
+      k = random_cfg();
+      k.enable = 1;
+      k.carr_mode = c % 2 == 0 ? 2 : 3;
+      k.code_en = 1;
+      k.bump_count = 0;
+      configure(c, k);
+    end
+    send_percent = 100;
+    ready_percent = 100;
+    for (int n = 0; n < 6; n++) begin
+      for (int c = 40; c < 46; c++) begin
+        send(shaped_dump(c, 0.05, 0.01 * n + 0.002 * c, 18000.0, 1'b0));
+        repeat (6) @(posedge clk);
+        d = shaped_dump(c, 0.05, 0.01 * n + 0.002 * c + 0.1, 18000.0, 1'b0);
+        d.flags.truncated = 1'b1;
+        send(d);
+        repeat (6) @(posedge clk);
+        if (n % 2 == 1) begin
+          send(shaped_dump(c, 0.04, 0.01 * n + 0.002 * c + 0.2, 18000.0, 1'b0));
+          repeat (6) @(posedge clk);
+        end
+      end
+      drain();
+    end
+    check(truncated_overtakes - overtakes_before >= 30, $sformatf(
+          "%0d truncated dumps issued while their channel was in the pipeline",
+          truncated_overtakes - overtakes_before));
   endtask
 
   // updates held back past their deadline are still sent and flagged
@@ -669,6 +884,8 @@ module tb_loop_engine;
     logic [31:0] data;
     int margin_full;
     int margin_slow;
+    int unsigned worst_peak;
+    int margin_worst;
     passed = 0;
     failed = 0;
     cycle = 0;
@@ -683,6 +900,12 @@ module tb_loop_engine;
     late_seen = 0;
     updates_seen = 0;
     worst_slack = 1 << 30;
+    worst_arbiter = 0;
+    offer_wait = 0;
+    rule_errors = 0;
+    held_forwards = 0;
+    truncated_overtakes = 0;
+    issues_seen = 0;
     foreach (gen_of[c]) gen_of[c] = $urandom_range(255);
     foreach (period_of[c]) period_of[c] = $urandom();
     model = new(NumChannels);
@@ -707,8 +930,11 @@ module tb_loop_engine;
     test_reseed();
     test_bump_jump();
 
+    test_truncated_pairs();
+
     test_burst(100, margin_full);
     test_burst(30, margin_slow);
+    test_worst_burst(worst_peak, margin_worst);
     check(late_seen == 0, "no update late in normal operation");
 
     reg_read(Global + 'h008, data);
@@ -718,7 +944,12 @@ module tb_loop_engine;
     reg_read(Global + 'h014, data);
     check(data == model_jumps, $sformatf("JUMPS %0d, model %0d", data, model_jumps));
 
+    check(held_forwards == 0, $sformatf("%0d forwards held before the held-port case", held_forwards));
     test_late();
+    check(rule_errors == 0, $sformatf("%0d cycles differ from the forward and issue rules",
+                                      rule_errors));
+    check(issues_seen == model_updates + model_skips, $sformatf(
+          "%0d issues followed, %0d dumps sent", issues_seen, model_updates + model_skips));
 
     $display("%0d updates compared, %0d skipped dumps, %0d slews", updates_seen, model_skips,
              model_jumps);
