@@ -15,7 +15,7 @@ module handoff_disable
 );
 
   localparam int unsigned Chan = 9;
-  localparam int unsigned Len = 5;
+  localparam int unsigned Len = 32;
   localparam int unsigned SamplesPerChip = 8;
   localparam logic [31:0] CodeFreq = 32'h2000_0000;
   localparam int unsigned RowWords = ($bits(chan_cfg_t) + 31) / 32;

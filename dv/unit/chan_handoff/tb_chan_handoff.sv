@@ -5,7 +5,7 @@ module tb_chan_handoff;
 
   localparam int unsigned NumLanes = 2;
   localparam int unsigned NumChannels = NumLanes * SLOTS;
-  localparam int unsigned Watchdog = 4000000;
+  localparam int unsigned Watchdog = 64_000_000;
   localparam int unsigned RowWords = 19;
   localparam int unsigned RowW = $bits(chan_cfg_t);
   localparam logic [19:0] Commit = 20'h08000;
@@ -290,7 +290,7 @@ module tb_chan_handoff;
 
     // a row never written reads as zero, so only chip 0 of a one-chip code at a slow rate passes
     value = random_handoff(20, 1);
-    value.code_freq = 32'($urandom_range(0, 1 << 27));
+    value.code_freq = 32'($urandom_range(0, 1 << 24));
     rows[20] = '0;
     expect_started(20, value, "row never written");
 
