@@ -1092,9 +1092,10 @@ Slew sum                        A slew sum waiting in a lane keeps the apply ind
                                 rounds later than without the preset.
 Loop engine late check          A loop-engine record is counted late (ERROR.LATE,
                                 LATE_COUNT, ``loop_late``) when, in the cycle the update
-                                arbiter grants it, the round index is greater than its dump
-                                index plus 240, both taken as unsigned 48-bit numbers with the
-                                sum modulo 2^48. After a forward preset this holds for every
+                                arbiter grants it, the round index less its dump index plus
+                                240 is positive as a 48-bit two's complement number, so the
+                                check holds across the wrap of the index. After a forward
+                                preset this holds for every
                                 record of a dump closed before round ``P`` whose grant comes
                                 when the new index has passed that bound. SLACK_MIN takes the
                                 difference modulo 2^16 and follows the jump.

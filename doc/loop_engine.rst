@@ -421,7 +421,9 @@ other fields        0
 The update must reach the lanes early enough for the update arbiter and the lane
 to apply it in round ``apply_index``. The engine reserves 16 rounds for them. An
 update is late when, in the cycle it is taken (``upd_valid_o`` and
-``upd_ready_i``), ``round_i.index`` is greater than ``apply_index - 16``. A late
+``upd_ready_i``), ``round_i.index`` is after ``apply_index - 16``, that is when
+``round_i.index - (apply_index - 16)`` is positive as a 48-bit two's
+complement number, so the check holds across the wrap of the index. A late
 update is still sent. It sets ``ERROR.LATE``, increments ``LATE_COUNT``, pulses
 ``irq_loop_late_o`` for one cycle and fails an assertion in simulation.
 

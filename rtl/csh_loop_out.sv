@@ -83,15 +83,16 @@ module csh_loop_out
   // late check, round index past apply_index - 16 when the update is taken
   localparam int unsigned HalfW = INDEX_W / 2;
 
-  logic high_after;
-  logic high_equal;
-  logic low_after;
-  logic late_now;
+  // The compare is modular, so that it holds across the wrap of the round index. The high
+  // halves are subtracted apart from the low compare, which is exact while the two indices
+  // lie within 2^(INDEX_W - 1) rounds of each other.
+  logic [HalfW-1:0] high_diff;
+  logic             low_after;
+  logic             late_now;
 
-  assign high_after = round_index_i[INDEX_W-1-:HalfW] > head.late_index[INDEX_W-1-:HalfW];
-  assign high_equal = round_index_i[INDEX_W-1-:HalfW] == head.late_index[INDEX_W-1-:HalfW];
-  assign low_after  = round_index_i[HalfW-1:0] > head.late_index[HalfW-1:0];
-  assign late_now   = high_after || (high_equal && low_after);
+  assign high_diff = round_index_i[INDEX_W-1-:HalfW] - head.late_index[INDEX_W-1-:HalfW];
+  assign low_after = round_index_i[HalfW-1:0] > head.late_index[HalfW-1:0];
+  assign late_now  = high_diff == '0 ? low_after : !high_diff[HalfW-1];
 
   logic               late_q;
   logic               update_q;
