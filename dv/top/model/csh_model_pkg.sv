@@ -516,6 +516,11 @@ package csh_model_pkg;
     bit          pass_is_epoch;
     // a commit with disable_ch applied at the epoch of this pass
     bit          stopped_at_epoch;
+    // passes that discarded a record, as the lanes count them
+    bit          pass_discard;
+    int          discard_passes;
+    // a copy that works out an entry, whose dumps go nowhere
+    bit          probe;
 
     csh_lock_state lock_state;
 
@@ -583,6 +588,9 @@ package csh_model_pkg;
       code_wait = '{valid: 1'b0, first_pass: -1, default: '0};
       carr_wait = '{valid: 1'b0, first_pass: -1, default: '0};
       late_passes = 0;
+      pass_discard = 1'b0;
+      discard_passes = 0;
+      probe = 1'b0;
       dm_known = 1'b0;
       dm_gen = '0;
       dm_len = 1;
@@ -632,6 +640,7 @@ package csh_model_pkg;
       c.cn0 = cn0; c.lock = lock; c.slew_count = slew_count; c.blanked = blanked;
       c.flags_seen = flags_seen; c.upd_lock = upd_lock; c.upd_loop = upd_loop; c.upd_int = upd_int;
       c.code_wait = code_wait; c.carr_wait = carr_wait; c.late_passes = late_passes;
+      c.pass_discard = pass_discard; c.discard_passes = discard_passes; c.probe = probe;
       c.dm_known = dm_known; c.dm_gen = dm_gen; c.dm_len = dm_len; c.dm_phase = dm_phase;
       c.loop_state = loop_state.clone();
       c.prompt_q = prompt_q; c.dump_q = dump_q; c.meas_q = meas_q;
@@ -769,6 +778,381 @@ package csh_model_pkg;
     endfunction
   endclass
 
+  // sources of the update arbiter, in its search order
+  localparam int SRC_LOOP = 0;
+  localparam int SRC_LOCK = 1;
+  localparam int SRC_INTCTL = 2;
+  localparam int SRC_HOST = 3;
+  localparam int SOURCES = 4;
+  localparam longint NEVER = 64'h3FFF_FFFF_FFFF_FFFF;
+  // a dump is forwarded while fewer than this many forwarded dumps wait for their issue
+  localparam int FORWARD_LIMIT = 96;
+
+  // an update record on its way to its lane
+  class csh_dlv_record;
+    int      source;
+    update_t upd;
+    // index of the dump that sent it, -1 for a host record
+    longint  dump_index;
+    // cycle of the write into a lock or integration-control queue, and of joining it
+    longint  write_cycle;
+    longint  join_cycle;
+    longint  offer = NEVER;
+    longint  grant = -1;
+    // round count of the first pass that sees it
+    longint  seen_count = -1;
+    bit      replaced;
+  endclass
+
+  // a dump from its write into the lane's dump buffer to its issue in the loop engine
+  class csh_dlv_dump;
+    int            chan;
+    int            lane;
+    longint        index;
+    bit            truncated;
+    longint        write_cycle;
+    longint        take = -1;
+    longint        forward = -1;
+    longint        issue = -1;
+    csh_dlv_record loop_rec;
+    csh_dlv_record lock_rec;
+    csh_dlv_record int_rec;
+  endclass
+
+  // Delivery of update records in core cycles, for all channels together (interface
+  // chapter, Delivery of update records): dump buffers, collection, forward, issue, the
+  // lock and integration-control queues, the host record and the arbiter.
+  class csh_delivery;
+    int            num_lanes;
+    // next cycle to run, counted from the first cycle after the core reset, and whether its
+    // grant has been made
+    longint        now;
+    bit            grant_done;
+
+    csh_dlv_dump   lane_q[][$];
+    longint        lane_last_take[];
+    int            pointer;
+
+    // dump manager output register
+    csh_dlv_dump   out_reg;
+    longint        out_from;
+    int            recent_chan[$];
+    longint        recent_cycle[$];
+
+    // loop engine: forwarded and not issued, last issue of a dump that is not truncated per
+    // channel, credits, output queue
+    csh_dlv_dump   in_q[$];
+    longint        last_issue[int];
+    longint        credit_start[$];
+    csh_dlv_record credit_rec[$];
+    csh_dlv_record loop_out[$];
+
+    // lock (0) and integration-control (1) queues, their output registers and writes
+    csh_dlv_record queue_q[2][$];
+    csh_dlv_record queue_out[2];
+    csh_dlv_record queue_writes[2][$];
+
+    // host records in the order of their writes; the channel manager holds one at a time,
+    // because the testbench's host waits for each write response
+    csh_dlv_record host_q[$];
+    int            last_source;
+
+    // granted records by channel, in grant order, until their pass takes them
+    csh_dlv_record arrivals[][$];
+    // every granted record and every dump, for the tests' own checks
+    csh_dlv_record granted[$];
+    csh_dlv_dump   dumps[$];
+    bit            keep_log;
+    int            max_in_q;
+    int            max_credits;
+
+    function new(int lanes);
+      num_lanes = lanes;
+      arrivals = new[lanes * SLOTS];
+      now = 0;
+      grant_done = 1'b0;
+      lane_q = new[lanes];
+      lane_last_take = new[lanes];
+      foreach (lane_last_take[l]) lane_last_take[l] = -NEVER;
+      pointer = 0;
+      out_reg = null;
+      queue_out[0] = null;
+      queue_out[1] = null;
+      // the search starts from the loop engine after reset
+      last_source = SOURCES - 1;
+      keep_log = 1'b1;
+      max_in_q = 0;
+      max_credits = 0;
+    endfunction
+
+    static function longint head_cycle(int chan, longint count);
+      return count * longint'(SLOTS) + longint'(chan % SLOTS);
+    endfunction
+
+    // round count of the first pass of chan whose head cycle is later than cycle
+    static function longint seen_after(int chan, longint cycle);
+      longint n;
+      n = (cycle - longint'(chan % SLOTS)) / longint'(SLOTS);
+      while (head_cycle(chan, n) <= cycle) n++;
+      while (n > 0 && head_cycle(chan, n - 1) > cycle) n--;
+      return n;
+    endfunction
+
+    function csh_dlv_record make_record(int source, update_t u, longint dump_index);
+      csh_dlv_record r = new();
+      r.source = source;
+      r.upd = u;
+      r.dump_index = dump_index;
+      return r;
+    endfunction
+
+    // a dump written into its lane's buffer in cycle write_cycle, with the records it sends
+    function void add_dump(int chan, longint index, bit truncated, longint write_cycle,
+                           csh_dlv_record loop_rec, csh_dlv_record lock_rec, csh_dlv_record int_rec);
+      csh_dlv_dump d = new();
+      if (write_cycle < now - 1) begin
+        $error("delivery: dump of channel %0d written in cycle %0d, after the model ran to %0d",
+               chan, write_cycle, now);
+      end
+      d.chan = chan;
+      d.lane = chan / SLOTS;
+      d.index = index;
+      d.truncated = truncated;
+      d.write_cycle = write_cycle;
+      d.loop_rec = loop_rec;
+      d.lock_rec = lock_rec;
+      d.int_rec = int_rec;
+      lane_q[chan / SLOTS].push_back(d);
+      if (keep_log) dumps.push_back(d);
+    endfunction
+
+    // a host slew write launched by the register slave in cycle launch
+    function void add_host(update_t u, longint launch);
+      csh_dlv_record r;
+      r = make_record(SRC_HOST, u, -1);
+      r.offer = launch + 3;
+      if (r.offer < now) begin
+        $error("delivery: host record of channel %0d offered in cycle %0d, after the model ran to %0d",
+               u.chan, r.offer, now);
+      end
+      host_q.push_back(r);
+    endfunction
+
+    function bit idle();
+      foreach (lane_q[l]) if (lane_q[l].size() > 0) return 1'b0;
+      if (out_reg != null || in_q.size() > 0 || loop_out.size() > 0 || host_q.size() > 0) return 1'b0;
+      for (int q = 0; q < 2; q++) begin
+        if (queue_q[q].size() > 0 || queue_out[q] != null || queue_writes[q].size() > 0) return 1'b0;
+      end
+      return 1'b1;
+    endfunction
+
+    // runs every cycle up to and including last, then the grant of the cycle after it
+    function void run_to(longint last);
+      while (now <= last) begin
+        if (!grant_done && idle()) begin
+          now = last + 1;
+          break;
+        end
+        if (!grant_done) grant_cycle(now);
+        rest_of_cycle(now);
+        grant_done = 1'b0;
+        now++;
+      end
+      if (!grant_done) begin
+        grant_cycle(now);
+        grant_done = 1'b1;
+      end
+    endfunction
+
+    function csh_dlv_record offered(int source, longint t);
+      case (source)
+        SRC_LOOP: if (loop_out.size() > 0 && loop_out[0].offer <= t) return loop_out[0];
+        SRC_LOCK: if (queue_out[0] != null && queue_out[0].offer <= t) return queue_out[0];
+        SRC_INTCTL: if (queue_out[1] != null && queue_out[1].offer <= t) return queue_out[1];
+        default: if (host_q.size() > 0 && host_q[0].offer <= t) return host_q[0];
+      endcase
+      return null;
+    endfunction
+
+    function int credits(longint t);
+      int held;
+      held = 0;
+      foreach (credit_start[k]) begin
+        longint last;
+        if (credit_rec[k] == null) last = credit_start[k] + 47;
+        else last = (credit_rec[k].grant >= 0) ? credit_rec[k].grant : NEVER;
+        if (credit_start[k] <= t && t <= last) held++;
+      end
+      return held;
+    endfunction
+
+    function void prune_credits(longint t);
+      for (int k = credit_start.size() - 1; k >= 0; k--) begin
+        longint last;
+        if (credit_rec[k] == null) last = credit_start[k] + 47;
+        else last = (credit_rec[k].grant >= 0) ? credit_rec[k].grant : NEVER;
+        if (last < t) begin
+          credit_start.delete(k);
+          credit_rec.delete(k);
+        end
+      end
+    endfunction
+
+    function bit forwarded_recently(int chan, longint t);
+      foreach (recent_chan[k]) begin
+        if (recent_chan[k] == chan && recent_cycle[k] >= t - 4 && recent_cycle[k] <= t - 1) return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    function void grant(csh_dlv_record r, int source, longint t);
+      int chan;
+      chan = int'(r.upd.chan);
+      r.grant = t;
+      r.seen_count = seen_after(int'(r.upd.chan), t + 1);
+      last_source = source;
+      case (source)
+        SRC_LOOP: void'(loop_out.pop_front());
+        SRC_LOCK: queue_out[0] = null;
+        SRC_INTCTL: queue_out[1] = null;
+        default: begin
+          void'(host_q.pop_front());
+          if (host_q.size() > 0 && host_q[0].offer <= t) begin
+            $error("delivery: host record of channel %0d offered in cycle %0d, before the one ahead was granted",
+                   host_q[0].upd.chan, host_q[0].offer);
+          end
+        end
+      endcase
+      arrivals[chan].push_back(r);
+      if (keep_log) granted.push_back(r);
+    endfunction
+
+    // moves and writes of a lock or integration-control queue in cycle t, after the grant
+    function void queue_cycle(int q, longint t);
+      bit head_written;
+      if (queue_q[q].size() > 0 && queue_out[q] == null && queue_q[q][0].join_cycle <= t - 3) begin
+        head_written = 1'b0;
+        for (int k = 0; k < queue_writes[q].size(); k++) begin
+          if (queue_writes[q][k].write_cycle == t && queue_writes[q][k].upd.chan == queue_q[q][0].upd.chan) begin
+            head_written = 1'b1;
+          end
+        end
+        if (!head_written) begin
+          queue_out[q] = queue_q[q].pop_front();
+          queue_out[q].offer = t + 1;
+        end
+      end
+      while (queue_writes[q].size() > 0 && queue_writes[q][0].write_cycle <= t) begin
+        csh_dlv_record w;
+        int at;
+        w = queue_writes[q].pop_front();
+        if (w.write_cycle < t) $error("delivery: queue write of cycle %0d run in cycle %0d", w.write_cycle, t);
+        at = -1;
+        for (int k = 0; k < queue_q[q].size(); k++) if (queue_q[q][k].upd.chan == w.upd.chan) at = k;
+        if (at >= 0) begin
+          // the record takes the place of the older one, which never leaves the queue
+          w.join_cycle = queue_q[q][at].join_cycle;
+          queue_q[q][at].replaced = 1'b1;
+          queue_q[q][at] = w;
+        end else begin
+          w.join_cycle = t;
+          queue_q[q].push_back(w);
+        end
+      end
+    endfunction
+
+    // the arbiter's grant in cycle t, which depends on nothing decided in t
+    function void grant_cycle(longint t);
+      csh_dlv_record r;
+      for (int k = 1; k <= SOURCES; k++) begin
+        int s;
+        s = (last_source + k) % SOURCES;
+        r = offered(s, t);
+        if (r != null) begin
+          grant(r, s, t);
+          break;
+        end
+      end
+    endfunction
+
+    function void rest_of_cycle(longint t);
+      int unissued;
+      int forwarded_chan;
+
+      // dumps forwarded before t and not issued before t
+      unissued = in_q.size();
+
+      // lock and integration-control queues
+      for (int q = 0; q < 2; q++) queue_cycle(q, t);
+
+      // issue in the loop engine, in even round slots
+      prune_credits(t);
+      if (t >= 2 && ((t % SLOTS) % 2) == 0 && in_q.size() > 0) begin
+        csh_dlv_dump d;
+        d = in_q[0];
+        if (t >= d.forward + 3 && credits(t) < 16 &&
+            (d.truncated || !(last_issue.exists(d.chan) && t - last_issue[d.chan] <= 48))) begin
+          void'(in_q.pop_front());
+          d.issue = t;
+          if (!d.truncated) last_issue[d.chan] = t;
+          credit_start.push_back(t + 1);
+          credit_rec.push_back(d.loop_rec);
+          if (d.loop_rec != null) begin
+            d.loop_rec.offer = t + 49;
+            loop_out.push_back(d.loop_rec);
+          end
+        end
+      end
+      if (credits(t) > max_credits) max_credits = credits(t);
+
+      // forward of the output register
+      forwarded_chan = -1;
+      if (out_reg != null && t >= out_from && unissued < FORWARD_LIMIT) begin
+        out_reg.forward = t;
+        in_q.push_back(out_reg);
+        if (in_q.size() > max_in_q) max_in_q = in_q.size();
+        recent_chan.push_back(out_reg.chan);
+        recent_cycle.push_back(t);
+        if (out_reg.lock_rec != null) begin
+          out_reg.lock_rec.write_cycle = t + 20;
+          queue_writes[0].push_back(out_reg.lock_rec);
+        end
+        forwarded_chan = out_reg.chan;
+        out_reg = null;
+      end
+      while (recent_cycle.size() > 0 && recent_cycle[0] < t - 4) begin
+        void'(recent_cycle.pop_front());
+        void'(recent_chan.pop_front());
+      end
+
+      // collection, round robin from the pointer
+      if (t >= 1 && out_reg == null) begin
+        for (int k = 0; k < num_lanes; k++) begin
+          int l;
+          csh_dlv_dump d;
+          longint offer;
+          l = (pointer + k) % num_lanes;
+          if (lane_q[l].size() == 0) continue;
+          d = lane_q[l][0];
+          offer = (d.write_cycle + 1 > lane_last_take[l] + 1) ? d.write_cycle + 1 : lane_last_take[l] + 1;
+          if (offer > t || d.chan == forwarded_chan || forwarded_recently(d.chan, t)) continue;
+          void'(lane_q[l].pop_front());
+          d.take = t;
+          lane_last_take[l] = t;
+          pointer = (l + 1) % num_lanes;
+          out_reg = d;
+          out_from = t + 1;
+          if (d.int_rec != null) begin
+            d.int_rec.write_cycle = t + 6;
+            queue_writes[1].push_back(d.int_rec);
+          end
+          break;
+        end
+      end
+    endfunction
+  endclass
+
   class csh_model;
     int              num_chan;
     int              num_bands;
@@ -809,8 +1193,16 @@ package csh_model_pkg;
     logic [7:0]      fault_covered;
     logic [7:0]      fault_unknown;
     bit              code_ram[][];
-    // first pass reached by the loop and lock records of a dump, by channel and dump index
+    // earliest pass that a test expects the loop and lock records of a dump to reach, by
+    // channel and dump index
     longint          arrival[int][longint];
+    csh_delivery     delivery;
+    // round index and channel of every pass that discarded a record
+    longint          discard_rounds[$];
+    int              discard_chans[$];
+    // slews that joined a waiting sum and slews that waited alone, by the host bit
+    int              slew_joined[2];
+    int              slew_alone[2];
     code_ram_write_t code_ram_q[$];
     int              code_ram_writes;
 
@@ -857,6 +1249,7 @@ package csh_model_pkg;
       code_ram_writes = 0;
       epochs_on = 1'b0;
       loop_engine_on = 1'b0;
+      delivery = new((channels + SLOTS - 1) / SLOTS);
     endfunction
 
     static function int round_away(real x);
@@ -921,8 +1314,9 @@ package csh_model_pkg;
       end
     endfunction
 
-    // the loop and lock records of channel c's dump at index reach the lane only for the
-    // pass of round index pass_index and later
+    // a test that expects the loop and lock records of channel c's dump at index to reach the
+    // lane no earlier than the pass of round index pass_index; the delivery rule places them,
+    // and a record placed earlier fails the run
     function void late_arrival(int c, longint index, longint pass_index);
       arrival[c][index] = pass_index;
     endfunction
@@ -932,9 +1326,16 @@ package csh_model_pkg;
       return -1;
     endfunction
 
-    // host slew record of the channel manager
-    // first_pass is the index of the channel's first pass that can see the record (the
-    // lane's take), or -1 when it sees it from the round of the request on
+    // host slew write whose AW and W handshakes ended in core cycle hs (counted from the
+    // first cycle after the core reset); the register slave is idle, so it launches the
+    // write in the next cycle, and the record goes through the update arbiter
+    function void host_slew_write(int c, update_t u, longint hs);
+      delivery.add_host(u, hs + 1);
+    endfunction
+
+    // host slew record placed at the lane directly, for tests that give its first pass
+    // themselves: first_pass is the index of the channel's first pass that can see the
+    // record, or -1 when it sees it from the round of the request on
     function void host_update(int c, update_t u, longint first_pass = -1);
       for (int h = 0; h < cand[c].size(); h++) begin
         csh_chan_model m = cand[c][h];
@@ -943,16 +1344,86 @@ package csh_model_pkg;
       end
     endfunction
 
+    // passes of all channels that discarded a record, as the DISCARDED register counts them
+    function int discard_events();
+      int total;
+      total = 0;
+      for (int c = 0; c < num_chan; c++) if (cand[c].size() > 0) total += cand[c][0].discard_passes;
+      return total;
+    endfunction
+
+    function void note_discard(csh_chan_model m);
+      m.flags_seen.discarded = 1'b1;
+      m.pass_discard = 1'b1;
+    endfunction
+
+    // records granted to channel m and seen by its pass of this round, in grant order, before
+    // the pass's own epoch, commit and updates
+    function void take_arrivals(csh_chan_model m, longint r);
+      int chan;
+      chan = m.chan;
+      while (delivery.arrivals[chan].size() > 0 && delivery.arrivals[chan][0].seen_count <= round_count) begin
+        csh_dlv_record rec;
+        rec = delivery.arrivals[chan].pop_front();
+        if (rec.seen_count != round_count) begin
+          $error("model: channel %0d takes a record granted in cycle %0d at round count %0d, not %0d",
+                 m.chan, rec.grant, round_count, rec.seen_count);
+        end
+        arrive(m, rec, r);
+      end
+    endfunction
+
+    function void arrive(csh_chan_model m, csh_dlv_record rec, longint r);
+      update_t u;
+      u = rec.upd;
+      if (rec.source != SRC_HOST && rec.source != SRC_INTCTL) begin
+        longint hint;
+        hint = arrival_of(m.chan, rec.dump_index);
+        if (hint >= 0 && r < hint) begin
+          $error("model: channel %0d sees the record of its dump %0d at index %0d, before %0d",
+                 m.chan, rec.dump_index, r, hint);
+        end
+      end
+      if (verbose) $display("model: channel %0d takes a %0d record of dump %0d, granted in cycle %0d, at %0d",
+                            m.chan, rec.source, rec.dump_index, rec.grant, r);
+      case (rec.source)
+        SRC_LOOP: begin
+          if (u.code_slew_vld) wait_slew(m, m.code_wait, u, u.code_slew, r);
+          if (u.carr_freq_vld || u.code_freq_vld) begin
+            m.upd_loop.valid = 1'b1;
+            m.upd_loop.upd = u;
+            m.upd_loop.first_pass = r;
+          end
+        end
+        SRC_LOCK: begin
+          m.upd_lock.valid = 1'b1;
+          m.upd_lock.upd = u;
+          m.upd_lock.first_pass = r;
+        end
+        SRC_INTCTL: begin
+          m.upd_int.valid = 1'b1;
+          m.upd_int.upd = u;
+          m.upd_int.first_pass = r;
+        end
+        default: begin
+          if (u.code_slew_vld) wait_slew(m, m.code_wait, u, u.code_slew, r);
+          if (u.carr_slew_vld) wait_slew(m, m.carr_wait, u, u.carr_slew, r);
+        end
+      endcase
+    endfunction
+
     // A slew that finds one of its kind waiting joins its sum and keeps its apply pass. A
     // loop record of an old generation is dropped on arrival and joins nothing.
     function void wait_slew(csh_chan_model m, ref slew_wait_t w, input update_t u,
                             input logic [31:0] value, input longint first_pass);
       if (!u.host && byte'(u.gen - m.reseed_gen) < 0) begin
-        m.flags_seen.discarded = 1'b1;
+        note_discard(m);
         if (verbose) $display("model: channel %0d discards an arriving slew of generation %0d (reseed %0d)",
                               m.chan, u.gen, m.reseed_gen);
         return;
       end
+      if (w.valid) slew_joined[u.host]++;
+      else slew_alone[u.host]++;
       if (!w.valid) begin
         w.valid = 1'b1;
         w.apply_index = u.apply_index;
@@ -1066,10 +1537,19 @@ package csh_model_pkg;
         kept.push_back(samples[keep_band]);
       end
       band_faults(next_round, samples);
-      for (int c = 0; c < num_chan; c++) begin
-        csh_chan_model next_set[$];
-        for (int h = 0; h < cand[c].size(); h++) pass(cand[c][h], next_round, samples, next_set);
-        cand[c] = next_set;
+      // Passes run slot by slot. The pass in slot s sees the records granted up to two cycles
+      // before its head, and the dumps of the passes that ended a code period in slot s of the
+      // round before are offered from that cycle on, so the delivery has run every cycle
+      // before it and the grant of that cycle.
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        delivery.run_to(csh_delivery::head_cycle(slot, round_count) - 3);
+        for (int c = slot; c < num_chan; c += SLOTS) begin
+          csh_chan_model next_set[$];
+          if (cand[c].size() > 1) $fatal(1, "model: channel %0d has %0d histories, and delivery follows one",
+                                         c, cand[c].size());
+          for (int h = 0; h < cand[c].size(); h++) pass(cand[c][h], next_round, samples, next_set);
+          cand[c] = next_set;
+        end
       end
       next_count++;
       next_round = csh_round_map::index_of(next_count);
@@ -1127,7 +1607,10 @@ package csh_model_pkg;
       m.clear_acc();
     endfunction
 
-    function void close_dump(csh_chan_model m, longint index, bit truncated);
+    // A dump closed at a code epoch belongs to the pass that ends the code period, the pass of
+    // the round before the epoch, and a disable now's dump to the pass that disables the channel
+    // (interface chapter, Integration-control delay and Delivery of update records).
+    function void close_dump(csh_chan_model m, longint index, bit truncated, longint closing_count);
       dump_t d;
       prompt_rec_t p;
       d = '0;
@@ -1160,15 +1643,28 @@ package csh_model_pkg;
       p.period_count = d.period_count;
       m.prompt_q.push_back(p);
       m.dump_q.push_back(d);
-      lock_dump(m, d);
-      loop_dump(m, d);
-      dump_mgr_dump(m, d);
+      begin
+        update_t u_lock;
+        update_t u_loop;
+        update_t u_int;
+        csh_dlv_record rec_lock;
+        csh_dlv_record rec_loop;
+        csh_dlv_record rec_int;
+        rec_lock = lock_dump(m, d, u_lock) ? delivery.make_record(SRC_LOCK, u_lock, index) : null;
+        rec_loop = loop_dump(m, d, u_loop) ? delivery.make_record(SRC_LOOP, u_loop, index) : null;
+        rec_int = dump_mgr_dump(m, d, u_int) ? delivery.make_record(SRC_INTCTL, u_int, index) : null;
+        // the dump is written into the lane's buffer 11 cycles after the head of its pass
+        if (!m.probe) begin
+          delivery.add_dump(m.chan, index, truncated, csh_delivery::head_cycle(m.chan, closing_count) + 11,
+                            rec_loop, rec_lock, rec_int);
+        end
+      end
       m.clear_acc();
       m.periods_in_int = 0;
     endfunction
 
-    // lock and C/N0 unit on one dump; its record applies T_APPLY rounds later
-    function void lock_dump(csh_chan_model m, dump_t d);
+    // lock and C/N0 unit on one dump; its record, when it sends one, applies T_APPLY rounds later
+    function bit lock_dump(csh_chan_model m, dump_t d, output update_t u);
       csh_lock_state s;
       bit restart;
       bit skipped;
@@ -1176,7 +1672,7 @@ package csh_model_pkg;
       bit window_end;
       longint i;
       longint q;
-      update_t u;
+      u = '0;
       s = m.lock_state;
       window_end = 1'b0;
       restart = d.flags.first || d.flags.reseed || !s.seen;
@@ -1241,10 +1737,8 @@ package csh_model_pkg;
         u.lock.code_lock = s.flag[2];
         // the dump manager's sync flag rides with the dump that completes a window
         u.lock.sync = window_end && m.sy_synced;
-        m.upd_lock.valid = 1'b1;
-        m.upd_lock.upd = u;
-        m.upd_lock.first_pass = arrival_of(m.chan, longint'(d.index));
       end
+      return send;
     endfunction
 
     function void window_done(csh_lock_state s);
@@ -1294,7 +1788,7 @@ package csh_model_pkg;
     function void discard_waiting(csh_chan_model m);
       if (m.upd_lock.valid || m.upd_loop.valid || m.upd_int.valid || m.code_wait.valid ||
           m.carr_wait.valid || m.pending_int_valid) begin
-        m.flags_seen.discarded = 1'b1;
+        note_discard(m);
         if (verbose) $display("model: channel %0d drops waiting records (%b%b%b%b%b)", m.chan,
                               m.upd_lock.valid, m.upd_loop.valid, m.upd_int.valid, m.code_wait.valid,
                               m.carr_wait.valid);
@@ -1325,7 +1819,7 @@ package csh_model_pkg;
       end
       if (drop_stale_loop(m, m.code_wait)) stale = 1'b1;
       if (drop_stale_loop(m, m.carr_wait)) stale = 1'b1;
-      if (stale) m.flags_seen.discarded = 1'b1;
+      if (stale) note_discard(m);
     endfunction
 
     // update records at the pass of their apply index (step 4)
@@ -1335,7 +1829,7 @@ package csh_model_pkg;
       age = byte'(m.upd_int.upd.gen - m.reseed_gen);
       m.upd_int.valid = 1'b0;
       if (age < 0) begin
-        m.flags_seen.discarded = 1'b1;
+        note_discard(m);
         if (verbose) $display("model: channel %0d discards integration control of generation %0d at %0d",
                               m.chan, m.upd_int.upd.gen, r);
       end else begin
@@ -1377,13 +1871,13 @@ package csh_model_pkg;
       if (!w.valid || (w.first_pass >= 0 && r < w.first_pass) || !index_reached(r, w.apply_index)) return;
       if (m.state == ChIdle || m.state == ChArmed) begin
         w.valid = 1'b0;
-        m.flags_seen.discarded = 1'b1;
+        note_discard(m);
         if (verbose) $display("model: channel %0d discards a %s slew at %0d", m.chan,
                               carrier ? "carrier" : "code", r);
         return;
       end
       if (drop_stale_loop(m, w)) begin
-        m.flags_seen.discarded = 1'b1;
+        note_discard(m);
         if (verbose) $display("model: channel %0d discards the loop part of a %s slew at %0d (reseed %0d)",
                               m.chan, carrier ? "carrier" : "code", r, m.reseed_gen);
         if (!w.valid) return;
@@ -1410,7 +1904,7 @@ package csh_model_pkg;
       pending.valid = 1'b0;
       age = byte'(u.gen - m.reseed_gen);
       if (m.state == ChIdle || m.state == ChArmed || (!u.host && age < 0)) begin
-        m.flags_seen.discarded = 1'b1;
+        note_discard(m);
         if (verbose) $display("model: channel %0d discards a record of generation %0d at %0d (reseed %0d)",
                               m.chan, u.gen, r, m.reseed_gen);
         return;
@@ -1427,13 +1921,12 @@ package csh_model_pkg;
       if (u.code_freq_vld) m.code_freq = u.code_freq;
     endfunction
 
-    // integration control of the dump manager
-    function void dump_mgr_dump(csh_chan_model m, dump_t d);
+    // integration control of the dump manager; 1 when it posts a record
+    function bit dump_mgr_dump(csh_chan_model m, dump_t d, output update_t u);
       int n;
       int phase;
       int post;
       longint wait_rounds;
-      update_t u;
       bit declare;
       int sec_index;
       bit sync_on;
@@ -1468,8 +1961,9 @@ package csh_model_pkg;
       end else begin
         post = 1;
       end
-      if (post == 0 && !declare) return;
-      if (post == 0 && !(sync_cfg[m.chan].mode == 1)) return;
+      u = '0;
+      if (post == 0 && !declare) return 1'b0;
+      if (post == 0 && !(sync_cfg[m.chan].mode == 1)) return 1'b0;
       wait_rounds = longint'(d.samples) / 2;
       if (wait_rounds < 1) wait_rounds = 1;
       if (wait_rounds > 256) wait_rounds = 256;
@@ -1487,13 +1981,12 @@ package csh_model_pkg;
       end
       if (verbose) $display("model: channel %0d posts %0d periods (sec %0d %0d), generation %0d, from dump %0d (pc %0d, flags %b)",
                             m.chan, post, u.sec_vld, sec_index, d.gen, d.index, d.period_count, d.flags);
-      m.upd_int.valid = 1'b1;
-      m.upd_int.upd = u;
       if (post != 0) begin
         m.dm_known = 1'b1;
         m.dm_len = post;
         m.dm_phase = (post == 1) ? 0 : phase;
       end
+      return 1'b1;
     endfunction
 
     // secondary-code and bit synchronization of one dump; the dump's forwarded
@@ -1682,8 +2175,8 @@ package csh_model_pkg;
       m.sy_prev_sign = b;
     endfunction
 
-    // loop engine on one dump; its record applies T_APPLY rounds later
-    function void loop_dump(csh_chan_model m, dump_t d);
+    // loop engine on one dump; its record, when it sends one, applies T_APPLY rounds later
+    function bit loop_dump(csh_chan_model m, dump_t d, output update_t u);
       csh_loop_cfg    cfg;
       csh_loop_state  st;
       longint         v[];
@@ -1708,13 +2201,13 @@ package csh_model_pkg;
       longint         code_word;
       int             k[7];
       int             s[7];
-      update_t        u;
       bit             reseed;
       bit             long_dump;
       int             set;
 
       cfg = loop_cfg[m.chan];
       st = m.loop_state;
+      u = '0;
 
       // every dump moves the stored period count, processed or not
       long_dump = cfg.long_en && !d.flags.first && st.pc_valid && 8'(d.period_count[7:0] - st.pc_last) > 8'd1;
@@ -1724,11 +2217,11 @@ package csh_model_pkg;
 
       if (!cfg.enable) begin
         st.seeded = 1'b0;
-        return;
+        return 1'b0;
       end
       if (d.flags.truncated) begin
         st.prev_valid = 1'b0;
-        return;
+        return 1'b0;
       end
       reseed = d.flags.reseed || !st.seeded;
       if (reseed) begin
@@ -1742,7 +2235,7 @@ package csh_model_pkg;
       end
       if (d.flags.invalid) begin
         st.prev_valid = 1'b0;
-        return;
+        return 1'b0;
       end
 
       // normalization of the ten sums
@@ -1842,12 +2335,10 @@ package csh_model_pkg;
       u.carr_freq = u.carr_freq_vld ? 32'(fc) : '0;
       u.code_freq_vld = cfg.code_en;
       u.code_freq = cfg.code_en ? 32'(code_word) : '0;
-      if (slew != 0) wait_slew(m, m.code_wait, u, 32'(slew), -1);
-      if (u.carr_freq_vld || u.code_freq_vld) begin
-        m.upd_loop.valid = 1'b1;
-        m.upd_loop.upd = u;
-        m.upd_loop.first_pass = arrival_of(m.chan, longint'(d.index));
-      end
+      u.code_slew_vld = (slew != 0);
+      u.code_slew = 32'(slew);
+      // a processed dump sends one record when any of its three valid bits is set
+      return u.carr_freq_vld || u.code_freq_vld || u.code_slew_vld;
     endfunction
 
     // code epoch at the start of the pass in round r
@@ -1882,7 +2373,7 @@ package csh_model_pkg;
       m.pending_int_valid = 1'b0;
       m.pending_sec_valid = 1'b0;
       if (m.periods_in_int >= m.int_periods || apply_commit || intctl) begin
-        close_dump(m, r, m.periods_in_int < m.int_periods);
+        close_dump(m, r, m.periods_in_int < m.int_periods, round_count - 1);
       end
       if (intctl) m.int_periods = m.pending_int_periods;
       if (apply_commit) commit_at_epoch(m);
@@ -1950,6 +2441,7 @@ package csh_model_pkg;
       if (m.commit_valid && m.prev_valid && taken(m, r) && !bound) m.prev_valid = 1'b0;
       swapped = 1'b0;
       m.stopped_at_epoch = 1'b0;
+      m.pass_discard = 1'b0;
       if (m.prev_valid) begin
         swap_commits(m);
         swapped = 1'b1;
@@ -1963,6 +2455,14 @@ package csh_model_pkg;
         csh_chan_model again[$];
         pass_body(m, r, samples, again, 1'b1);
       end
+      // the lane's discard event pulses once for a pass
+      if (m.pass_discard) begin
+        m.discard_passes++;
+        if (!m.probe) begin
+          discard_rounds.push_back(r);
+          discard_chans.push_back(m.chan);
+        end
+      end
     endfunction
 
     // again is the second look of a pass at a channel that a commit stopped at its epoch,
@@ -1971,6 +2471,7 @@ package csh_model_pkg;
                             ref csh_chan_model out[$], input bit again);
       round_sample_t s;
       bit epoch;
+      bit arrive_late;
       longint code_sum;
       longint step;
       longint extra;
@@ -1983,9 +2484,15 @@ package csh_model_pkg;
       // measurement latch shows the state at the start of the pass
       if (!again && epoch_at_count(round_count)) latch_entry(m, r);
 
+      // The pass that ended the code period made the decisions of an epoch at this pass, so
+      // records that this pass sees come after them.
+      arrive_late = !again && m.epoch_next && (m.state == ChPreroll || m.state == ChTracking) &&
+                    !(m.commit_valid && taken(m, r) && m.commit_cmd == CmdDisableNow);
+      if (!again && !arrive_late) take_arrivals(m, r);
+
       if (m.commit_valid && taken(m, r) && m.commit_cmd == CmdDisableNow) begin
         if (m.state == ChTracking && m.integrating) begin
-          close_dump(m, r, 1'b1);
+          close_dump(m, r, 1'b1, round_count);
         end
         m.state = ChIdle;
         m.integrating = 1'b0;
@@ -2012,6 +2519,7 @@ package csh_model_pkg;
       if (epoch) begin
         // an epoch at sample r takes a commit that the pass of sample r - 1 saw
         code_epoch(m, r, m.commit_valid && taken(m, r - 1));
+        if (arrive_late) take_arrivals(m, r);
         // idle from this epoch on, so this pass discards every waiting record
         if (m.state == ChIdle) begin
           discard_waiting(m);
@@ -2089,6 +2597,7 @@ package csh_model_pkg;
       if (m.epoch_next && (m.state == ChTracking || m.state == ChPreroll)) begin
         csh_chan_model probe;
         probe = m.clone("");
+        probe.probe = 1'b1;
         probe.epoch_next = 1'b0;
         code_epoch(probe, r, probe.commit_valid && taken(probe, r - 1));
         // a successor taken before this pass arms the channel that the epoch stopped
