@@ -497,7 +497,8 @@ waits and the reseed generation is newer than its own. An integration-control re
 pass, after which its length waits for the epoch. A record waiting for a channel that
 is idle or
 armed at one of its passes, or whose pass starts it or disables it now, is
-discarded at that pass whether or not it is due. Commits without those bits leave the loop running, and its updates are
+discarded at that pass whether or not it is due, and counted like a record of
+an old generation. Commits without those bits leave the loop running, and its updates are
 applied as usual.
 
 When several records of one field group are waiting for the same channel, the
@@ -530,6 +531,13 @@ below. It depends on the dumps and records of other channels, which share the
 dump manager, the loop engine, the lock unit's queue and the arbiter, so a
 model has to run these rules for all channels together. Cycles are counted
 from 0, the first cycle after the core reset is released.
+
+The closing pass of a dump made at a code epoch with index ``x`` is the pass of
+round ``x - 1``, which ends the last period of the integration, and that of a
+dump made by a disable now is the disabling pass. A pass first applies its own
+commit and epoch decisions and then takes the records it sees, so a record
+first seen by an epoch pass takes no part in that epoch's decisions, as the
+correlator lane chapter gives them.
 
 ===================================================================  ======
 Step                                                                 Cycles
@@ -584,8 +592,8 @@ The shared steps follow these rules.
    cycle ``a + 6``, where ``a`` is the cycle in which it took the dump. Each
    queue holds at most one record per channel. A record written in cycle
    ``w`` replaces, in place, a record of its channel that is still in the
-   queue at the end of cycle ``w - 1``, and otherwise joins the end of the
-   queue. The record at the head moves to the output register in cycle ``t``
+   queue at the end of cycle ``w - 1`` and keeps the cycle in which that
+   record joined, and otherwise joins the end of the queue. The record at the head moves to the output register in cycle ``t``
    when it joined the queue in cycle ``t - 3`` or earlier, the output register
    is empty or granted in cycle ``t``, and no record of its channel is written
    in cycle ``t``. It is offered from cycle ``t + 1`` until it is granted.
