@@ -551,7 +551,7 @@ Forward to the write into the lock unit's queue                      20
 Dump taken by the dump manager to an integration-control write       6
 Write into a lock or integration-control queue to its earliest move  3
 Move to the output register to the record offered                    1
-Cycle in which a host slew write is new to the record offered        2
+Cycle in which a host slew write is served to the record offered     2
 Grant to the take by the lane                                        1
 ===================================================================  ======
 
@@ -598,9 +598,10 @@ The shared steps follow these rules.
    is empty or granted in cycle ``t``, and no record of its channel is written
    in cycle ``t``. It is offered from cycle ``t + 1`` until it is granted.
 6. Host records. The channel manager holds one host slew record at a time and
-   offers it from the second cycle after the cycle in which the write is new
-   (``L + 1`` for a write launched in cycle ``L``, see Configuration banks and
-   commits) until it is granted.
+   offers it from cycle ``S + 2`` until it is granted, where ``S`` is the cycle
+   in which the channel manager serves the write (Register access timing),
+   which is ``L + 1`` for a write launched in cycle ``L`` unless the channel
+   manager is then serving an acquisition handoff.
 7. Arbiter. The sources are, in this order, the loop engine, the lock unit,
    the integration control and the host. In each cycle the arbiter grants the
    first source that offers a record, searching from the source after the one
