@@ -208,16 +208,19 @@ module csh_corr_lane
       .LaneIndex(LaneIndex),
       .TakeStage(DecideStage)
   ) u_update (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .upd_valid_i  (upd_valid_i),
-      .upd_i        (upd_i),
-      .head_slot_i  (head_slot_q),
-      .head_index_i (round_i.index),
-      .running_i    (pipe_d[2].running),
-      .reseed_gen_i (pipe_q[1].misc.reseed_gen),
-      .outcome_o    (upd_outcome),
-      .intctl_take_i(intctl_take)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .upd_valid_i    (upd_valid_i),
+      .upd_i          (upd_i),
+      .head_slot_i    (head_slot_q),
+      .head_index_i   (round_i.index),
+      .running_i      (pipe_d[2].running),
+      .reseed_gen_i   (pipe_q[1].misc.reseed_gen),
+      .outcome_o      (upd_outcome),
+      .intctl_take_i  (intctl_take),
+      .wb_valid_i     (pipe_q[LANE_WB].valid),
+      .wb_slot_i      (pipe_q[LANE_WB].slot),
+      .wb_reseed_gen_i(pipe_q[LANE_WB].wb_misc.reseed_gen)
   );
 
   // code generator

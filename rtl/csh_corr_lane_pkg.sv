@@ -171,19 +171,27 @@ package csh_corr_lane_pkg;
     logic [NCO_W-1:0] code_freq;
   } upd_freq_t;
 
-  // a slew record as a pass takes it, count is the number of records added into it
+  // a slew as a pass applies it, count is the number of records in it
   typedef struct packed {
-    upd_meta_t             meta;
     logic [SLEW_W-1:0]     slew;
     logic [SLEW_CNT_W-1:0] count;
   } upd_slew_t;
 
-  // a waiting slew, its sum held in carry-save form so that adding a record needs no carry chain
+  // part of a waiting slew, its sum held in carry-save form so that adding a record needs no
+  // carry chain
   typedef struct packed {
-    upd_meta_t             meta;
     logic [SLEW_W-1:0]     partial;
     logic [SLEW_W-1:0]     carry;
     logic [SLEW_CNT_W-1:0] count;
+  } slew_part_t;
+
+  // a waiting slew, host and loop records summed apart, the loop part with the generation of its
+  // newest record
+  typedef struct packed {
+    index_t     apply_index;
+    gen_t       loop_gen;
+    slew_part_t host;
+    slew_part_t loop;
   } slew_wait_t;
 
   typedef struct packed {

@@ -27,7 +27,12 @@ module csh_lane_update
     output upd_outcome_t outcome_o,
 
     // stage TakeStage of the pass
-    input logic intctl_take_i
+    input logic intctl_take_i,
+
+    // write-back of the pass
+    input logic  wb_valid_i,
+    input slot_t wb_slot_i,
+    input gen_t  wb_reseed_gen_i
 );
 
   localparam int unsigned G = UPD_GROUPS;
@@ -36,6 +41,7 @@ module csh_lane_update
   localparam int unsigned SlewKinds = 2;
   localparam int unsigned SlewCode = 0;
   localparam int unsigned SlewCarr = 1;
+  localparam int unsigned SlotCodes = 1 << SLOT_W;
 
   // write side
   slot_t             upd_slot;
@@ -50,6 +56,55 @@ module csh_lane_update
   assign upd_write[GrpCarrSl] = upd_valid_i && upd_i.carr_slew_vld;
   assign upd_write[GrpStatus] = upd_valid_i && (upd_i.cn0_vld || upd_i.lock_vld);
   assign upd_write[GrpIntCtl] = upd_valid_i && (upd_i.intctl_vld || upd_i.sec_vld);
+
+  // Loop slews of an old generation are dropped as they arrive, so that they never join a sum,
+  // against the reseed generation of the slot's last write-back. Each slot compares by itself,
+  // and the port only selects. The next pass of the slot counts the discard.
+  gen_t [    SLOTS-1:0]        reseed_q;
+  logic [    SLOTS-1:0][G-1:0] slot_write;
+  logic [    SLOTS-1:0]        slot_dropped;
+  logic [    SLOTS-1:0]        dropped_q;
+  logic [    SLOTS-1:0]        dropped_d;
+  logic [SlotCodes-1:0]        dropped_read;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reseed_q <= '0;
+    end else if (wb_valid_i) begin
+      reseed_q[wb_slot_i] <= wb_reseed_gen_i;
+    end
+  end
+
+  for (genvar s = 0; s < SLOTS; s++) begin : g_arrive
+    logic here;
+    logic old;
+    gen_t gen_diff;
+
+    assign here = upd_slot == slot_t'(s);
+    assign gen_diff = upd_i.gen - reseed_q[s];
+    assign old = !upd_i.host && gen_diff[GEN_W-1];
+
+    for (genvar g = 0; g < G; g++) begin : g_group
+      if (g == GrpCodeSl || g == GrpCarrSl) begin : g_slew_write
+        assign slot_write[s][g] = here && upd_write[g] && !old;
+      end else begin : g_record_write
+        assign slot_write[s][g] = here && upd_write[g];
+      end
+    end
+
+    assign slot_dropped[s] = here && old && (upd_write[GrpCodeSl] || upd_write[GrpCarrSl]);
+    assign dropped_d[s] = slot_dropped[s] || (dropped_q[s] && head_slot_i != slot_t'(s));
+  end
+
+  assign dropped_read = SlotCodes'(dropped_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dropped_q <= '0;
+    end else begin
+      dropped_q <= dropped_d;
+    end
+  end
 
   upd_freq_t   wr_freq;
   upd_status_t wr_status;
@@ -90,8 +145,6 @@ module csh_lane_update
   tag_t [SLOTS-1:0][G-1:0] tag_d;
 
   // reads by slot go through copies padded to every slot code, so that no read passes the end
-  localparam int unsigned SlotCodes = 1 << SLOT_W;
-
   logic [SlotCodes-1:0][G-1:0] pending_read;
   logic [SlotCodes-1:0][G-1:0] unseen_read;
   tag_t [SlotCodes-1:0][G-1:0] tag_read;
@@ -111,6 +164,9 @@ module csh_lane_update
   upd_pass_t                   s1_q;
   upd_pass_t                   s2_q;
   slew_wait_t  [SlewKinds-1:0] s2_slew_q;
+  index_t      [SlewKinds-1:0] s2_slew_apply_q;
+  logic        [        G-1:0] s2_drop;
+  logic        [        G-1:0] s2_apply;
   logic        [        G-1:0] s2_clear;
 
   // record files
@@ -161,9 +217,9 @@ module csh_lane_update
   );
 
   // slew records
-  // A slew that meets a waiting one of its kind is added to it. The sum is kept in carry-save
-  // form so that the update port adds a record without a carry chain, and it sits in flops
-  // because both the update port and the pass write it.
+  // A slew that meets a waiting one of its kind is added to it, host and loop records in parts of
+  // their own, so that a pass can discard the loop part alone. The sums sit in flops because both
+  // the update port and the pass write them.
   typedef struct packed {
     logic [SLEW_W-1:0] partial;
     logic [SLEW_W-1:0] carry;
@@ -177,7 +233,51 @@ module csh_lane_update
     return '{partial: a ^ b ^ c, carry: {majority, carry_in}};
   endfunction
 
+  function automatic slew_part_t part_add(slew_part_t part, logic [SLEW_W-1:0] value);
+    carry_save_t sum;
+    sum = add3(part.partial, part.carry, value, 1'b0);
+    return '{partial: sum.partial, carry: sum.carry, count: part.count + SLEW_CNT_W'(1)};
+  endfunction
+
+  // what a part gained since the head read, all zero when it gained nothing
+  function automatic slew_part_t part_rest(slew_part_t now, slew_part_t head);
+    carry_save_t                  step;
+    carry_save_t                  sum;
+    logic        [SLEW_CNT_W-1:0] count;
+    step  = add3(now.partial, now.carry, ~head.partial, 1'b1);
+    sum   = add3(step.partial, step.carry, ~head.carry, 1'b1);
+    count = now.count - head.count;
+    return count == '0 ? '0 : '{partial: sum.partial, carry: sum.carry, count: count};
+  endfunction
+
+  // four addends as one carry-save pair
+  function automatic carry_save_t add4(logic [SLEW_W-1:0] a, logic [SLEW_W-1:0] b,
+                                       logic [SLEW_W-1:0] c, logic [SLEW_W-1:0] d);
+    carry_save_t step;
+    step = add3(a, b, c, 1'b0);
+    return add3(step.partial, step.carry, d, 1'b0);
+  endfunction
+
+  // a sum with one more record, which starts it when start is set
+  function automatic slew_wait_t wait_add(slew_wait_t sum, logic start, upd_meta_t rec,
+                                          logic [SLEW_W-1:0] value);
+    slew_wait_t next;
+    next = sum;
+    if (start) begin
+      next.apply_index = rec.apply_index;
+    end
+    if (rec.host) begin
+      next.host = part_add(sum.host, value);
+    end else begin
+      next.loop = part_add(sum.loop, value);
+      next.loop_gen = rec.gen;
+    end
+    return next;
+  endfunction
+
   slew_wait_t [SlewKinds-1:0] rd_slew;
+  index_t     [SlewKinds-1:0] rd_host_first;
+  logic       [SlewKinds-1:0] rd_held;
 
   for (genvar k = 0; k < SlewKinds; k++) begin : g_slew
     localparam int unsigned Group = k == SlewCode ? GrpCodeSl : GrpCarrSl;
@@ -185,18 +285,16 @@ module csh_lane_update
     logic       [   SLEW_W-1:0] wr_slew;
     logic       [    SLOTS-1:0] pending;
     logic                       take;
+    logic                       take_loop;
+    logic                       loop_go;
     logic                       take_rest;
     slew_wait_t [    SLOTS-1:0] wait_q;
     slew_wait_t [    SLOTS-1:0] wait_d;
-    upd_meta_t  [    SLOTS-1:0] first_meta_q;
-    upd_meta_t  [    SLOTS-1:0] first_meta_d;
     slew_wait_t [SlotCodes-1:0] wait_read;
-    upd_meta_t  [SlotCodes-1:0] first_meta_read;
 
     assign wait_read = (SlotCodes * $bits(slew_wait_t))'(wait_q);
-    assign first_meta_read = (SlotCodes * $bits(upd_meta_t))'(first_meta_q);
 
-    assign wr_slew = k == SlewCode ? upd_i.code_slew : upd_i.carr_slew;
+    assign wr_slew   = k == SlewCode ? upd_i.code_slew : upd_i.carr_slew;
 
     always_comb begin
       for (int s = 0; s < SLOTS; s++) begin
@@ -206,74 +304,101 @@ module csh_lane_update
 
     assign rd_slew[k] = wait_read[head_slot_i];
 
-    // The take subtracts what the pass read at its head, leaving the records written since. Their
-    // number is the step of the write tag since that read.
-    tag_t        rest_writes;
-    carry_save_t rest_part;
-    carry_save_t rest_sum;
-    carry_save_t rest_merged;
-    slew_wait_t  rest;
-    slew_wait_t  rest_added;
-    slew_wait_t  fresh;
+    // first records since the head read
+    // A take hands the apply index of the first record taken after its head read to what it
+    // leaves, so the slots in stages 1 and 2 keep it. Every slot also keeps the index of its first
+    // host record until its next head read: a sum that no pass has kept yet takes it when a pass
+    // finds its loop part old, because a loop record that is old when it arrives joins no sum.
+    index_t                 first_s1_q;
+    index_t                 first_s2_q;
+    index_t [    SLOTS-1:0] host_first_q;
+    index_t [    SLOTS-1:0] host_first_d;
+    logic   [    SLOTS-1:0] host_seen_q;
+    logic   [    SLOTS-1:0] host_seen_d;
+    logic   [    SLOTS-1:0] held_q;
+    logic   [    SLOTS-1:0] held_d;
+    index_t [SlotCodes-1:0] host_first_read;
+    logic   [SlotCodes-1:0] held_read;
+
+    assign host_first_read = (SlotCodes * INDEX_W)'(host_first_q);
+    assign held_read = SlotCodes'(held_q);
+    assign rd_host_first[k] = host_first_read[head_slot_i];
+    assign rd_held[k] = held_read[head_slot_i];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        first_s1_q <= '0;
+        first_s2_q <= '0;
+      end else begin
+        first_s1_q <= upd_meta.apply_index;
+        first_s2_q <= tag_read[s1_q.slot][Group] == s1_q.tag[Group] ? upd_meta.apply_index
+            : first_s1_q;
+      end
+    end
+
+    // The take subtracts what the pass read at its head, leaving the records written since. The
+    // loop part goes whenever the whole sum goes, and also alone when it is old.
+    tag_t       rest_writes;
+    slew_part_t now_host;
+    slew_part_t now_loop;
+    gen_t       now_gen;
+    slew_part_t rest_host;
+    slew_part_t rest_loop;
+    slew_wait_t rest;
+    slew_wait_t rest_added;
 
     assign take = s2_clear[Group];
+    assign take_loop = s2_drop[Group] && !s2_clear[Group];
+    assign loop_go = s2_drop[Group] || s2_apply[Group];
     assign take_rest = tag_read[s2_q.slot][Group] != s2_q.tag[Group];
     assign rest_writes = tag_read[s2_q.slot][Group] - s2_q.tag[Group];
-    assign rest_part = add3(
-        wait_read[s2_q.slot].partial, wait_read[s2_q.slot].carry, ~s2_slew_q[k].partial, 1'b1
-    );
-    assign rest_sum = add3(rest_part.partial, rest_part.carry, ~s2_slew_q[k].carry, 1'b1);
+    assign now_host = wait_read[s2_q.slot].host;
+    assign now_loop = wait_read[s2_q.slot].loop;
+    assign now_gen = wait_read[s2_q.slot].loop_gen;
+    assign rest_host = part_rest(now_host, s2_slew_q[k].host);
+    assign rest_loop = part_rest(now_loop, s2_slew_q[k].loop);
     assign rest = '{
-            meta: first_meta_read[s2_q.slot],
-            partial: rest_sum.partial,
-            carry: rest_sum.carry,
-            count: SLEW_CNT_W'(rest_writes)
+            apply_index: first_s2_q,
+            loop_gen: rest_loop.count == '0 ? '0 : now_gen,
+            host: rest_host,
+            loop: rest_loop
         };
-    assign rest_merged = add3(rest.partial, rest.carry, wr_slew, 1'b0);
-    assign rest_added = '{
-            meta: rest.meta,
-            partial: rest_merged.partial,
-            carry: rest_merged.carry,
-            count: rest.count + SLEW_CNT_W'(1)
-        };
-    assign fresh = '{meta: upd_meta, partial: wr_slew, carry: '0, count: SLEW_CNT_W'(1)};
+    assign rest_added = wait_add(rest, !take_rest, upd_meta, wr_slew);
 
     // Every slot adds a write to what it holds by itself, so the update port only selects the
     // slot. The sums are formed before the take decision, which arrives late and only selects.
     for (genvar s = 0; s < SLOTS; s++) begin : g_slot
-      logic        write;
-      logic        first;
-      carry_save_t merged;
-      slew_wait_t  added;
+      logic       write;
+      logic       head;
+      slew_wait_t added;
 
-      assign write = upd_write[Group] && upd_slot == slot_t'(s);
+      assign write = slot_write[s][Group];
+      assign head  = head_slot_i == slot_t'(s);
+      assign added = wait_add(wait_q[s], !pending[s], upd_meta, wr_slew);
 
-      // the first write after the head read of a pass of this slot that may still take
-      assign first = head_slot_i == slot_t'(s)
-          || (s1_q.slot == slot_t'(s) && tag_q[s][Group] == s1_q.tag[Group])
-          || (s2_q.slot == slot_t'(s) && tag_q[s][Group] == s2_q.tag[Group]);
-
-      assign merged = add3(wait_q[s].partial, wait_q[s].carry, wr_slew, 1'b0);
-      assign added = pending[s] ?
-          '{
-              meta: wait_q[s].meta,
-              partial: merged.partial,
-              carry: merged.carry,
-              count: wait_q[s].count + SLEW_CNT_W'(1)
-          }
-          : fresh;
-
+      // Only the take selects late. A sum that the pass keeps takes the index that the pass
+      // chose, which differs only when its host part moves to its own first index.
       always_comb begin
         if (take && s2_q.slot == slot_t'(s)) begin
           if (write) begin
-            wait_d[s] = take_rest ? rest_added : fresh;
+            wait_d[s] = rest_added;
           end else begin
             wait_d[s] = take_rest ? rest : '0;
           end
         end else begin
           wait_d[s] = write ? added : wait_q[s];
+          if (s2_q.slot == slot_t'(s) && s2_q.pending[Group]) begin
+            wait_d[s].apply_index = s2_slew_apply_q[k];
+          end
         end
-        first_meta_d[s] = write && first ? upd_meta : first_meta_q[s];
+        if (loop_go && s2_q.slot == slot_t'(s)) begin
+          wait_d[s].loop = write ? rest_added.loop : rest.loop;
+          wait_d[s].loop_gen = write ? rest_added.loop_gen : rest.loop_gen;
+        end
+        held_d[s] = s2_q.slot == slot_t'(s) ? s2_q.pending[Group] && !take : held_q[s];
+        host_seen_d[s] = (write && upd_i.host) || (host_seen_q[s] && !head);
+        host_first_d[s] = write && upd_i.host && (head || !host_seen_q[s]) ?
+            upd_meta.apply_index : host_first_q[s];
       end
 
       `CSH_ASSERT(EmptyWhenNotWaiting, !pending[s] |-> wait_q[s] == '0, clk_i, rst_ni)
@@ -282,27 +407,38 @@ module csh_lane_update
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         wait_q <= '0;
-        first_meta_q <= '0;
+        host_first_q <= '0;
+        host_seen_q <= '0;
+        held_q <= '0;
       end else begin
         wait_q <= wait_d;
-        first_meta_q <= first_meta_d;
+        host_first_q <= host_first_d;
+        host_seen_q <= host_seen_d;
+        held_q <= held_d;
       end
     end
 
-    `CSH_ASSERT(TakeOnlyWaiting, take |-> pending[s2_q.slot], clk_i, rst_ni)
+    `CSH_ASSERT(TakeOnlyWaiting, take || take_loop |-> pending[s2_q.slot], clk_i, rst_ni)
     `CSH_ASSERT(RestOfTwoCycles, take && take_rest |-> 32'(rest_writes) <= 2, clk_i, rst_ni)
+    `CSH_ASSERT(RestCountsWrites, 32'(rest_host.count) + 32'(rest_loop.count) == 32'(rest_writes),
+                clk_i, rst_ni)
     `CSH_ASSERT(TakeAllWhenNoneAdded, take && !take_rest |-> wait_q[s2_q.slot] == s2_slew_q[k],
                 clk_i, rst_ni)
+    `CSH_ASSERT(LoopTakeKeepsHost, take_loop |-> s2_slew_q[k].host.count != '0, clk_i, rst_ni)
     `CSH_COVER(SlewAdded, upd_write[Group] && pending[upd_slot], clk_i, rst_ni)
     `CSH_COVER(TakeLeavesRest, take && take_rest, clk_i, rst_ni)
     `CSH_COVER(WriteOnTakeWithRest, take && take_rest && upd_write[Group] && upd_slot == s2_q.slot,
                clk_i, rst_ni)
+    `CSH_COVER(LoopTaken, take_loop, clk_i, rst_ni)
   end
 
   // stage 1
   index_t s1_index_q;
   upd_freq_t s1_freq_q;
   slew_wait_t [SlewKinds-1:0] s1_slew_q;
+  index_t [SlewKinds-1:0] s1_host_first_q;
+  logic [SlewKinds-1:0] s1_held_q;
+  logic s1_dropped_q;
   upd_status_t s1_status_q;
   upd_intctl_t s1_intctl_q;
 
@@ -312,6 +448,9 @@ module csh_lane_update
       s1_index_q <= '0;
       s1_freq_q <= '0;
       s1_slew_q <= '0;
+      s1_host_first_q <= '0;
+      s1_held_q <= '0;
+      s1_dropped_q <= 1'b0;
       s1_status_q <= '0;
       s1_intctl_q <= '0;
     end else begin
@@ -324,46 +463,75 @@ module csh_lane_update
       s1_index_q <= head_index_i;
       s1_freq_q <= rd_freq;
       s1_slew_q <= rd_slew;
+      s1_host_first_q <= rd_host_first;
+      s1_held_q <= rd_held;
+      s1_dropped_q <= dropped_read[head_slot_i];
       s1_status_q <= rd_status;
       s1_intctl_q <= rd_intctl;
     end
   end
 
-  // low halves of the slew sums
+  // low halves of the slew sums, of the host part alone and of both parts
   localparam int unsigned SlewHalf = SLEW_W / 2;
 
-  logic [SlewKinds-1:0][SlewHalf:0] s1_slew_lo;
+  logic   [SlewKinds-1:0][SlewHalf:0] s1_host_lo;
+  logic   [SlewKinds-1:0][SlewHalf:0] s1_both_lo;
+  logic   [SlewKinds-1:0]             s1_loop_old;
+  logic   [SlewKinds-1:0]             s1_hosted;
+  index_t [SlewKinds-1:0]             s1_slew_apply;
 
-  for (genvar k = 0; k < SlewKinds; k++) begin : g_slew_lo
-    assign s1_slew_lo[k] = {1'b0, s1_slew_q[k].partial[SlewHalf-1:0]}
-                         + {1'b0, s1_slew_q[k].carry[SlewHalf-1:0]};
+  for (genvar k = 0; k < SlewKinds; k++) begin : g_slew_s1
+    carry_save_t both;
+    gen_t        gen_diff;
+
+    assign both = add4(
+        s1_slew_q[k].host.partial,
+        s1_slew_q[k].host.carry,
+        s1_slew_q[k].loop.partial,
+        s1_slew_q[k].loop.carry
+    );
+    assign s1_host_lo[k] = {1'b0, s1_slew_q[k].host.partial[SlewHalf-1:0]}
+                         + {1'b0, s1_slew_q[k].host.carry[SlewHalf-1:0]};
+    assign s1_both_lo[k] = {1'b0, both.partial[SlewHalf-1:0]} + {1'b0, both.carry[SlewHalf-1:0]};
+
+    assign gen_diff = s1_slew_q[k].loop_gen - reseed_gen_i;
+    assign s1_loop_old[k] = s1_slew_q[k].loop.count != '0 && gen_diff[GEN_W-1];
+    assign s1_hosted[k] = s1_slew_q[k].host.count != '0;
+
+    // the host part of a sum that no pass has kept applies at its own first index
+    assign s1_slew_apply[k] = !s1_held_q[k] && s1_loop_old[k] && s1_hosted[k] ?
+        s1_host_first_q[k] : s1_slew_q[k].apply_index;
   end
 
   // apply index and generation against the pass, decided in stage 1 for stage 2
   index_t [G-1:0] s1_apply;
-  gen_t   [G-1:0] s1_gen;
   logic   [G-1:0] s1_due;
   logic   [G-1:0] s1_past;
   logic   [G-1:0] s1_older;
 
   assign s1_apply[GrpFreq]   = s1_freq_q.meta.apply_index;
-  assign s1_apply[GrpCodeSl] = s1_slew_q[SlewCode].meta.apply_index;
-  assign s1_apply[GrpCarrSl] = s1_slew_q[SlewCarr].meta.apply_index;
+  assign s1_apply[GrpCodeSl] = s1_slew_apply[SlewCode];
+  assign s1_apply[GrpCarrSl] = s1_slew_apply[SlewCarr];
   assign s1_apply[GrpStatus] = s1_status_q.meta.apply_index;
   assign s1_apply[GrpIntCtl] = s1_intctl_q.meta.apply_index;
-  assign s1_gen[GrpFreq]     = s1_freq_q.meta.gen;
-  assign s1_gen[GrpCodeSl]   = s1_slew_q[SlewCode].meta.gen;
-  assign s1_gen[GrpCarrSl]   = s1_slew_q[SlewCarr].meta.gen;
-  assign s1_gen[GrpStatus]   = s1_status_q.meta.gen;
-  assign s1_gen[GrpIntCtl]   = s1_intctl_q.meta.gen;
 
   for (genvar g = 0; g < G; g++) begin : g_when
     logic early;
-    gen_t gen_diff;
 
     assign early = index_before(s1_index_q, s1_apply[g]);
-    assign gen_diff = s1_gen[g] - reseed_gen_i;
-    assign s1_older[g] = gen_diff[GEN_W-1];
+
+    // for a slew, whether its loop part is old
+    if (g == GrpCodeSl || g == GrpCarrSl) begin : g_loop_older
+      localparam int unsigned Kind = g == GrpCodeSl ? SlewCode : SlewCarr;
+      assign s1_older[g] = s1_loop_old[Kind];
+    end else begin : g_record_older
+      gen_t gen;
+      gen_t gen_diff;
+      assign gen = g == GrpFreq ? s1_freq_q.meta.gen
+          : g == GrpStatus ? s1_status_q.meta.gen : s1_intctl_q.meta.gen;
+      assign gen_diff = gen - reseed_gen_i;
+      assign s1_older[g] = gen_diff[GEN_W-1];
+    end
 
     // Integration control is ready one sample early because it acts at the epoch after the
     // pass. It waits for an epoch anyway, so it is never late.
@@ -383,14 +551,21 @@ module csh_lane_update
   logic        [        G-1:0]             s2_due_q;
   logic        [        G-1:0]             s2_past_q;
   logic        [        G-1:0]             s2_older_q;
-  logic        [SlewKinds-1:0][SlewHalf:0] s2_slew_lo_q;
+  logic        [SlewKinds-1:0][SlewHalf:0] s2_host_lo_q;
+  logic        [SlewKinds-1:0][SlewHalf:0] s2_both_lo_q;
+  logic        [SlewKinds-1:0]             s2_hosted_q;
+  logic                                    s2_dropped_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s2_q <= '0;
       s2_freq_q <= '0;
       s2_slew_q <= '0;
-      s2_slew_lo_q <= '0;
+      s2_slew_apply_q <= '0;
+      s2_host_lo_q <= '0;
+      s2_both_lo_q <= '0;
+      s2_hosted_q <= '0;
+      s2_dropped_q <= 1'b0;
       s2_status_q <= '0;
       s2_intctl_q <= '0;
       s2_due_q <= '0;
@@ -400,7 +575,11 @@ module csh_lane_update
       s2_q <= s1_q;
       s2_freq_q <= s1_freq_q;
       s2_slew_q <= s1_slew_q;
-      s2_slew_lo_q <= s1_slew_lo;
+      s2_slew_apply_q <= s1_slew_apply;
+      s2_host_lo_q <= s1_host_lo;
+      s2_both_lo_q <= s1_both_lo;
+      s2_hosted_q <= s1_hosted;
+      s2_dropped_q <= s1_dropped_q;
       s2_status_q <= s1_status_q;
       s2_intctl_q <= s1_intctl_q;
       s2_due_q <= s1_due;
@@ -410,38 +589,59 @@ module csh_lane_update
   end
 
   // decisions
+  // A slew sum drops its loop part when that is old, and the host part still applies.
   logic [G-1:0] s2_host;
-  logic [G-1:0] s2_discard;
-  logic [G-1:0] s2_apply;
+  logic [G-1:0] s2_keep;
   logic [G-1:0] s2_late;
   logic         s2_intctl_ready;
 
   assign s2_host[GrpFreq]   = s2_freq_q.meta.host;
-  assign s2_host[GrpCodeSl] = s2_slew_q[SlewCode].meta.host;
-  assign s2_host[GrpCarrSl] = s2_slew_q[SlewCarr].meta.host;
+  assign s2_host[GrpCodeSl] = s2_hosted_q[SlewCode];
+  assign s2_host[GrpCarrSl] = s2_hosted_q[SlewCarr];
   assign s2_host[GrpStatus] = s2_status_q.meta.host;
   assign s2_host[GrpIntCtl] = s2_intctl_q.meta.host;
 
   for (genvar g = 0; g < G; g++) begin : g_decide
-    assign s2_discard[g] = s2_q.pending[g] && (!running_i || (!s2_host[g] && s2_older_q[g]));
-    assign s2_apply[g] = s2_q.pending[g] && !s2_discard[g] && s2_due_q[g];
-    assign s2_late[g] = s2_q.pending[g] && !s2_discard[g] && s2_q.unseen[g] && s2_past_q[g];
-    assign s2_clear[g] = s2_discard[g] || (g != GrpIntCtl && s2_apply[g]);
+    if (g == GrpCodeSl || g == GrpCarrSl) begin : g_slew_keep
+      assign s2_drop[g] = s2_q.pending[g] && (!running_i || s2_older_q[g]);
+      assign s2_keep[g] = s2_q.pending[g] && running_i && (s2_host[g] || !s2_older_q[g]);
+    end else begin : g_record_keep
+      assign s2_drop[g] = s2_q.pending[g] && (!running_i || (!s2_host[g] && s2_older_q[g]));
+      assign s2_keep[g] = s2_q.pending[g] && !s2_drop[g];
+    end
+    assign s2_apply[g] = s2_keep[g] && s2_due_q[g];
+    assign s2_late[g]  = s2_keep[g] && s2_q.unseen[g] && s2_past_q[g];
+    assign s2_clear[g] = (s2_q.pending[g] && !s2_keep[g]) || (g != GrpIntCtl && s2_apply[g]);
   end
 
   assign s2_intctl_ready = s2_apply[GrpIntCtl];
 
-  // high halves of the slew sums
+  // high halves of the slew sums, without the loop part when that is old
   upd_slew_t [SlewKinds-1:0] s2_slew;
 
   for (genvar k = 0; k < SlewKinds; k++) begin : g_slew_hi
-    logic [SlewHalf-1:0] high;
-    assign high = s2_slew_q[k].partial[SLEW_W-1:SlewHalf] + s2_slew_q[k].carry[SLEW_W-1:SlewHalf]
-                + SlewHalf'(s2_slew_lo_q[k][SlewHalf]);
-    assign s2_slew[k] = '{
-            meta: s2_slew_q[k].meta,
-            slew: {high, s2_slew_lo_q[k][SlewHalf-1:0]},
-            count: s2_slew_q[k].count
+    localparam int unsigned Group = k == SlewCode ? GrpCodeSl : GrpCarrSl;
+
+    carry_save_t                both;
+    logic        [SlewHalf-1:0] host_high;
+    logic        [SlewHalf-1:0] both_high;
+
+    assign both = add4(
+        s2_slew_q[k].host.partial,
+        s2_slew_q[k].host.carry,
+        s2_slew_q[k].loop.partial,
+        s2_slew_q[k].loop.carry
+    );
+    assign host_high = s2_slew_q[k].host.partial[SLEW_W-1:SlewHalf]
+                     + s2_slew_q[k].host.carry[SLEW_W-1:SlewHalf]
+                     + SlewHalf'(s2_host_lo_q[k][SlewHalf]);
+    assign both_high = both.partial[SLEW_W-1:SlewHalf] + both.carry[SLEW_W-1:SlewHalf]
+                     + SlewHalf'(s2_both_lo_q[k][SlewHalf]);
+    assign s2_slew[k] = s2_older_q[Group] ?
+        '{slew: {host_high, s2_host_lo_q[k][SlewHalf-1:0]}, count: s2_slew_q[k].host.count}
+        : '{
+            slew: {both_high, s2_both_lo_q[k][SlewHalf-1:0]},
+            count: s2_slew_q[k].host.count + s2_slew_q[k].loop.count
         };
   end
 
@@ -461,7 +661,7 @@ module csh_lane_update
           status: s2_status_q,
           intctl_ready: s2_intctl_ready,
           intctl: s2_intctl_q,
-          discarded: |s2_discard,
+          discarded: |s2_drop || s2_dropped_q,
           late: |s2_late
       };
     end
@@ -510,11 +710,13 @@ module csh_lane_update
       pending_d[take_slot][GrpIntCtl] = 1'b0;
     end
 
-    for (int g = 0; g < G; g++) begin
-      if (upd_write[g]) begin
-        pending_d[upd_slot][g] = 1'b1;
-        unseen_d[upd_slot][g] = 1'b1;
-        tag_d[upd_slot][g] = tag_read[upd_slot][g] + tag_t'(1);
+    for (int s = 0; s < SLOTS; s++) begin
+      for (int g = 0; g < G; g++) begin
+        if (slot_write[s][g]) begin
+          pending_d[s][g] = 1'b1;
+          unseen_d[s][g] = 1'b1;
+          tag_d[s][g] = tag_q[s][g] + tag_t'(1);
+        end
       end
     end
   end
@@ -531,6 +733,7 @@ module csh_lane_update
     end
   end
 
+  `CSH_ASSERT(ReseedCopyMatches, reseed_gen_i == reseed_q[s1_q.slot], clk_i, rst_ni)
   `CSH_ASSERT(UpdateForThisLane, upd_valid_i |-> 32'(chan_t'(upd_i.chan - LaneBase)) < SLOTS,
               clk_i, rst_ni)
   `CSH_ASSERT_KNOWN(UpdateValidKnown, upd_valid_i, clk_i, rst_ni)

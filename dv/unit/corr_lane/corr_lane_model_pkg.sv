@@ -34,13 +34,27 @@ package corr_lane_model_pkg;
     return value >= 0.0 ? int'($floor(value + 0.5)) : -int'($floor(-value + 0.5));
   endfunction
 
-  // count is the number of records added into a waiting slew
   typedef struct {
     bit          valid;
     bit          unseen;
-    int unsigned count;
     update_t     rec;
   } pending_t;
+
+  // a waiting slew of one kind: host and loop records summed apart, the loop part with the
+  // generation of its newest record, the apply index of the record that started the sum
+  typedef struct {
+    bit              valid;
+    bit              unseen;
+    longint unsigned apply_index;
+    bit [31:0]       host_value;
+    int unsigned     host_count;
+    bit [31:0]       loop_value;
+    int unsigned     loop_count;
+    bit [7:0]        loop_gen;
+  } slew_sum_t;
+
+  localparam int SLEW_CODE = 0;
+  localparam int SLEW_CARR = 1;
 
   typedef struct packed {
     bit late_start;
@@ -90,6 +104,9 @@ package corr_lane_model_pkg;
     events_t         events;
 
     pending_t        pend[GROUPS];
+    slew_sum_t       slews[2];
+    // a loop slew of an old generation arrived, to be counted at the next pass
+    bit              arrived_old;
     int unsigned     freq_applied;
     int unsigned     aligned;
     longint unsigned next_index;
@@ -131,9 +148,13 @@ package corr_lane_model_pkg;
       for (int g = 0; g < GROUPS; g++) begin
         pend[g].valid = 0;
         pend[g].unseen = 0;
-        pend[g].count = 0;
         pend[g].rec = '0;
       end
+      for (int k = 0; k < 2; k++) begin
+        slews[k] = '{valid: 0, unseen: 0, apply_index: 0, host_value: 0, host_count: 0,
+                     loop_value: 0, loop_count: 0, loop_gen: 0};
+      end
+      arrived_old = 0;
     endfunction
 
     function void clear_integration();
@@ -217,8 +238,9 @@ package corr_lane_model_pkg;
       return seq;
     endfunction
 
-    // update record taken by the lane; a newer record replaces the older of its group, except
-    // that a slew is added to a waiting slew of its kind, which keeps its apply index and generation
+    // Update record taken by the lane. A newer record replaces the older of its group, except
+    // that a slew joins a waiting slew of its kind, which keeps its apply index. A loop slew that
+    // is of an old generation when it arrives joins nothing and is counted at the next pass.
     function void update(update_t rec);
       slot_model s;
       bit [GROUPS-1:0] groups;
@@ -228,20 +250,39 @@ package corr_lane_model_pkg;
       groups[G_CARR_SLEW] = rec.carr_slew_vld;
       groups[G_STATUS] = rec.cn0_vld || rec.lock_vld;
       groups[G_INTCTL] = rec.intctl_vld || rec.sec_vld;
+      if (rec.code_slew_vld) add_slew(s, s.slews[SLEW_CODE], rec, rec.code_slew);
+      if (rec.carr_slew_vld) add_slew(s, s.slews[SLEW_CARR], rec, rec.carr_slew);
       for (int g = 0; g < GROUPS; g++) begin
-        if (!groups[g]) continue;
+        if (!groups[g] || g == G_CODE_SLEW || g == G_CARR_SLEW) continue;
         s.pend[g].unseen = 1;
-        if (s.pend[g].valid && g == G_CODE_SLEW) begin
-          s.pend[g].rec.code_slew += rec.code_slew;
-          s.pend[g].count++;
-        end else if (s.pend[g].valid && g == G_CARR_SLEW) begin
-          s.pend[g].rec.carr_slew += rec.carr_slew;
-          s.pend[g].count++;
-        end else begin
-          s.pend[g].valid = 1;
-          s.pend[g].count = 1;
-          s.pend[g].rec = rec;
-        end
+        s.pend[g].valid = 1;
+        s.pend[g].rec = rec;
+      end
+    endfunction
+
+    function void add_slew(slot_model s, ref slew_sum_t w, input update_t rec,
+                           input bit [31:0] value);
+      if (!rec.host && $signed(8'(rec.gen - s.reseed_gen)) < 0) begin
+        s.arrived_old = 1;
+        return;
+      end
+      w.unseen = 1;
+      if (!w.valid) begin
+        w.valid = 1;
+        w.apply_index = rec.apply_index;
+        w.host_value = 0;
+        w.host_count = 0;
+        w.loop_value = 0;
+        w.loop_count = 0;
+        w.loop_gen = 0;
+      end
+      if (rec.host) begin
+        w.host_value += value;
+        w.host_count++;
+      end else begin
+        w.loop_value += value;
+        w.loop_count++;
+        w.loop_gen = rec.gen;
       end
     endfunction
 
@@ -361,6 +402,8 @@ package corr_lane_model_pkg;
       bit        running;
       bit        apply[GROUPS];
       bit        int_ready;
+      bit [31:0] slew_value[2];
+      int unsigned slew_records[2];
       s = slots[k];
       s.next_index = r + 1;
       ev = '0;
@@ -375,6 +418,12 @@ package corr_lane_model_pkg;
         longint d;
         bit discard;
         apply[g] = 0;
+        if (g == G_CODE_SLEW || g == G_CARR_SLEW) begin
+          pass_slew(s, s.slews[g == G_CODE_SLEW ? SLEW_CODE : SLEW_CARR], r, running, ev,
+                    apply[g], slew_value[g == G_CODE_SLEW ? SLEW_CODE : SLEW_CARR],
+                    slew_records[g == G_CODE_SLEW ? SLEW_CODE : SLEW_CARR]);
+          continue;
+        end
         if (!s.pend[g].valid) continue;
         d = diff48(r, s.pend[g].rec.apply_index);
         discard = !running
@@ -393,6 +442,8 @@ package corr_lane_model_pkg;
         end
         s.pend[g].unseen = 0;
       end
+      if (s.arrived_old) ev.discarded = 1;
+      s.arrived_old = 0;
 
       if (s.dnow) begin
         if (s.state == ChTracking) emit_dump(s, r, 1, s.period_count);
@@ -431,12 +482,47 @@ package corr_lane_model_pkg;
         end
       end
 
-      run_sample(s, r, band_samples, apply, int_ready, ev, blank);
+      run_sample(s, r, band_samples, apply, slew_value, slew_records, int_ready, ev, blank);
       finish_pass(s, ev, blank, meas_latch);
     endfunction
 
+    // A pass of a running channel drops the loop part of a waiting slew once the reseed
+    // generation has passed it, and the host part still applies at the sum's index. Any other pass
+    // drops the whole sum.
+    function void pass_slew(slot_model s, ref slew_sum_t w, input longint unsigned r,
+                            input bit running, ref events_t ev, output bit apply,
+                            output bit [31:0] value, output int unsigned records);
+      longint d;
+      apply = 0;
+      value = 0;
+      records = 0;
+      if (w.valid && !running) begin
+        ev.discarded = 1;
+        w.valid = 0;
+      end
+      if (w.valid && w.loop_count > 0 && $signed(8'(w.loop_gen - s.reseed_gen)) < 0) begin
+        ev.discarded = 1;
+        w.loop_value = 0;
+        w.loop_count = 0;
+        w.valid = w.host_count > 0;
+      end
+      if (w.valid) begin
+        d = diff48(r, w.apply_index);
+        if (w.unseen && d > 0) ev.late_update = 1;
+        if (d >= 0) begin
+          apply = 1;
+          value = w.host_value + w.loop_value;
+          records = w.host_count + w.loop_count;
+          w.valid = 0;
+        end
+      end
+      w.unseen = 0;
+    endfunction
+
     function void run_sample(slot_model s, longint unsigned r, sample3_t band_samples[],
-                             bit apply[GROUPS], bit int_ready, ref events_t ev, ref bit blank);
+                             bit apply[GROUPS], bit [31:0] slew_value[2],
+                             int unsigned slew_records[2], bit int_ready, ref events_t ev,
+                             ref bit blank);
       chan_cfg_t   c;
       sample3_t    smp;
       bit          tracking;
@@ -481,12 +567,12 @@ package corr_lane_model_pkg;
         if (s.pend[G_FREQ].rec.code_freq_vld) s.code_freq = s.pend[G_FREQ].rec.code_freq;
       end
       if (apply[G_CODE_SLEW]) begin
-        s.rem = wrap40(s.rem + longint'($signed(s.pend[G_CODE_SLEW].rec.code_slew)) * 256);
-        s.slew_count += 8'(s.pend[G_CODE_SLEW].count);
+        s.rem = wrap40(s.rem + longint'($signed(slew_value[SLEW_CODE])) * 256);
+        s.slew_count += 8'(slew_records[SLEW_CODE]);
       end
       if (apply[G_CARR_SLEW]) begin
-        carr_slew = longint'($signed(s.pend[G_CARR_SLEW].rec.carr_slew));
-        s.slew_count += 8'(s.pend[G_CARR_SLEW].count);
+        carr_slew = longint'($signed(slew_value[SLEW_CARR]));
+        s.slew_count += 8'(slew_records[SLEW_CARR]);
       end
       if (apply[G_STATUS]) begin
         if (s.pend[G_STATUS].rec.cn0_vld) s.cn0 = s.pend[G_STATUS].rec.cn0;

@@ -838,6 +838,70 @@ task automatic part_code_window(int unsigned k);
                    (1 << 23) + (1 << 24), 2);
 endtask
 
+// rounds from the model's last pass of slot k to its next code epoch, with no slew running
+function automatic longint unsigned rounds_to_epoch(int unsigned k);
+  longint unsigned left;
+  left = ((longint'(active_cfg(k).code.len_m1) - longint'(model.slots[k].chip)) << 32)
+       + (longint'(1) << 32) - longint'(model.slots[k].frac);
+  return (left + longint'(model.slots[k].code_freq) - 1) / longint'(model.slots[k].code_freq);
+endfunction
+
+// A commit that re-seeds the loops applies while a carrier slew sum waits. The pass after it
+// drops the loop part, and the host part applies at the sum's index. A loop slew of the old
+// generation taken between the head read of the commit's pass and its write-back joins no sum,
+// so a host slew taken behind it applies at its own index, one or two rounds on.
+task automatic reseed_slew_case(int unsigned k, int unsigned order);
+  update_t         recs[$];
+  int              after[$];
+  meas_entry_t     earlier;
+  meas_entry_t     later;
+  int unsigned     m;
+  int unsigned     discarded;
+  bit [7:0]        gen;
+  bit              armed;
+  bit [31:0]       host_value;
+  longint unsigned e;
+  chan_cfg_t       c;
+  update_t         loop_rec;
+  update_t         host_rec;
+  string           what;
+  what = order == 0 ? "re-seed: host slew joining a waiting loop slew"
+       : order == 1 ? "re-seed: loop slew joining a waiting host slew"
+       : $sformatf("re-seed: old loop slew in the commit pass, host slew due %0d on", 4 - order);
+  c = active_cfg(k);
+  c.load_freq = 1'b0;
+  c.loop_reset = 1'b1;
+  host_value = $urandom;
+  do begin
+    wait_epoch(m);
+    e = rounds_to_epoch(k);
+  end while (e < 8 || e > 20);
+  discarded = dut_discarded;
+  loop_rec = carrier_slew(k, 0, $urandom);
+  host_rec = carrier_slew(k, 1, host_value);
+  if (order < 2) begin
+    if (order == 0) recs = '{loop_rec, host_rec};
+    else recs = '{host_rec, loop_rec};
+    after = '{int'(e) + 25, 2};
+    send_burst_at(recs, after, round_index + 1, k + 1);
+  end
+  commit_at_epoch(k, 2, CmdCommit, c, gen, armed);
+  check(!armed && gen == loop_rec.gen, {what, ": commit not taken as planned"});
+  if (order >= 2) begin
+    recs = '{loop_rec, host_rec};
+    after = '{200, 4 - int'(order)};
+    send_burst_at(recs, after, round_index, k + 3);
+  end
+  epoch_pair(m, k, earlier, later);
+  check_carrier_slews(what, earlier, later, sext(host_value), 1);
+  check(dut_discarded == discarded + 1, {what, ": discarded records"});
+  check(later.gen == gen + 8'd1, {what, ": commit applied"});
+endtask
+
+task automatic part_reseed_slews(int unsigned k);
+  for (int unsigned order = 0; order < 4; order++) reseed_slew_case(k, order);
+endtask
+
 // random slews of both kinds, host and loop, some of an old generation, on four channels
 task automatic part_slew_storm(int unsigned first, int unsigned rounds);
   longint unsigned stop;
@@ -873,6 +937,7 @@ task automatic scenario_slews();
   part_code_merge(4);
   part_slew_window(5);
   part_code_window(6);
+  part_reseed_slews(7);
   loop_on[13:10] = '1;
   slew_permille = 300;
   fork
