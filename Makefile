@@ -30,7 +30,7 @@ SYN_UNITS := csh_corr_lane csh_code_gen csh_loop_engine csh_lock_cn0 csh_dump_mg
   csh_acq csh_mitigation csh_host_if csh_band_if csh_timebase csh_chan_mgr csh_update_arb
 SYN_TOPS := csh_gnss $(SYN_UNITS)
 
-.PHONY: all ci lint test elab synth mutants coverage venv clean list-tests $(addprefix test-,$(TESTS))
+.PHONY: all ci lint test test-times elab synth mutants coverage venv clean list-tests $(addprefix test-,$(TESTS))
 
 all: ci
 
@@ -69,8 +69,19 @@ build/test/%/result: FORCE
 build/test/%/verilator/result: FORCE
 	@$(PYTHON) scripts/run_test.py $(call test_dir,$*) verilator
 
-test: $(TEST_RESULTS)
+# make starts the runs in the order of this list, so the longest runs go first by the expected
+# seconds in dv/test_times.txt and the cores finish together; a run the list lacks goes first of all
+TEST_TIMES := dv/test_times.txt
+TIMED_RESULTS := $(foreach r,$(shell awk '!/^\#/ && NF == 2 {print $$2, $$1}' $(TEST_TIMES) | sort -g -r | cut -d' ' -f2),\
+  build/test/$(r)/result)
+longest_first = $(filter-out $(TIMED_RESULTS),$(1)) $(filter $(1),$(TIMED_RESULTS))
+
+test: $(call longest_first,$(TEST_RESULTS))
 	@$(PYTHON) scripts/test_summary.py --simulators "$(SIM)" --results $(TEST_RESULTS)
+
+# dv/test_times.txt from the results of the last make test
+test-times:
+	@$(PYTHON) scripts/test_summary.py --write-times $(TEST_TIMES) --simulators "$(SIM)" --results $(TEST_RESULTS)
 
 $(addprefix test-,$(TESTS)): test-%: FORCE
 	@$(MAKE) --no-print-directory $(call result_files,$*,$(ONE_SIMULATOR))

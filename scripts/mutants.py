@@ -4,15 +4,16 @@
 draw: picks lines with shuf from a fixed random source across the units' RTL,
       gives each one fault from a fixed list of operators, and appends rows to the
       table. Existing rows are never rewritten.
-run:  runs every named test on the unchanged design, then for each row copies rtl/
-      to build/mutants/<id>/, applies the fault there and runs that test against the
-      copy, several rows at a time. A failed check, an assertion or the testbench's
-      watchdog kills the mutant; a build error or a wall-clock time-out does not. A
-      survivor passes only with a proof, formal/mutants/<id>.eqy, that ends in PASS,
-      or with a written waiver in the table. A row whose line moved is run at its new
-      line; a row whose line is gone or that does not build fails until it leaves the
-      table. The output closes with "N passed, M failed", where killed, proved and
-      waived rows pass.
+run:  runs every named test on the unchanged design, or takes its result from make
+      test where that run started after the last change to rtl/ and dv/, then for each
+      row copies rtl/ to build/mutants/<id>/, applies the fault there and runs that test
+      against the copy, several rows at a time, rows with a proof and long tests first.
+      A failed check, an assertion or the testbench's watchdog kills the mutant; a
+      build error or a wall-clock time-out does not. A survivor passes only with a
+      proof, formal/mutants/<id>.eqy, that ends in PASS, or with a written waiver in
+      the table. A row whose line moved is run at its new line; a row whose line is
+      gone or that does not build fails until it leaves the table. The output closes
+      with "N passed, M failed", where killed, proved and waived rows pass.
 """
 import argparse
 import hashlib
@@ -189,6 +190,41 @@ def draw(args):
     print(f"mutants: {len(new_rows)} rows added to {args.table}" + (f", {short} short of the count" if short else ""))
 
 
+def test_results():
+    """Folder of make test's results, as scripts/run_test.py and scripts/test_summary.py place it."""
+    return Path(os.environ.get("TEST_OUT", ROOT / "build/test")).resolve()
+
+
+def reused_baseline(test):
+    """(verdict, reason) of make test's simulator run of this test, if that run started after every
+    file of rtl/ and dv/ and the test runner was last changed, and ran against rtl/ itself; else None."""
+    folder = test_results() / test
+    started, result = folder / "started", folder / "result"
+    if not started.is_file() or not result.is_file():
+        return None
+    if started.read_text().strip() != str((ROOT / "rtl").resolve()):
+        return None
+    # the byte code that the generators' imports leave in dv/ during make test is no change
+    sources = [ROOT / "scripts/run_test.py"] + [f for d in ("rtl", "dv") for f in (ROOT / d).rglob("*")
+                                                 if f.is_file() and "__pycache__" not in f.parts]
+    newest = max(f.stat().st_mtime for f in sources)
+    if started.stat().st_mtime <= newest or result.stat().st_mtime < started.stat().st_mtime:
+        return None
+    verdict, _, reason = result.read_text().strip().partition(" ")
+    return (verdict, reason)
+
+
+def expected_times():
+    """Expected wall-clock seconds of each test's simulator run, from the list that orders make test."""
+    times = {}
+    path = ROOT / "dv/test_times.txt"
+    for raw in path.read_text().splitlines() if path.is_file() else []:
+        fields = raw.split("#")[0].split()
+        if len(fields) == 2:
+            times[fields[0]] = float(fields[1])
+    return times
+
+
 def run_test(test, rtl, out):
     """One run of a test against the given rtl/ folder; returns (verdict, reason)."""
     test_dir = next((d / test for d in (ROOT / "dv/unit", ROOT / "dv/top") if (d / test).is_dir()), None)
@@ -284,11 +320,24 @@ def run(args):
     out.mkdir(parents=True, exist_ok=True)
     jobs = args.jobs or os.cpu_count() or 1
     start = time.time()
-    # every named test first runs on the unchanged design
+    # every named test first runs on the unchanged design, unless make test has just run it
     tests = sorted({r["test"] for r in rows if r["test"]})
+    baseline = {t: reused_baseline(t) for t in tests}
+    reused = [t for t in tests if baseline[t] is not None]
+    rerun = [t for t in tests if baseline[t] is None]
+    if reused:
+        print(f"mutants: baseline of {len(reused)} tests taken from make test's results in {test_results()}, "
+              f"run after the last change to rtl/ and dv/: {' '.join(reused)}")
+    times = expected_times()
+    # rows that may end in a proof start first, then the rows of the longest tests
+    order = sorted(range(len(rows)), key=lambda i: (not (ROOT / "formal/mutants" / f"{rows[i]['id']}.eqy").is_file(),
+                                                    -times.get(rows[i]["test"], 0.0), i))
+    outcomes = [None] * len(rows)
     with ThreadPoolExecutor(max_workers=jobs) as pool:
-        baseline = dict(zip(tests, pool.map(lambda t: run_test(t, ROOT / "rtl", out / "baseline"), tests)))
-        outcomes = list(pool.map(lambda r: judge(r, baseline), rows))
+        rerun.sort(key=lambda t: -times.get(t, 0.0))
+        baseline.update(zip(rerun, pool.map(lambda t: run_test(t, ROOT / "rtl", out / "baseline"), rerun)))
+        for i, outcome in zip(order, pool.map(lambda i: judge(rows[i], baseline), order)):
+            outcomes[i] = outcome
     counts = {}
     for row, (outcome, reason) in zip(rows, outcomes):
         counts[outcome] = counts.get(outcome, 0) + 1

@@ -9,6 +9,8 @@ by tools/tools.mk through make) and writes build/test/<name>/. Verilator builds 
 testbench with assertions and line and branch coverage in build/test/<name>/verilator/
 (through ccache where installed, with the extra options of VERILATOR_FLAGS) and writes
 its coverage data there, and the wall-clock and CPU seconds of build and run in times.
+Every run marks its start with the rtl/ folder it reads in started, and writes the
+wall-clock seconds of the whole job, generators included, to wall.
 Both start the design under test from a random state drawn from the test's seed
 (Verilator randomizes every variable that has no initial value, testbench included).
 TEST_OUT moves build/test and TEST_WALL_LIMIT sets the wall-clock limit. A test passes when the simulator exits 0,
@@ -126,12 +128,17 @@ def main():
     out.mkdir(parents=True, exist_ok=True)
     result = out / "result"
     log = out / "sim.log"
-    for stale in (result, log, out / "coverage.dat"):
+    for stale in (result, log, out / "coverage.dat", out / "wall"):
         if stale.exists():
             stale.unlink()
+    # the mutant runs take a result as their baseline only if it was started after the last
+    # change to rtl/ and dv/ and ran against rtl/ itself
+    job_start = time.time()
+    (out / "started").write_text(f"{RTL_ROOT}\n")
 
     def finish(verdict, reason):
         result.write_text(f"{verdict} {reason}\n")
+        (out / "wall").write_text(f"{time.time() - job_start:.1f}\n")
         sys.exit(0)
 
     tb = test_dir / f"tb_{name}.sv"

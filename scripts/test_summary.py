@@ -3,9 +3,14 @@
 
 usage: test_summary.py [--closing-only] [--simulators "SIM verilator"] NAME...
        test_summary.py [--closing-only] --results build/test/NAME[/verilator]/result...
+       test_summary.py --write-times dv/test_times.txt --results build/test/NAME[/verilator]/result...
 
 A line of dv/known_failures.txt names a test, or a test in one simulator as
 NAME/verilator or NAME/ and the simulator's name, then the reason.
+
+--write-times rewrites the list of expected run times that orders make test, longest first:
+one line per run, NAME for the simulator or NAME/verilator, then its wall-clock seconds.
+A run without a time of its own keeps its listed time, and the runs of a removed test leave.
 """
 import argparse
 import os
@@ -28,11 +33,43 @@ def known_failures():
     return known
 
 
+TIMES_HEADER = """\
+# wall-clock seconds of each run of make test, longest first, NAME for the simulator and
+# NAME/verilator for Verilator. make test starts the runs in this order, and a run missing
+# here before all of them. make test-times rewrites the list from the last results.
+"""
+
+
+def read_times(path):
+    times = {}
+    if path.is_file():
+        for raw in path.read_text().splitlines():
+            fields = raw.split("#")[0].split()
+            if len(fields) == 2:
+                times[fields[0]] = float(fields[1])
+    return times
+
+
+def write_times(path, pairs):
+    """The list of expected times with every run's own time from its wall file."""
+    times = {key: seconds for key, seconds in read_times(path).items()
+             if any((ROOT / "dv" / level / key.split("/")[0]).is_dir() for level in ("unit", "top"))}
+    for name, simulator in pairs:
+        key = f"{name}/verilator" if simulator == "verilator" else name
+        wall = TEST_OUT / name / ("verilator" if simulator == "verilator" else "") / "wall"
+        if wall.is_file():
+            times[key] = float(wall.read_text().split()[0])
+    lines = [f"{key} {seconds:.0f}\n" for key, seconds in sorted(times.items(), key=lambda kv: (-kv[1], kv[0]))]
+    path.write_text(TIMES_HEADER + "".join(lines))
+    print(f"{len(lines)} run times written to {path.relative_to(ROOT) if path.is_relative_to(ROOT) else path}")
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--closing-only", action="store_true")
     parser.add_argument("--simulators", default="simulator verilator")
     parser.add_argument("--results", action="store_true", help="the arguments are result files")
+    parser.add_argument("--write-times", type=Path, help="rewrite this list of expected run times")
     parser.add_argument("names", nargs="*")
     args = parser.parse_args()
     known = known_failures()
@@ -47,6 +84,9 @@ def main():
             pairs.append((parts[2], "verilator" if parts[3] == "verilator" else args.simulators.split()[0]))
     else:
         pairs = [(name, simulator) for name in args.names for simulator in args.simulators.split()]
+    if args.write_times:
+        write_times((ROOT / args.write_times).resolve(), pairs)
+        return
     for name, simulator in pairs:
         if True:
             folder = TEST_OUT / name / ("verilator" if simulator == "verilator" else "")
