@@ -6,3 +6,4 @@ dv/top/csh_tb_regs_pkg.sv
 dv/top/csh_tb_pkg.sv
 dv/top/csh_tb_env.sv
 dv/top/csh_tb_harness.sv
+dv/top/commit_epoch/commit_epoch_sweep.sv
