@@ -1,5 +1,8 @@
 #!/usr/bin/env python3
-"""Writes the band drift case, then its sample files and code table, into the test's build folder."""
+"""Writes the band drift case, then its sample files and code table, into the test's build folder.
+
+usage: gen_band_drift.py ROOT SEED [phase]   (phase starts every channel 100 us earlier, for band_phase)
+"""
 
 import json
 import subprocess
@@ -8,6 +11,7 @@ from pathlib import Path
 
 root = Path(sys.argv[1])
 seed = sys.argv[2]
+early = len(sys.argv) > 3 and sys.argv[3] == "phase"
 
 # codes of 0.25 and 0.5 ms at 4.092 Mcps, so every channel dumps several times in the run
 case = {
@@ -55,6 +59,10 @@ case = {
         {"chan": 17, "sat": "b0", "start_us": 137, "tap_off": [200, 100, 0, -100, -200]}
     ]
 }
+
+if early:
+    for channel in case["channels"]:
+        channel["start_us"] -= 100
 
 with open("band_drift.json", "w", encoding="utf-8") as handle:
     json.dump(case, handle, indent=1)

@@ -9,12 +9,17 @@ package csh_band_drift_pkg;
   localparam longint GUARD_PS = 3;
   // rising edges planned ahead of the clock, so the read-side model can run ahead of the block
   localparam int PLAN_DEPTH = 4;
-  // least spacing of two planned rising edges, in core cycles
+  // least spacing of two planned rising edges, in core cycles, unless a test lowers it
   localparam int MIN_SPACING = 7;
+  // a wandering clock's period in core cycles, 14 + sin(2 pi n / WANDER_EDGES) plus a
+  // jitter of up to WANDER_JITTER, kept within 13 and 15
+  localparam int WANDER_EDGES = 700;
+  localparam real WANDER_JITTER = 0.3;
 
-  // Band clock at an offset of ppm_now from 14 core cycles, or with one edge placed in a
-  // chosen core cycle. Each rising edge, with its sample, is fixed PLAN_DEPTH edges ahead,
-  // so a change of ppm_now or a placement takes effect that many edges later. A rising
+  // Band clock at an offset of ppm_now from 14 core cycles, with a wandering period, or
+  // with single edges placed at a chosen point of a chosen core cycle. Each rising edge,
+  // with its sample, is fixed PLAN_DEPTH edges ahead, so a change of ppm_now or a
+  // placement takes effect that many edges later. A rising
   // edge that would fall within GUARD_PS of a rising core clock edge is moved to GUARD_PS
   // after it, so the simulator's order of events in one time step never decides which core
   // edge first sees a write. Every planned edge is announced with its core cycle and the
@@ -30,8 +35,10 @@ package csh_band_drift_pkg;
     longint     plan_pos[$];
     real        plan_high[$];
     real        next_ns;
-    longint     place_tag;
-    real        place_ns;
+    real        placed_ns[longint];
+    real        min_spacing;
+    bit         wander;
+    longint unsigned jitter_state;
     longint     last_write_cycle;
     band_edge_t announced[$];
 
@@ -42,7 +49,9 @@ package csh_band_drift_pkg;
       planned_edges = 0;
       moved_edges = 0;
       wrong_cycles = 0;
-      place_tag = -1;
+      min_spacing = real'(MIN_SPACING);
+      wander = 1'b0;
+      jitter_state = 64'd1;
       last_write_cycle = -1;
     endfunction
 
@@ -82,10 +91,15 @@ package csh_band_drift_pkg;
       return planned_edges;
     endfunction
 
-    // the edge with this tag rises in the middle of core cycle edge_cycle
-    function void place(longint tag, longint edge_cycle);
-      place_tag = tag;
-      place_ns = real'(edge_cycle) * CORE_PERIOD_NS;
+    // the edge with this tag rises at a fraction of core cycle edge_cycle, by default in its middle
+    function void place(longint tag, longint edge_cycle, real fraction = 0.5);
+      placed_ns[tag] = (real'(edge_cycle) - 0.5 + fraction) * CORE_PERIOD_NS;
+    endfunction
+
+    // a uniform number in [-1, 1) from a generator of its own, so both simulators drive the same clock
+    function real jitter();
+      jitter_state = jitter_state * 64'd6364136223846793005 + 64'd1442695040888963407;
+      return real'(jitter_state >> 40) / real'(64'd1 << 23) - 1.0;
     endfunction
 
     function void plan_one();
@@ -97,16 +111,24 @@ package csh_band_drift_pkg;
       band_edge_t e;
       tag = next_tag();
       t = next_ns;
-      if (tag == place_tag) begin
-        t = place_ns;
-        place_tag = -1;
+      if (placed_ns.exists(tag)) begin
+        t = placed_ns[tag];
+        placed_ns.delete(tag);
       end
       ps = guarded_ps(t);
       if (plan_ps.size() > 0) begin
-        check(ps > plan_ps[$] + longint'(real'(MIN_SPACING) * CORE_PERIOD_NS * 1000.0),
+        check(ps > plan_ps[$] + longint'(min_spacing * CORE_PERIOD_NS * 1000.0),
               $sformatf("band %0d: edge %0d placed %0d ps after the one before", band, tag, ps - plan_ps[$]));
       end
       period = SAMPLE_PERIOD_NS * (1.0 - ppm_now * 1.0e-6);
+      if (wander) begin
+        real cycles;
+        cycles = 14.0 + $sin(2.0 * 3.14159265358979 * real'(tag) / real'(WANDER_EDGES)) +
+                 WANDER_JITTER * jitter();
+        if (cycles < 13.0) cycles = 13.0;
+        if (cycles > 15.0) cycles = 15.0;
+        period = cycles * CORE_PERIOD_NS;
+      end
 
       // the sample, picked as the environment's driver picks it
       pos = -1;
@@ -155,6 +177,10 @@ package csh_band_drift_pkg;
         rising++;
         vif.clk = 1'b1;
         while (plan_ps.size() < PLAN_DEPTH) plan_one();
+        // a short period keeps the clock high for less than half of it
+        if (high > 0.45 * real'(plan_ps[0] - rise_ps) / 1000.0) begin
+          high = 0.45 * real'(plan_ps[0] - rise_ps) / 1000.0;
+        end
         #(high);
         vif.clk = 1'b0;
 
@@ -205,8 +231,9 @@ package csh_band_drift_pkg;
         last_known = e.cycle;
       end
 
-      // every edge the read side can have seen by then is known
-      bound = last_known + SEEN_EDGES;
+      // every edge the read side can have seen by then is known, as the next edge can fall in
+      // the cycle of the last one
+      bound = last_known + SEEN_EDGES - 1;
       if (hold >= 0 && bound >= hold) bound = hold - 1;
       reader.run_to(bound);
       while (reader.rounds.size() > 0) map_round(reader.rounds.pop_front());
@@ -242,7 +269,9 @@ package csh_band_drift_pkg;
   endclass
 endpackage
 
-module tb_band_drift;
+module tb_band_drift #(
+  parameter int Scenario = 0
+);
   import csh_pkg::*;
   import csh_model_mit_pkg::*;
   import csh_model_pkg::*;
@@ -252,6 +281,8 @@ module tb_band_drift;
   import csh_tb_env_pkg::*;
   import csh_band_drift_pkg::*;
 
+  localparam int ScenarioDrift = 0;
+  localparam int ScenarioPhase = 1;
   localparam int Channels = 28;
   localparam int Bands = 2;
   localparam int Drift = 0;
@@ -265,6 +296,19 @@ module tb_band_drift;
   localparam real SlowPpm = -400.0;
   localparam real DropPpm = 40000.0;
   localparam longint EpochPeriod = 2046;
+  // clock offsets of 13 and 15 core cycles per sample, and the rounds of each stage
+  localparam real Cycles13Ppm = 1.0e6 / 14.0;
+  localparam real Cycles15Ppm = -1.0e6 / 14.0;
+  localparam int StageRounds = 3000;
+  localparam int WanderRounds = 8000;
+  // the phase scenario starts and ends this many rounds after the band's first sample, after
+  // the set-up, whose host accesses take random times, and late enough for every channel to dump
+  localparam int PhaseStart = 1000;
+  localparam int PhaseRounds = 26000;
+  // a missing sample every this many band clocks while the clock wanders
+  localparam int WanderGapEvery = 97;
+  localparam int PhaseCases = 6;
+  localparam int CheckRounds = (Scenario == ScenarioPhase) ? 500 : 3000;
   localparam longint Ms = 40920;
   localparam int FaultGroup = 3;
   // a band register read is answered on R in the fifth cycle after its handshake
@@ -313,6 +357,9 @@ module tb_band_drift;
   int               probes_missed;
   int               reads_checked;
   int               slot_reads;
+  int               late_pairs;
+  int               late_triples;
+  int               fresh_gaps;
 
   // band_fault pending bit: rises and falls of irq_o, and the clears written
   longint           irq_rises[$];
@@ -436,7 +483,7 @@ module tb_band_drift;
       RegFaultCause: return reader.causes_at(c);
       RegDropCount: return 32'(reader.value_at(RegDrops, c));
       RegStartLow: return 32'(reader.value_at(RegStart, c));
-      RegStartHigh: return 32'(reader.value_at(RegStart, c) >> 32);
+      RegStartHigh: return {16'd0, 16'(reader.value_at(RegStart, c) >> 32)};
       RegSlipCount: return reader.slip_at(c);
       RegRecentre: return 32'(reader.value_at(RegLimit, c));
       default: return 32'hDEAD_BEEF;
@@ -642,9 +689,10 @@ module tb_band_drift;
       end
       last_pulse = -1;
       next_pulse = -1;
+      // a pulse that has not yet set the pending bit counts as the next one
       foreach (pulses[k]) begin
         if (pulses[k] + 2 <= cycle) last_pulse = pulses[k];
-        else if (next_pulse < 0 && pulses[k] > cycle) next_pulse = pulses[k];
+        else if (next_pulse < 0) next_pulse = pulses[k];
       end
       if (last_pulse < 0 || last_pulse < last_clear) continue;
       if (next_pulse >= 0 && next_pulse - cycle < ClearLead) continue;
@@ -847,6 +895,128 @@ module tb_band_drift;
     scenario_done = 1'b1;
   endtask
 
+  // the scenario of band clocks far from 14 core cycles
+
+  // own round of a tag not yet planned, from the expected tag of the next round start
+  function automatic longint own_round(longint tag);
+    csh_band_read_model reader;
+    reader = trackers[Drift].reader;
+    return reader.decided() + 1 + (tag - reader.expected);
+  endfunction
+
+  // A sample first seen in slot 13 of its own round, and the next one first seen in the
+  // round start after it, 1.5 core cycles later. The round start finds the late one as R
+  // and the on-time one as F. The band then runs at the nominal rate, each sample first
+  // seen in the round start of its own round.
+  function automatic void late_pair();
+    longint tag;
+    longint own;
+    csh_band_read_model reader;
+    reader = trackers[Drift].reader;
+    tag = drivers[Drift].next_tag();
+    own = own_round(tag);
+    drivers[Drift].ppm_now = 0.0;
+    drivers[Drift].place(tag, reader.cycle_of(own, SLOTS - 1 - SEEN_EDGES), 0.3);
+    drivers[Drift].place(tag + 1, reader.cycle_of(own, SLOTS - SEEN_EDGES), 0.8);
+    late_pairs++;
+    $display("round %0d: band %0d sample %0d late in slot 13 of round %0d, sample %0d seen in its round start",
+             round_count(), Drift, tag, own, tag + 1);
+  endfunction
+
+  // Two samples late by a round and 13 cycles and by a round, and the sample of the round,
+  // the last two first seen together in its round start (a band clock faster than the
+  // core clock for two edges). The round start finds both late entries as R and F and
+  // gives the round a substitute.
+  function automatic void late_triple();
+    longint tag;
+    longint own;
+    csh_band_read_model reader;
+    reader = trackers[Drift].reader;
+    tag = drivers[Drift].next_tag();
+    own = own_round(tag);
+    drivers[Drift].ppm_now = 0.0;
+    drivers[Drift].place(tag, reader.cycle_of(own + 1, SLOTS - 1 - SEEN_EDGES), 0.3);
+    drivers[Drift].place(tag + 1, reader.cycle_of(own + 1, SLOTS - SEEN_EDGES), 0.2);
+    drivers[Drift].place(tag + 2, reader.cycle_of(own + 1, SLOTS - SEEN_EDGES), 0.7);
+    late_triples++;
+    $display("round %0d: band %0d samples %0d and %0d late, sample %0d of round %0d seen with the second",
+             round_count(), Drift, tag, tag + 1, tag + 2, own + 2);
+  endfunction
+
+  // one missing sample, while every sample is first seen in slot 0 of the round before its
+  // own, so the next sample first reaches the FIFO in the round start of the missing one.
+  // The band moves a round ahead in two steps of half a round, which keeps its edges apart.
+  task automatic fresh_gap();
+    steer(-int'(SLOTS) / 2);
+    wait_rounds(6);
+    steer(-SLOTS);
+    wait_rounds(20);
+    env.add_gap(Drift, drivers[Drift].file_pos + 8, 1);
+    fresh_gaps++;
+    $display("round %0d: band %0d sample at file position %0d missing", round_count(), Drift,
+             drivers[Drift].file_pos + 8);
+    wait_rounds(20);
+  endtask
+
+  // the band in Run with neither condition counting, so a steered stretch starts clean
+  task automatic settle();
+    csh_band_read_model reader;
+    reader = trackers[Drift].reader;
+    while (!(reader.state == ReadRun && reader.top_count == 0 && reader.bottom_count == 0)) wait_rounds(1);
+  endtask
+
+  task automatic scenario_phase();
+    csh_band_read_model reader;
+    longint first;
+    longint mark;
+    reader = trackers[Drift].reader;
+    first = reader.start_index;
+    check(round_count() < first + PhaseStart, $sformatf("the set-up ran to round %0d, past the scenario's start",
+                                                        round_count()));
+    while (round_count() < first + PhaseStart) wait_rounds(1);
+
+    // 13 core cycles per sample: the band runs ahead, drops samples and is recentred from the top
+    drivers[Drift].ppm_now = Cycles13Ppm;
+    $display("round %0d: band %0d at 13 core cycles per sample", round_count(), Drift);
+    wait_rounds(StageRounds);
+
+    // 15 core cycles per sample: late samples in every slot, and recentrings from the bottom
+    drivers[Drift].ppm_now = Cycles15Ppm;
+    $display("round %0d: band %0d at 15 core cycles per sample", round_count(), Drift);
+    wait_rounds(StageRounds);
+
+    // a period that wanders between 13 and 15 core cycles, with single missing samples
+    drivers[Drift].wander = 1'b1;
+    $display("round %0d: band %0d period wandering between 13 and 15 core cycles", round_count(), Drift);
+    mark = round_count();
+    while (round_count() < mark + WanderRounds) begin
+      env.add_gap(Drift, drivers[Drift].file_pos + 20, 1);
+      wait_rounds(WanderGapEvery);
+    end
+    drivers[Drift].wander = 1'b0;
+    drivers[Drift].ppm_now = 0.0;
+
+    // placed edges at the nominal rate
+    drivers[Drift].min_spacing = 0.4;
+    for (int k = 0; k < PhaseCases; k++) begin
+      settle();
+      steer(SLOTS - 1);
+      wait_rounds(6);
+      late_pair();
+      wait_rounds(12);
+      settle();
+      steer(SLOTS - 1);
+      wait_rounds(6);
+      late_triple();
+      wait_rounds(12);
+      settle();
+      fresh_gap();
+    end
+    settle();
+    while (round_count() < first + PhaseRounds) wait_rounds(1);
+    scenario_done = 1'b1;
+  endtask
+
   // the read-side models and band maps, every cycle
   task automatic track();
     forever begin
@@ -874,9 +1044,9 @@ module tb_band_drift;
       string side;
       side = reader.moves[k].top ? "top" : "bottom";
       $display("%s", $sformatf({"band %0d: recentred from the %s in round %0d (presented in %0d), ",
-                                "late head popped %0d, wait ended in round %0d, shift %0d"},
+                                "late head discarded %0d, wait ended in round %0d, shift %0d"},
                                b, side, reader.moves[k].round, reader.moves[k].round + BAND_LATENCY,
-                               reader.moves[k].late_popped, reader.moves[k].wait_end, reader.moves[k].shift));
+                               reader.moves[k].late_discarded, reader.moves[k].wait_end, reader.moves[k].shift));
     end
     foreach (reader.events[k]) begin
       $display("band %0d: fault event in round %0d (presented in %0d), cause %0d", b,
@@ -884,10 +1054,63 @@ module tb_band_drift;
     end
     $display("band %0d: bottom runs %p, longest top run %0d, largest level %0d, %0d dropped, %0d segments",
              b, reader.bottom_runs, reader.top_runs_max, reader.level_max, reader.dropped, trackers[b].segments);
-    $display("%s", $sformatf({"band %0d: late heads discarded at round starts %0d, new heads ahead %0d, ",
-                              "new heads behind %0d, top and bottom at once %0d, %0d edges moved off core edges"},
-                             b, reader.late_at_start, reader.new_ahead, reader.new_behind, reader.top_and_bottom,
-                             drivers[b].moved_edges));
+    $display("%s", $sformatf({"band %0d: late heads at round starts %0d (%0d with the round's entry as F, ",
+                              "%0d with two late entries before it), entries first seen at round starts ",
+                              "%0d ahead, %0d equal and %0d behind, heads ahead %0d, top and bottom at once %0d, ",
+                              "%0d edges moved off core edges"},
+                             b, reader.late_at_start, reader.late_then_equal, reader.late_late_equal,
+                             reader.fresh_ahead, reader.fresh_equal, reader.fresh_behind, reader.held_ahead,
+                             reader.top_and_bottom, drivers[b].moved_edges));
+  endfunction
+
+  function automatic void phase_reached(int checkpoints);
+    csh_band_read_model reader;
+    int tops;
+    int bottoms;
+    reader = trackers[Drift].reader;
+    tops = 0;
+    bottoms = 0;
+    foreach (reader.moves[k]) begin
+      if (reader.moves[k].top) tops++;
+      if (reader.moves[k].bottom) bottoms++;
+      check(reader.moves[k].wait_end >= 0, $sformatf("recentring %0d did not end its wait", k));
+    end
+    $display("%s", $sformatf({"band %0d: %0d late pairs, %0d late triples and %0d missing samples placed, ",
+                              "%0d recentrings from the top and %0d from the bottom, causes %p"},
+                             Drift, late_pairs, late_triples, fresh_gaps, tops, bottoms, reader.causes));
+    check(late_pairs == PhaseCases && late_triples == PhaseCases && fresh_gaps == PhaseCases,
+          "the placed cases did not all run");
+    check(reader.late_then_equal >= PhaseCases,
+          $sformatf("%0d round starts with a late R and F equal, expected %0d or more", reader.late_then_equal,
+                    PhaseCases));
+    check(reader.late_late_equal >= PhaseCases,
+          $sformatf("%0d round starts with two late entries before the equal one, expected %0d or more",
+                    reader.late_late_equal, PhaseCases));
+    check(reader.fresh_ahead >= PhaseCases,
+          $sformatf("%0d round starts with an entry first seen there and ahead, expected %0d or more",
+                    reader.fresh_ahead, PhaseCases));
+    check(reader.late_then_other >= 10 && reader.fresh_equal >= 10 && reader.fresh_behind >= 1,
+          $sformatf("late R with F not equal %0d, entries first seen at a round start equal %0d and behind %0d",
+                    reader.late_then_other, reader.fresh_equal, reader.fresh_behind));
+    check(tops >= 2 && bottoms >= 2, $sformatf("%0d recentrings from the top and %0d from the bottom", tops, bottoms));
+    check(reader.causes[CAUSE_UNDERFLOW] >= 1 && reader.causes[CAUSE_OVERFLOW] >= 1 &&
+          reader.causes[CAUSE_MISSING] >= PhaseCases,
+          $sformatf("causes %p, expected an underflow, an overflow and %0d missing samples", reader.causes,
+                    PhaseCases));
+    check(trackers[Clean].reader.events.size() == 0 && trackers[Clean].reader.moves.size() == 0,
+          "the clean band has fault events in the model");
+    check(checkpoints >= 10, $sformatf("only %0d checkpoints", checkpoints));
+    foreach (probe_hits[k]) begin
+      band_reg_e id;
+      id = band_reg_e'(k);
+      if (id != probe_kind(id) || id == RegLimit || id == RegCount) continue;
+      $display("reads at the change of %s: %0d one cycle before, %0d in its first cycle", id.name(),
+               probe_hits[k][0], probe_hits[k][1]);
+      check(probe_hits[k][0] >= 1 && probe_hits[k][1] >= 1,
+            $sformatf("register %s not read on both sides of a change", id.name()));
+    end
+    $display("%0d band register reads checked, %0d planned reads missed their cycle", reads_checked, probes_missed);
+    for (int b = 0; b < Bands; b++) check(drivers[b].wrong_cycles == 0, "band edges off their planned cycles");
   endfunction
 
   initial begin
@@ -902,13 +1125,16 @@ module tb_band_drift;
       drivers[b] = new(u_harness.band_vif[b], b);
       env.bands[b] = drivers[b];
     end
-    drivers[Drift].ppm_now = FastPpm;
+    if (Scenario == ScenarioDrift) drivers[Drift].ppm_now = FastPpm;
     env.load_case();
     env.watchdog_limit = 64'd572_880 * 4;
     scenario_done = 1'b0;
     probes_missed = 0;
     reads_checked = 0;
     slot_reads = 0;
+    late_pairs = 0;
+    late_triples = 0;
+    fresh_gaps = 0;
     foreach (probe_hits[k, side]) probe_hits[k][side] = 0;
 
     u_harness.rst_n = 1'b0;
@@ -942,7 +1168,7 @@ module tb_band_drift;
     fork
       irq_clear();
     join_none
-    first_epoch = env.start_index[Clean] + 4000;
+    first_epoch = env.start_index[Clean] + ((Scenario == ScenarioPhase) ? 1000 : 4000);
     env.set_epochs(first_epoch, EpochPeriod);
 
     foreach (env.plan[p]) env.set_loop(env.plan[p].chan, loop_settings(env.plan[p].chan));
@@ -952,19 +1178,25 @@ module tb_band_drift;
       cfg.loop_reset = 1'b1;
       env.commit(env.plan[p].chan, cfg);
     end
-    fork
-      scenario_run();
-    join_none
+    if (Scenario == ScenarioPhase) begin
+      fork
+        scenario_phase();
+      join_none
+    end else begin
+      fork
+        scenario_run();
+      join_none
+    end
 
-    // every band register at a checkpoint every 3,000 rounds, until the scenario is done
+    // every band register at a checkpoint every CheckRounds rounds, until the scenario is done
     checkpoints = 0;
-    next_check = round_count() + 3000;
+    next_check = round_count() + CheckRounds;
     while (!scenario_done) begin
       env.run_rounds(50);
       if (round_count() >= next_check) begin
         checkpoint($sformatf("checkpoint %0d", checkpoints));
         checkpoints++;
-        next_check = round_count() + 3000;
+        next_check = round_count() + CheckRounds;
       end
       if (round_count() >= 4 * Ms) break;
     end
@@ -977,19 +1209,22 @@ module tb_band_drift;
     for (int b = 0; b < Bands; b++) show_moves(b);
 
     // the scenario reached every case it aims at
-    begin
+    if (Scenario == ScenarioPhase) begin
+      phase_reached(checkpoints);
+    end else begin
       csh_band_read_model reader;
       int limit_runs;
       reader = trackers[Drift].reader;
       limit_runs = 0;
       foreach (reader.bottom_runs[k]) if (reader.bottom_runs[k] == Limit) limit_runs++;
-      check(reader.causes[CAUSE_MISSING] == 1,
-            $sformatf("%0d missing-sample events, expected 1", reader.causes[CAUSE_MISSING]));
+      check(reader.causes[CAUSE_MISSING] == 2,
+            $sformatf("%0d missing-sample events, expected 2", reader.causes[CAUSE_MISSING]));
       check(reader.causes[CAUSE_OVERFLOW] >= DropOverflows,
             $sformatf("%0d overflow events, expected %0d or more", reader.causes[CAUSE_OVERFLOW], DropOverflows));
       check(limit_runs == 1, $sformatf("%0d bottom runs of exactly LIMIT, expected 1", limit_runs));
-      check(reader.new_ahead >= 1 && reader.new_behind >= 1,
-            $sformatf("new heads at round starts: %0d ahead and %0d behind", reader.new_ahead, reader.new_behind));
+      check(reader.fresh_ahead >= 1 && reader.fresh_behind >= 1,
+            $sformatf("entries first seen at round starts with the register empty: %0d ahead and %0d behind",
+                      reader.fresh_ahead, reader.fresh_behind));
       check(slot_reads == 6, $sformatf("%0d STATUS reads in chosen slots, expected 6", slot_reads));
       check(reader.late_at_start >= 10,
             $sformatf("%0d late heads discarded at round starts", reader.late_at_start));
@@ -1002,11 +1237,11 @@ module tb_band_drift;
                         reader.moves[2].round, drop_write_round + 2, drop_write_slot, drop_write_round));
         check(!reader.moves[3].top && reader.moves[3].bottom && reader.moves[3].shift < 0,
               "the slow band was not recentred from the bottom by the burst");
-        check(reader.moves[4].bottom && reader.moves[4].late_popped &&
+        check(reader.moves[4].bottom && reader.moves[4].late_discarded &&
               reader.moves[4].round == late_write_round + 1,
-              $sformatf({"recentring from the bottom in round %0d (late head popped %0d), expected %0d ",
+              $sformatf({"recentring from the bottom in round %0d (late head discarded %0d), expected %0d ",
                          "after a LIMIT write in slot %0d of %0d"},
-                        reader.moves[4].round, reader.moves[4].late_popped, late_write_round + 1,
+                        reader.moves[4].round, reader.moves[4].late_discarded, late_write_round + 1,
                         late_write_slot, late_write_round));
         check(!reader.moves[5].top && reader.moves[5].bottom && reader.moves[5].shift < 0,
               "the slow band did not run off the bottom");
@@ -1035,7 +1270,8 @@ module tb_band_drift;
     end
 
     env.summary();
-    env.report(16, 400);
+    if (Scenario == ScenarioPhase) env.report(8, 200);
+    else env.report(16, 400);
     finish_test();
     $finish;
   end

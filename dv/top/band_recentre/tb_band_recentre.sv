@@ -2,6 +2,7 @@ module tb_band_recentre;
   import csh_pkg::*;
   import csh_model_mit_pkg::*;
   import csh_model_pkg::*;
+  import csh_model_band_pkg::*;
   import csh_tb_pkg::*;
   import csh_tb_regs_pkg::*;
   import csh_tb_env_pkg::*;
@@ -79,6 +80,9 @@ module tb_band_recentre;
     logic [31:0] causes;
     logic [31:0] pending;
     int slot;
+    longint hand_round[2];
+    longint hand_wait_end[2];
+    longint hand_shift[2];
 
     #1;
     env = new(u_harness.axil, u_harness.axi, 2, u_harness.misc, Channels);
@@ -173,6 +177,9 @@ module tb_band_recentre;
     shift = start_b - new_start;
     env.model.bands[Band].add_segment(valid_round + BAND_LATENCY,
                                       file0 + (valid_round + BAND_LATENCY - new_start));
+    hand_round[0] = recentre_round;
+    hand_wait_end[0] = valid_round;
+    hand_shift[0] = shift;
     $display("band %0d: last sample %0d before the hold, bottom from round %0d, recentre in round %0d, sample %0d in round %0d, shift %0d",
              Band, last_pos - file0, first_bottom, recentre_round, head_pos - file0, valid_round,
              shift);
@@ -227,6 +234,9 @@ module tb_band_recentre;
       second_shift = new_start - second_start;
       env.model.bands[Band].add_segment(valid_round + BAND_LATENCY,
                                         file0 + (valid_round + BAND_LATENCY - second_start));
+      hand_round[1] = recentre_round;
+      hand_wait_end[1] = valid_round;
+      hand_shift[1] = second_shift;
       $display("band %0d: top from round %0d, recentre in round %0d, sample %0d in round %0d, shift %0d",
                Band, first_bottom, recentre_round, head_pos - file0, valid_round, second_shift);
       while (count_of_cycle(cycle) <= valid_round + BAND_LATENCY + 4) env.run_rounds(1);
@@ -238,6 +248,45 @@ module tb_band_recentre;
       check(slip[31:24] == 8'd2, $sformatf("band B RECENTRES %0d, expected 2", slip[31:24]));
       check(faults == 3, $sformatf("band B FAULT_COUNT %0d, expected 3", faults));
       check(causes == 32'h1, $sformatf("band B FAULT_CAUSE %h, expected one underflow", causes));
+    end
+
+    // the band interface model on the same edges agrees with the rounds worked out above
+    // and with the registers read
+    begin
+      csh_band_read_model reader;
+      longint now;
+      reader = new(Band, round0_cycle);
+      reader.write_limit(round0_cycle - WRITE_DELAY, Limit);
+      foreach (driver.rise_cycle[k]) reader.add_edge(driver.rise_cycle[k], driver.rise_pos[k]);
+      now = cycle;
+      reader.run_to(now - SEEN_EDGES - 1);
+      check(reader.moves.size() == 2, $sformatf("band model: %0d recentrings, expected 2", reader.moves.size()));
+      foreach (reader.moves[k]) begin
+        $display("band model: recentred from the %s in round %0d, wait ended in round %0d, shift %0d",
+                 reader.moves[k].top ? "top" : "bottom", reader.moves[k].round, reader.moves[k].wait_end,
+                 reader.moves[k].shift);
+        if (k > 1) break;
+        check(reader.moves[k].round == hand_round[k] && reader.moves[k].wait_end == hand_wait_end[k] &&
+              reader.moves[k].shift == hand_shift[k],
+              $sformatf("band model: recentring %0d in round %0d, wait end %0d, shift %0d, expected %0d, %0d, %0d",
+                        k, reader.moves[k].round, reader.moves[k].wait_end, reader.moves[k].shift, hand_round[k],
+                        hand_wait_end[k], hand_shift[k]));
+      end
+      check(reader.moves.size() < 1 || (reader.moves[0].bottom && !reader.moves[0].top),
+            "band model: the first recentring is not from the bottom");
+      check(reader.moves.size() < 2 || (reader.moves[1].top && !reader.moves[1].bottom),
+            "band model: the second recentring is not from the top");
+      check(reader.value_at(RegStart, now) == start_b && reader.value_at(RegFaults, now) == longint'(faults) &&
+            reader.causes_at(now) == causes && reader.slip_at(now) == slip,
+            $sformatf("band model: START_INDEX %0d, FAULT_COUNT %0d, FAULT_CAUSE %h, SLIP %h, read %0d, %0d, %h, %h",
+                      reader.value_at(RegStart, now), reader.value_at(RegFaults, now), reader.causes_at(now),
+                      reader.slip_at(now), start_b, faults, causes, slip));
+      check(reader.pulses.size() == 3 &&
+            reader.pulses[0] == reader.cycle_of(hand_round[0] - Limit + BAND_LATENCY, 0),
+            $sformatf("band model: %0d band_fault pulses", reader.pulses.size()));
+      check(reader.started && reader.moves.size() > 0 &&
+            reader.value_at(RegStart, reader.cycle_of(reader.moves[0].round, 0)) == env.start_index[Band],
+            "band model: first START_INDEX differs from the one read");
     end
 
     env.run_rounds(3 * Ms);

@@ -32,7 +32,7 @@ package csh_model_band_pkg;
   typedef enum int {
     ReadWait,
     ReadRun,
-    ReadEmpty
+    ReadDiscard
   } read_state_e;
 
   // registers kept with the cycle of every change
@@ -97,7 +97,7 @@ package csh_model_band_pkg;
     longint round;
     bit     top;
     bit     bottom;
-    bit     late_popped;
+    bit     late_discarded;
     longint wait_end;
     longint shift;
   } band_recentre_t;
@@ -107,7 +107,8 @@ package csh_model_band_pkg;
   endfunction
 
   // Write and read side of one band interface, cycle by cycle from the core cycle of
-  // every band clock edge. Tags count band clock edges.
+  // every band clock edge. Tags count band clock edges. The read side holds the head
+  // register R and the entries of the FIFO it sees, the first of which is F.
   class csh_band_read_model;
     int             band;
     longint         round0_cycle;
@@ -126,10 +127,9 @@ package csh_model_band_pkg;
     read_state_e    state;
     band_entry_t    fifo[$];
     int             seen;
+    bit             held;
+    band_entry_t    head;
     longint         expected;
-    bit             head_before;
-    longint         head_tag_before;
-    bit             behind_before;
     int             top_count;
     int             bottom_count;
     bit             in_event;
@@ -139,10 +139,15 @@ package csh_model_band_pkg;
     int             bottom_runs[$];
     int             top_runs_max;
 
-    // cases reached
+    // cases reached at round starts in Run
     int             late_at_start;
-    int             new_ahead;
-    int             new_behind;
+    int             late_then_equal;
+    int             late_then_other;
+    int             late_late_equal;
+    int             fresh_ahead;
+    int             fresh_equal;
+    int             fresh_behind;
+    int             held_ahead;
     int             top_and_bottom;
 
     // registers
@@ -174,10 +179,8 @@ package csh_model_band_pkg;
       dropped = 0;
       state = ReadWait;
       seen = 0;
+      held = 1'b0;
       expected = 0;
-      head_before = 1'b0;
-      head_tag_before = 0;
-      behind_before = 1'b0;
       top_count = 0;
       bottom_count = 0;
       in_event = 1'b0;
@@ -186,8 +189,13 @@ package csh_model_band_pkg;
       bottom_run = 0;
       top_runs_max = 0;
       late_at_start = 0;
-      new_ahead = 0;
-      new_behind = 0;
+      late_then_equal = 0;
+      late_then_other = 0;
+      late_late_equal = 0;
+      fresh_ahead = 0;
+      fresh_equal = 0;
+      fresh_behind = 0;
+      held_ahead = 0;
       top_and_bottom = 0;
       started = 1'b0;
       start_index = 0;
@@ -276,6 +284,11 @@ package csh_model_band_pkg;
       return (next_cycle - 1 - round0_cycle) / longint'(SLOTS);
     endfunction
 
+    // entries the read side sees: R and the FIFO's level
+    function int level();
+      return int'(held) + seen;
+    endfunction
+
     // write side at one band clock edge, once every pop it can have seen is known
     function void write_edge(band_edge_t e);
       band_entry_t x;
@@ -307,7 +320,8 @@ package csh_model_band_pkg;
       edge_index++;
     endfunction
 
-    function void pop(longint c);
+    // F leaves the FIFO in cycle c, into the register or delivered
+    function band_entry_t pop(longint c);
       band_entry_t x;
       band_pop_t p;
       x = fifo.pop_front();
@@ -318,6 +332,15 @@ package csh_model_band_pkg;
       if (x.gap) begin
         drop_count += x.gap_count;
         set_reg(RegDrops, c + DROP_DELAY, drop_count);
+      end
+      return x;
+    endfunction
+
+    // F moves into an empty register
+    function void fill(longint c);
+      if (!held && seen > 0) begin
+        head = pop(c);
+        held = 1'b1;
       end
     endfunction
 
@@ -350,70 +373,82 @@ package csh_model_band_pkg;
     function void step(longint c);
       longint r;
       int slot;
-      bit head;
-      longint head_tag;
-      bit head_new;
-      bit late;
 
       r = (c - round0_cycle) / longint'(SLOTS);
       slot = int'((c - round0_cycle) % longint'(SLOTS));
       while (edges.size() > 0 && edges[0].cycle + SEEN_EDGES <= c) write_edge(edges.pop_front());
       while (seen < fifo.size() && fifo[seen].seen <= c) seen++;
-      if (seen > level_max) level_max = seen;
-      if (longint'(seen) != levels[$].value) begin
+      if (level() > level_max) level_max = level();
+      if (longint'(level()) != levels[$].value) begin
         band_change_t x;
         x.cycle = c;
-        x.value = seen;
+        x.value = level();
         levels.push_back(x);
         if (levels.size() > 4096) void'(levels.pop_front());
       end
 
-      head = (seen > 0);
-      head_tag = head ? fifo[0].tag : 0;
-      head_new = head && !(head_before && head_tag_before == head_tag);
-      // a head that was the head and behind in the cycle before leaves now, round starts included
-      late = head && !head_new && behind_before;
+      // the discard after a recentring ends in the first cycle that sees no entry
+      if (state == ReadDiscard && level() == 0) state = ReadWait;
 
       if (slot == 0) begin
-        round_start(c, r, head, head_tag, head_new, late);
+        round_start(c, r);
       end else begin
         case (state)
-          ReadRun: if (late) pop(c);
-          ReadEmpty: begin
-            if (seen > 0) pop(c);
-            else state = ReadWait;
-          end
-          default: if (seen > FIFO_HALF) pop(c);
+          ReadRun: if (held && tag_behind(head.tag, expected)) held = 1'b0;
+          ReadDiscard: held = 1'b0;
+          default: if (level() > FIFO_HALF) held = 1'b0;
         endcase
+        fill(c);
       end
-
-      head_before = head;
-      head_tag_before = head_tag;
-      behind_before = head && tag_behind(head_tag, expected);
     endfunction
 
-    function void round_start(longint c, longint r, bit head, longint head_tag, bit head_new, bit late);
+    function void round_start(longint c, longint r);
       int limit;
-      start_level = seen;
+      start_level = level();
       limit = int'(value_at(RegLimit, c));
       case (state)
         ReadRun: begin
-          bit behind;
+          bit late;
+          bit f_shown;
+          bit f_behind;
+          bit first;
+          band_entry_t f;
           bit top;
           bit bottom;
           bit up;
           bit down;
-          behind = head && (head_new ? (head_tag != expected) : late);
-          top = (seen >= FIFO_TOP);
-          bottom = !head || behind;
+          late = held && tag_behind(head.tag, expected);
+          f_shown = seen > 0;
+          f_behind = f_shown && tag_behind(fifo[0].tag, expected);
+
+          // the first entry of the round: R unless it is behind, else F unless it is behind
+          first = 1'b0;
+          if (held && !late) begin
+            first = 1'b1;
+            f = head;
+          end else if (f_shown && !f_behind) begin
+            first = 1'b1;
+            f = fifo[0];
+          end
+          top = (level() >= FIFO_TOP);
+          bottom = !first;
           up = top && top_count >= limit;
           down = bottom && bottom_count >= limit;
+
           if (top && bottom) top_and_bottom++;
-          if (head && head_new && head_tag != expected) begin
-            if (tag_behind(head_tag, expected)) new_behind++;
-            else new_ahead++;
+          if (late) begin
+            late_at_start++;
+            if (f_shown && fifo[0].tag == expected) late_then_equal++;
+            else if (f_behind && seen > 1 && fifo[1].tag == expected) late_late_equal++;
+            else late_then_other++;
+          end else if (!held && f_shown && fifo[0].seen == c) begin
+            if (fifo[0].tag == expected) fresh_equal++;
+            else if (f_behind) fresh_behind++;
+            else fresh_ahead++;
+          end else if (held && head.tag != expected) begin
+            held_ahead++;
           end
-          if (late) late_at_start++;
+
           top_count = top ? top_count + 1 : 0;
           bottom_count = bottom ? bottom_count + 1 : 0;
           if (top_count > top_runs_max) top_runs_max = top_count;
@@ -423,14 +458,13 @@ package csh_model_band_pkg;
             bottom_runs.push_back(bottom_run);
             bottom_run = 0;
           end
-          if (late) pop(c);
 
           if (up || down) begin
             band_recentre_t m;
             m.round = r;
             m.top = up;
             m.bottom = down;
-            m.late_popped = late;
+            m.late_discarded = late;
             m.wait_end = -1;
             m.shift = 0;
             moves.push_back(m);
@@ -443,28 +477,39 @@ package csh_model_band_pkg;
             in_event = 1'b1;
             top_count = 0;
             bottom_count = 0;
-            state = ReadEmpty;
+            state = ReadDiscard;
             deliver(r, 1'b0, -1);
-          end else if (head && !late && head_tag == expected) begin
-            deliver(r, 1'b1, fifo[0].pos);
-            pop(c);
+            if (late) held = 1'b0;
+            fill(c);
+          end else if (held && head.tag == expected) begin
+            deliver(r, 1'b1, head.pos);
+            held = 1'b0;
+            fill(c);
+            in_event = 1'b0;
+          end else if ((!held || late) && f_shown && fifo[0].tag == expected) begin
+            band_entry_t x;
+            x = pop(c);
+            deliver(r, 1'b1, x.pos);
+            held = 1'b0;
             in_event = 1'b0;
           end else begin
             if (!in_event) begin
               if (bottom) add_event(r, CAUSE_UNDERFLOW);
-              else add_event(r, fifo[0].gap ? CAUSE_OVERFLOW : CAUSE_MISSING);
+              else add_event(r, f.gap ? CAUSE_OVERFLOW : CAUSE_MISSING);
             end
             in_event = 1'b1;
             deliver(r, 1'b0, -1);
+            if (late) held = 1'b0;
+            fill(c);
           end
           expected++;
         end
 
-        ReadEmpty: begin
-          if (seen > 0) pop(c);
-          else state = ReadWait;
+        ReadDiscard: begin
           top_count = 0;
           bottom_count = 0;
+          held = 1'b0;
+          fill(c);
           deliver(r, 1'b0, -1);
           expected++;
         end
@@ -472,15 +517,15 @@ package csh_model_band_pkg;
         default: begin
           top_count = 0;
           bottom_count = 0;
-          if (seen >= FIFO_HALF) begin
+          if (held && level() >= FIFO_HALF) begin
             longint shift;
-            deliver(r, 1'b1, fifo[0].pos);
+            deliver(r, 1'b1, head.pos);
             if (!started) begin
               started = 1'b1;
               start_index = r + BAND_LATENCY;
               set_reg(RegStart, cycle_of(r + 1, SLOT_START_FIRST), start_index);
             end else begin
-              shift = longint'(shortint'(16'(head_tag - expected)));
+              shift = longint'(shortint'(16'(head.tag - expected)));
               slip = slip + shift;
               if (slip > 32767) slip = 32767;
               if (slip < -32768) slip = -32768;
@@ -491,12 +536,14 @@ package csh_model_band_pkg;
               moves[$].shift = shift;
             end
             set_reg(RegRunning, cycle_of(r, SLOT_RUNNING), 1);
-            expected = head_tag;
-            pop(c);
+            expected = head.tag;
+            held = 1'b0;
+            fill(c);
             state = ReadRun;
             in_event = 1'b0;
           end else begin
             deliver(r, 1'b0, -1);
+            fill(c);
           end
           expected++;
         end
