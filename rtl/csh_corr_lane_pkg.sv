@@ -57,11 +57,17 @@ package csh_corr_lane_pkg;
     return high[INDEX_PART_W-1] ^ (borrow && high[INDEX_PART_W-2:0] == '0);
   endfunction
 
-  // a - b == -1
-  function automatic logic index_just_before(index_t a, index_t b);
-    logic [INDEX_PART_W-1:0] low;
-    low = a[INDEX_PART_W-1:0] - b[INDEX_PART_W-1:0];
-    return low == '1 && a[INDEX_W-1:INDEX_PART_W] == b[INDEX_W-1:INDEX_PART_W];
+  // a + 1, wrapping at 2^48, with each part incremented by the all-ones test of the parts below
+  function automatic index_t index_next(index_t a);
+    logic low_ones;
+    logic mid_ones;
+    low_ones = a[INDEX_PART_W-1:0] == '1;
+    mid_ones = a[2*INDEX_PART_W-1:INDEX_PART_W] == '1;
+    return {
+      a[INDEX_W-1:2*INDEX_PART_W] + INDEX_PART_W'(low_ones && mid_ones),
+      a[2*INDEX_PART_W-1:INDEX_PART_W] + INDEX_PART_W'(low_ones),
+      a[INDEX_PART_W-1:0] + INDEX_PART_W'(1)
+    };
   endfunction
 
   // the reseed generation trails the generation by at most this much

@@ -60,12 +60,14 @@ module csh_lane_update
   // Loop slews of an old generation are dropped as they arrive, so that they never join a sum,
   // against the reseed generation of the slot's last write-back. Each slot compares by itself,
   // and the port only selects. The next pass of the slot counts the discard.
-  gen_t [    SLOTS-1:0]        reseed_q;
-  logic [    SLOTS-1:0][G-1:0] slot_write;
-  logic [    SLOTS-1:0]        slot_dropped;
-  logic [    SLOTS-1:0]        dropped_q;
-  logic [    SLOTS-1:0]        dropped_d;
-  logic [SlotCodes-1:0]        dropped_read;
+  gen_t [    SLOTS-1:0]                   reseed_q;
+  logic [    SLOTS-1:0][            G-1:0] slot_write;
+  logic [    SLOTS-1:0]                   slot_dropped;
+  logic [SlewKinds-1:0][        SLOTS-1:0] wb_drop;
+  logic [SlewKinds-1:0][        SLOTS-1:0] wb_empty;
+  logic [    SLOTS-1:0]                   dropped_q;
+  logic [    SLOTS-1:0]                   dropped_d;
+  logic [SlotCodes-1:0]                   dropped_read;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -78,10 +80,13 @@ module csh_lane_update
   for (genvar s = 0; s < SLOTS; s++) begin : g_arrive
     logic here;
     logic old;
+    gen_t reseed;
     gen_t gen_diff;
 
+    // in the slot's write-back cycle, against the generation being written
     assign here = upd_slot == slot_t'(s);
-    assign gen_diff = upd_i.gen - reseed_q[s];
+    assign reseed = wb_valid_i && wb_slot_i == slot_t'(s) ? wb_reseed_gen_i : reseed_q[s];
+    assign gen_diff = upd_i.gen - reseed;
     assign old = !upd_i.host && gen_diff[GEN_W-1];
 
     for (genvar g = 0; g < G; g++) begin : g_group
@@ -93,7 +98,8 @@ module csh_lane_update
     end
 
     assign slot_dropped[s] = here && old && (upd_write[GrpCodeSl] || upd_write[GrpCarrSl]);
-    assign dropped_d[s] = slot_dropped[s] || (dropped_q[s] && head_slot_i != slot_t'(s));
+    assign dropped_d[s] = slot_dropped[s] || wb_drop[SlewCode][s] || wb_drop[SlewCarr][s]
+        || (dropped_q[s] && head_slot_i != slot_t'(s));
   end
 
   assign dropped_read = SlotCodes'(dropped_q);
@@ -164,7 +170,6 @@ module csh_lane_update
   upd_pass_t                   s1_q;
   upd_pass_t                   s2_q;
   slew_wait_t  [SlewKinds-1:0] s2_slew_q;
-  index_t      [SlewKinds-1:0] s2_slew_apply_q;
   logic        [        G-1:0] s2_drop;
   logic        [        G-1:0] s2_apply;
   logic        [        G-1:0] s2_clear;
@@ -276,8 +281,6 @@ module csh_lane_update
   endfunction
 
   slew_wait_t [SlewKinds-1:0] rd_slew;
-  index_t     [SlewKinds-1:0] rd_host_first;
-  logic       [SlewKinds-1:0] rd_held;
 
   for (genvar k = 0; k < SlewKinds; k++) begin : g_slew
     localparam int unsigned Group = k == SlewCode ? GrpCodeSl : GrpCarrSl;
@@ -285,8 +288,6 @@ module csh_lane_update
     logic       [   SLEW_W-1:0] wr_slew;
     logic       [    SLOTS-1:0] pending;
     logic                       take;
-    logic                       take_loop;
-    logic                       loop_go;
     logic                       take_rest;
     slew_wait_t [    SLOTS-1:0] wait_q;
     slew_wait_t [    SLOTS-1:0] wait_d;
@@ -307,23 +308,16 @@ module csh_lane_update
     // first records since the head read
     // A take hands the apply index of the first record taken after its head read to what it
     // leaves, so the slots in stages 1 and 2 keep it. Every slot also keeps the index of its first
-    // host record until its next head read: a sum that no pass has kept yet takes it when a pass
-    // finds its loop part old, because a loop record that is old when it arrives joins no sum.
-    index_t                 first_s1_q;
-    index_t                 first_s2_q;
-    index_t [    SLOTS-1:0] host_first_q;
-    index_t [    SLOTS-1:0] host_first_d;
-    logic   [    SLOTS-1:0] host_seen_q;
-    logic   [    SLOTS-1:0] host_seen_d;
-    logic   [    SLOTS-1:0] held_q;
-    logic   [    SLOTS-1:0] held_d;
-    index_t [SlotCodes-1:0] host_first_read;
-    logic   [SlotCodes-1:0] held_read;
-
-    assign host_first_read = (SlotCodes * INDEX_W)'(host_first_q);
-    assign held_read = SlotCodes'(held_q);
-    assign rd_host_first[k] = host_first_read[head_slot_i];
-    assign rd_held[k] = held_read[head_slot_i];
+    // host record until its next head read: a sum that no pass has kept yet takes it when its
+    // write-back drops the loop part, because the host slews would have started the sum.
+    index_t               first_s1_q;
+    index_t               first_s2_q;
+    index_t [SLOTS-1:0]   host_first_q;
+    index_t [SLOTS-1:0]   host_first_d;
+    logic   [SLOTS-1:0]   host_seen_q;
+    logic   [SLOTS-1:0]   host_seen_d;
+    logic   [SLOTS-1:0]   held_q;
+    logic   [SLOTS-1:0]   held_d;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -336,8 +330,7 @@ module csh_lane_update
       end
     end
 
-    // The take subtracts what the pass read at its head, leaving the records written since. The
-    // loop part goes whenever the whole sum goes, and also alone when it is old.
+    // The take subtracts what the pass read at its head, leaving the records written since.
     tag_t       rest_writes;
     slew_part_t now_host;
     slew_part_t now_loop;
@@ -348,8 +341,6 @@ module csh_lane_update
     slew_wait_t rest_added;
 
     assign take = s2_clear[Group];
-    assign take_loop = s2_drop[Group] && !s2_clear[Group];
-    assign loop_go = s2_drop[Group] || s2_apply[Group];
     assign take_rest = tag_read[s2_q.slot][Group] != s2_q.tag[Group];
     assign rest_writes = tag_read[s2_q.slot][Group] - s2_q.tag[Group];
     assign now_host = wait_read[s2_q.slot].host;
@@ -370,14 +361,39 @@ module csh_lane_update
     for (genvar s = 0; s < SLOTS; s++) begin : g_slot
       logic       write;
       logic       head;
+      logic       wb_here;
+      gen_t       wb_gen_diff;
+      slew_wait_t kept;
       slew_wait_t added;
 
       assign write = slot_write[s][Group];
       assign head  = head_slot_i == slot_t'(s);
-      assign added = wait_add(wait_q[s], !pending[s], upd_meta, wr_slew);
 
-      // Only the take selects late. A sum that the pass keeps takes the index that the pass
-      // chose, which differs only when its host part moves to its own first index.
+      // The write-back that moves the reseed generation past the loop part drops it. Loop slews
+      // taken since the head read were judged against the generation before that pass, and
+      // records of one channel arrive in generation order, so the newest one decides.
+      assign wb_here = wb_valid_i && wb_slot_i == slot_t'(s);
+      assign wb_gen_diff = wait_q[s].loop_gen - wb_reseed_gen_i;
+      assign wb_drop[k][s] = wb_here && wait_q[s].loop.count != '0 && wb_gen_diff[GEN_W-1];
+      assign wb_empty[k][s] = wb_drop[k][s] && wait_q[s].host.count == '0;
+
+      always_comb begin
+        kept = wait_q[s];
+        if (wb_drop[k][s]) begin
+          kept.loop = '0;
+          kept.loop_gen = '0;
+          if (!held_q[s]) begin
+            kept.apply_index = host_first_q[s];
+          end
+          if (wb_empty[k][s]) begin
+            kept = '0;
+          end
+        end
+      end
+
+      assign added = wait_add(kept, !pending[s] || wb_empty[k][s], upd_meta, wr_slew);
+
+      // only the take selects late
       always_comb begin
         if (take && s2_q.slot == slot_t'(s)) begin
           if (write) begin
@@ -386,14 +402,7 @@ module csh_lane_update
             wait_d[s] = take_rest ? rest : '0;
           end
         end else begin
-          wait_d[s] = write ? added : wait_q[s];
-          if (s2_q.slot == slot_t'(s) && s2_q.pending[Group]) begin
-            wait_d[s].apply_index = s2_slew_apply_q[k];
-          end
-        end
-        if (loop_go && s2_q.slot == slot_t'(s)) begin
-          wait_d[s].loop = write ? rest_added.loop : rest.loop;
-          wait_d[s].loop_gen = write ? rest_added.loop_gen : rest.loop_gen;
+          wait_d[s] = write ? added : kept;
         end
         held_d[s] = s2_q.slot == slot_t'(s) ? s2_q.pending[Group] && !take : held_q[s];
         host_seen_d[s] = (write && upd_i.host) || (host_seen_q[s] && !head);
@@ -402,6 +411,11 @@ module csh_lane_update
       end
 
       `CSH_ASSERT(EmptyWhenNotWaiting, !pending[s] |-> wait_q[s] == '0, clk_i, rst_ni)
+      `CSH_ASSERT(PartCountNoWrap,
+                  write |-> (upd_i.host ? wait_q[s].host.count : wait_q[s].loop.count) != '1,
+                  clk_i, rst_ni)
+      `CSH_ASSERT(HostFirstSeen, wb_drop[k][s] && !wb_empty[k][s] && !held_q[s] |-> host_seen_q[s],
+                  clk_i, rst_ni)
     end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -418,26 +432,28 @@ module csh_lane_update
       end
     end
 
-    `CSH_ASSERT(TakeOnlyWaiting, take || take_loop |-> pending[s2_q.slot], clk_i, rst_ni)
+    `CSH_ASSERT(TakeOnlyWaiting, take |-> pending[s2_q.slot], clk_i, rst_ni)
     `CSH_ASSERT(RestOfTwoCycles, take && take_rest |-> 32'(rest_writes) <= 2, clk_i, rst_ni)
     `CSH_ASSERT(RestCountsWrites, 32'(rest_host.count) + 32'(rest_loop.count) == 32'(rest_writes),
                 clk_i, rst_ni)
     `CSH_ASSERT(TakeAllWhenNoneAdded, take && !take_rest |-> wait_q[s2_q.slot] == s2_slew_q[k],
                 clk_i, rst_ni)
-    `CSH_ASSERT(LoopTakeKeepsHost, take_loop |-> s2_slew_q[k].host.count != '0, clk_i, rst_ni)
     `CSH_COVER(SlewAdded, upd_write[Group] && pending[upd_slot], clk_i, rst_ni)
     `CSH_COVER(TakeLeavesRest, take && take_rest, clk_i, rst_ni)
     `CSH_COVER(WriteOnTakeWithRest, take && take_rest && upd_write[Group] && upd_slot == s2_q.slot,
                clk_i, rst_ni)
-    `CSH_COVER(LoopTaken, take_loop, clk_i, rst_ni)
+    `CSH_COVER(LoopDroppedAtWriteBack, |wb_drop[k], clk_i, rst_ni)
+    `CSH_COVER(HostKeptAtWriteBack, |(wb_drop[k] & ~wb_empty[k]), clk_i, rst_ni)
   end
+
+  // the take and the write-back drop never meet in one slot
+  `CSH_ASSERT(WriteBackApartFromTake, wb_valid_i |-> wb_slot_i != s2_q.slot, clk_i, rst_ni)
 
   // stage 1
   index_t s1_index_q;
+  index_t s1_next_index_q;
   upd_freq_t s1_freq_q;
   slew_wait_t [SlewKinds-1:0] s1_slew_q;
-  index_t [SlewKinds-1:0] s1_host_first_q;
-  logic [SlewKinds-1:0] s1_held_q;
   logic s1_dropped_q;
   upd_status_t s1_status_q;
   upd_intctl_t s1_intctl_q;
@@ -446,10 +462,9 @@ module csh_lane_update
     if (!rst_ni) begin
       s1_q <= '0;
       s1_index_q <= '0;
+      s1_next_index_q <= '0;
       s1_freq_q <= '0;
       s1_slew_q <= '0;
-      s1_host_first_q <= '0;
-      s1_held_q <= '0;
       s1_dropped_q <= 1'b0;
       s1_status_q <= '0;
       s1_intctl_q <= '0;
@@ -461,24 +476,19 @@ module csh_lane_update
           tag: tag_read[head_slot_i]
       };
       s1_index_q <= head_index_i;
+      s1_next_index_q <= index_next(head_index_i);
       s1_freq_q <= rd_freq;
       s1_slew_q <= rd_slew;
-      s1_host_first_q <= rd_host_first;
-      s1_held_q <= rd_held;
       s1_dropped_q <= dropped_read[head_slot_i];
       s1_status_q <= rd_status;
       s1_intctl_q <= rd_intctl;
     end
   end
 
-  // low halves of the slew sums, of the host part alone and of both parts
+  // low halves of the slew sums
   localparam int unsigned SlewHalf = SLEW_W / 2;
 
-  logic   [SlewKinds-1:0][SlewHalf:0] s1_host_lo;
-  logic   [SlewKinds-1:0][SlewHalf:0] s1_both_lo;
-  logic   [SlewKinds-1:0]             s1_loop_old;
-  logic   [SlewKinds-1:0]             s1_hosted;
-  index_t [SlewKinds-1:0]             s1_slew_apply;
+  logic [SlewKinds-1:0][SlewHalf:0] s1_both_lo;
 
   for (genvar k = 0; k < SlewKinds; k++) begin : g_slew_s1
     carry_save_t both;
@@ -490,17 +500,11 @@ module csh_lane_update
         s1_slew_q[k].loop.partial,
         s1_slew_q[k].loop.carry
     );
-    assign s1_host_lo[k] = {1'b0, s1_slew_q[k].host.partial[SlewHalf-1:0]}
-                         + {1'b0, s1_slew_q[k].host.carry[SlewHalf-1:0]};
     assign s1_both_lo[k] = {1'b0, both.partial[SlewHalf-1:0]} + {1'b0, both.carry[SlewHalf-1:0]};
 
     assign gen_diff = s1_slew_q[k].loop_gen - reseed_gen_i;
-    assign s1_loop_old[k] = s1_slew_q[k].loop.count != '0 && gen_diff[GEN_W-1];
-    assign s1_hosted[k] = s1_slew_q[k].host.count != '0;
-
-    // the host part of a sum that no pass has kept applies at its own first index
-    assign s1_slew_apply[k] = !s1_held_q[k] && s1_loop_old[k] && s1_hosted[k] ?
-        s1_host_first_q[k] : s1_slew_q[k].apply_index;
+    `CSH_ASSERT(LoopCurrentAtPass, s1_slew_q[k].loop.count != '0 |-> !gen_diff[GEN_W-1], clk_i,
+                rst_ni)
   end
 
   // apply index and generation against the pass, decided in stage 1 for stage 2
@@ -510,20 +514,16 @@ module csh_lane_update
   logic   [G-1:0] s1_older;
 
   assign s1_apply[GrpFreq]   = s1_freq_q.meta.apply_index;
-  assign s1_apply[GrpCodeSl] = s1_slew_apply[SlewCode];
-  assign s1_apply[GrpCarrSl] = s1_slew_apply[SlewCarr];
+  assign s1_apply[GrpCodeSl] = s1_slew_q[SlewCode].apply_index;
+  assign s1_apply[GrpCarrSl] = s1_slew_q[SlewCarr].apply_index;
   assign s1_apply[GrpStatus] = s1_status_q.meta.apply_index;
   assign s1_apply[GrpIntCtl] = s1_intctl_q.meta.apply_index;
 
   for (genvar g = 0; g < G; g++) begin : g_when
-    logic early;
-
-    assign early = index_before(s1_index_q, s1_apply[g]);
-
-    // for a slew, whether its loop part is old
-    if (g == GrpCodeSl || g == GrpCarrSl) begin : g_loop_older
-      localparam int unsigned Kind = g == GrpCodeSl ? SlewCode : SlewCarr;
-      assign s1_older[g] = s1_loop_old[Kind];
+    // A waiting loop part is never old here, because the update port and the write-back judge
+    // every loop slew against the reseed generation this pass reads.
+    if (g == GrpCodeSl || g == GrpCarrSl) begin : g_slew_older
+      assign s1_older[g] = 1'b0;
     end else begin : g_record_older
       gen_t gen;
       gen_t gen_diff;
@@ -533,12 +533,14 @@ module csh_lane_update
       assign s1_older[g] = gen_diff[GEN_W-1];
     end
 
-    // Integration control is ready one sample early because it acts at the epoch after the
-    // pass. It waits for an epoch anyway, so it is never late.
+    // Integration control is compared with r + 1, formed at the head, because it acts at the
+    // epoch after the pass. It waits for an epoch anyway, so it is never late.
     if (g == GrpIntCtl) begin : g_epoch_due
-      assign s1_due[g]  = !early || index_just_before(s1_index_q, s1_apply[g]);
+      assign s1_due[g]  = !index_before(s1_next_index_q, s1_apply[g]);
       assign s1_past[g] = 1'b0;
     end else begin : g_pass_due
+      logic early;
+      assign early = index_before(s1_index_q, s1_apply[g]);
       assign s1_due[g]  = !early;
       assign s1_past[g] = !early && s1_index_q != s1_apply[g];
     end
@@ -551,9 +553,7 @@ module csh_lane_update
   logic        [        G-1:0]             s2_due_q;
   logic        [        G-1:0]             s2_past_q;
   logic        [        G-1:0]             s2_older_q;
-  logic        [SlewKinds-1:0][SlewHalf:0] s2_host_lo_q;
   logic        [SlewKinds-1:0][SlewHalf:0] s2_both_lo_q;
-  logic        [SlewKinds-1:0]             s2_hosted_q;
   logic                                    s2_dropped_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -561,10 +561,7 @@ module csh_lane_update
       s2_q <= '0;
       s2_freq_q <= '0;
       s2_slew_q <= '0;
-      s2_slew_apply_q <= '0;
-      s2_host_lo_q <= '0;
       s2_both_lo_q <= '0;
-      s2_hosted_q <= '0;
       s2_dropped_q <= 1'b0;
       s2_status_q <= '0;
       s2_intctl_q <= '0;
@@ -575,10 +572,7 @@ module csh_lane_update
       s2_q <= s1_q;
       s2_freq_q <= s1_freq_q;
       s2_slew_q <= s1_slew_q;
-      s2_slew_apply_q <= s1_slew_apply;
-      s2_host_lo_q <= s1_host_lo;
       s2_both_lo_q <= s1_both_lo;
-      s2_hosted_q <= s1_hosted;
       s2_dropped_q <= s1_dropped_q;
       s2_status_q <= s1_status_q;
       s2_intctl_q <= s1_intctl_q;
@@ -589,26 +583,20 @@ module csh_lane_update
   end
 
   // decisions
-  // A slew sum drops its loop part when that is old, and the host part still applies.
   logic [G-1:0] s2_host;
   logic [G-1:0] s2_keep;
   logic [G-1:0] s2_late;
   logic         s2_intctl_ready;
 
   assign s2_host[GrpFreq]   = s2_freq_q.meta.host;
-  assign s2_host[GrpCodeSl] = s2_hosted_q[SlewCode];
-  assign s2_host[GrpCarrSl] = s2_hosted_q[SlewCarr];
+  assign s2_host[GrpCodeSl] = s2_slew_q[SlewCode].host.count != '0;
+  assign s2_host[GrpCarrSl] = s2_slew_q[SlewCarr].host.count != '0;
   assign s2_host[GrpStatus] = s2_status_q.meta.host;
   assign s2_host[GrpIntCtl] = s2_intctl_q.meta.host;
 
   for (genvar g = 0; g < G; g++) begin : g_decide
-    if (g == GrpCodeSl || g == GrpCarrSl) begin : g_slew_keep
-      assign s2_drop[g] = s2_q.pending[g] && (!running_i || s2_older_q[g]);
-      assign s2_keep[g] = s2_q.pending[g] && running_i && (s2_host[g] || !s2_older_q[g]);
-    end else begin : g_record_keep
-      assign s2_drop[g] = s2_q.pending[g] && (!running_i || (!s2_host[g] && s2_older_q[g]));
-      assign s2_keep[g] = s2_q.pending[g] && !s2_drop[g];
-    end
+    assign s2_drop[g]  = s2_q.pending[g] && (!running_i || (!s2_host[g] && s2_older_q[g]));
+    assign s2_keep[g]  = s2_q.pending[g] && !s2_drop[g];
     assign s2_apply[g] = s2_keep[g] && s2_due_q[g];
     assign s2_late[g]  = s2_keep[g] && s2_q.unseen[g] && s2_past_q[g];
     assign s2_clear[g] = (s2_q.pending[g] && !s2_keep[g]) || (g != GrpIntCtl && s2_apply[g]);
@@ -616,14 +604,11 @@ module csh_lane_update
 
   assign s2_intctl_ready = s2_apply[GrpIntCtl];
 
-  // high halves of the slew sums, without the loop part when that is old
+  // high halves of the slew sums
   upd_slew_t [SlewKinds-1:0] s2_slew;
 
   for (genvar k = 0; k < SlewKinds; k++) begin : g_slew_hi
-    localparam int unsigned Group = k == SlewCode ? GrpCodeSl : GrpCarrSl;
-
     carry_save_t                both;
-    logic        [SlewHalf-1:0] host_high;
     logic        [SlewHalf-1:0] both_high;
 
     assign both = add4(
@@ -632,14 +617,9 @@ module csh_lane_update
         s2_slew_q[k].loop.partial,
         s2_slew_q[k].loop.carry
     );
-    assign host_high = s2_slew_q[k].host.partial[SLEW_W-1:SlewHalf]
-                     + s2_slew_q[k].host.carry[SLEW_W-1:SlewHalf]
-                     + SlewHalf'(s2_host_lo_q[k][SlewHalf]);
     assign both_high = both.partial[SLEW_W-1:SlewHalf] + both.carry[SLEW_W-1:SlewHalf]
                      + SlewHalf'(s2_both_lo_q[k][SlewHalf]);
-    assign s2_slew[k] = s2_older_q[Group] ?
-        '{slew: {host_high, s2_host_lo_q[k][SlewHalf-1:0]}, count: s2_slew_q[k].host.count}
-        : '{
+    assign s2_slew[k] = '{
             slew: {both_high, s2_both_lo_q[k][SlewHalf-1:0]},
             count: s2_slew_q[k].host.count + s2_slew_q[k].loop.count
         };
@@ -708,6 +688,16 @@ module csh_lane_update
 
     if (intctl_take_i && tag_read[take_slot][GrpIntCtl] == take_tag) begin
       pending_d[take_slot][GrpIntCtl] = 1'b0;
+    end
+
+    // a write-back that drops a sum's only part ends it
+    for (int s = 0; s < SLOTS; s++) begin
+      if (wb_empty[SlewCode][s]) begin
+        pending_d[s][GrpCodeSl] = 1'b0;
+      end
+      if (wb_empty[SlewCarr][s]) begin
+        pending_d[s][GrpCarrSl] = 1'b0;
+      end
     end
 
     for (int s = 0; s < SLOTS; s++) begin

@@ -434,7 +434,7 @@ package corr_lane_model_pkg;
         end else begin
           if (g != G_INTCTL && s.pend[g].unseen && d > 0) ev.late_update = 1;
           if (g == G_INTCTL) begin
-            int_ready = d >= -1;
+            int_ready = diff48(r + 1, s.pend[g].rec.apply_index) >= 0;
           end else if (d >= 0) begin
             apply[g] = 1;
             s.pend[g].valid = 0;

@@ -632,6 +632,55 @@ task automatic scenario_record_timing();
   end_scenario();
 endtask
 
+// An integration-control record whose apply index is a code epoch with the low 16 bits of the
+// index at 0. The channel's epochs fall every 256 samples from start + 1, so the record must be
+// taken at the epoch of its apply index and lengthen the integrations from there.
+task automatic part_intctl_boundary(int unsigned k, longint unsigned target);
+  chan_cfg_t       c;
+  update_t         u;
+  longint unsigned start;
+  bit              seen[longint unsigned];
+  start = (target + Wrap48 - 1 - 256 * 6) % Wrap48;
+  c = random_cfg(k % Bands, 32, 0.125, start);
+  c.code_freq = NCO_W'(1) << 29;
+  c.start_chip = CHIP_W'(31);
+  c.start_frac = -(NCO_W'(1) << 29);
+  send_commit(k, CmdCommit, c);
+  wait_state(k, ChTracking);
+  u = blank_update(k, target);
+  u.intctl_vld = 1'b1;
+  u.int_periods = 5'd2;
+  send_update(u);
+  do @(negedge clk); while (round_index != index_t'((target + 256 * 4 + 40) % Wrap48));
+  foreach (lane_dumps[i]) begin
+    if (lane_dumps[i].chan == chan_t'(Lane * SLOTS + k) && !lane_dumps[i].flags.truncated) begin
+      seen[longint'(lane_dumps[i].index)] = 1'b1;
+    end
+  end
+  check(seen.exists(target) && seen.exists((target + 512) % Wrap48)
+        && seen.exists((target + 1024) % Wrap48),
+        $sformatf("integration control at %h: dumps at the apply index and every 512 after", target));
+  check(!seen.exists((target + 256) % Wrap48) && !seen.exists((target + 768) % Wrap48),
+        $sformatf("integration control at %h: no dump between", target));
+endtask
+
+// apply indices at a 16-bit part boundary and at the wrap of the round index
+task automatic scenario_index_boundary();
+  longint unsigned targets[$];
+  targets = '{64'h0000_1234_0000, 64'h0001_0000_0000, 64'h0000_0000_0000};
+  foreach (targets[i]) begin
+    start_scenario($sformatf("index_boundary %h", targets[i]),
+                   (targets[i] + Wrap48 - 256 * 6 - 300) % Wrap48);
+    epoch_period = 500;
+    epoch_phase = 17;
+    fork
+      part_intctl_boundary(2, targets[i]);
+      part_intctl_boundary(9, targets[i]);
+    join
+    end_scenario();
+  end
+endtask
+
 // carrier phase of an entry in units of 2^-32 cycle, and code phase in units of 2^-32 chip
 function automatic longint unsigned carrier_of(meas_entry_t e);
   return {e.carr_cycles, e.carr_frac};
@@ -849,7 +898,9 @@ endfunction
 // A commit that re-seeds the loops applies while a carrier slew sum waits. The pass after it
 // drops the loop part, and the host part applies at the sum's index. A loop slew of the old
 // generation taken between the head read of the commit's pass and its write-back joins no sum,
-// so a host slew taken behind it applies at its own index, one or two rounds on.
+// so a host slew taken behind it applies at its own index, one or two rounds on, and so does a
+// loop slew of the new generation taken after the write-back and before the next head read. An
+// old loop slew taken in the write-back cycle itself is dropped as well.
 task automatic reseed_slew_case(int unsigned k, int unsigned order);
   update_t         recs[$];
   int              after[$];
@@ -867,6 +918,8 @@ task automatic reseed_slew_case(int unsigned k, int unsigned order);
   string           what;
   what = order == 0 ? "re-seed: host slew joining a waiting loop slew"
        : order == 1 ? "re-seed: loop slew joining a waiting host slew"
+       : order == 4 ? "re-seed: old loop slew in the commit pass, new one after its write-back"
+       : order == 5 ? "re-seed: old loop slew in the write-back cycle of the commit pass"
        : $sformatf("re-seed: old loop slew in the commit pass, host slew due %0d on", 4 - order);
   c = active_cfg(k);
   c.load_freq = 1'b0;
@@ -887,19 +940,31 @@ task automatic reseed_slew_case(int unsigned k, int unsigned order);
   end
   commit_at_epoch(k, 2, CmdCommit, c, gen, armed);
   check(!armed && gen == loop_rec.gen, {what, ": commit not taken as planned"});
-  if (order >= 2) begin
+  if (order == 4) begin
+    longint unsigned round;
+    update_t         new_rec;
+    round = round_index;
+    new_rec = carrier_slew(k, 0, host_value);
+    new_rec.gen = gen + 8'd1;
+    send_at(loop_rec, 200, round, k + 3);
+    send_at(new_rec, 2, round + (k + 12) / SLOTS, (k + 12) % SLOTS);
+  end else if (order == 5) begin
+    send_at(loop_rec, 2, round_index + (k + csh_corr_lane_pkg::LANE_WB) / SLOTS,
+            (k + csh_corr_lane_pkg::LANE_WB) % SLOTS);
+  end else if (order >= 2) begin
     recs = '{loop_rec, host_rec};
     after = '{200, 4 - int'(order)};
     send_burst_at(recs, after, round_index, k + 3);
   end
   epoch_pair(m, k, earlier, later);
-  check_carrier_slews(what, earlier, later, sext(host_value), 1);
+  if (order == 5) check_carrier_slews(what, earlier, later, 0, 0);
+  else check_carrier_slews(what, earlier, later, sext(host_value), 1);
   check(dut_discarded == discarded + 1, {what, ": discarded records"});
   check(later.gen == gen + 8'd1, {what, ": commit applied"});
 endtask
 
 task automatic part_reseed_slews(int unsigned k);
-  for (int unsigned order = 0; order < 4; order++) reseed_slew_case(k, order);
+  for (int unsigned order = 0; order < 6; order++) reseed_slew_case(k, order);
 endtask
 
 // random slews of both kinds, host and loop, some of an old generation, on four channels
@@ -965,16 +1030,24 @@ task automatic check_index_compares();
     if (i < steps.size() * 64) begin
       longint unsigned step;
       step = steps[(i / 4) % steps.size()];
-      // half the pairs straddle a part boundary of a
-      if ((i / 2) % 2 == 0) a = (a & ~64'hffff) | 64'hfffe;
+      // three pairs in four put a just below a part boundary or the wrap
+      case ((i / 2) % 4)
+        0: a = (a & ~64'hffff) | 64'hfffe;
+        1: a = (a & ~64'hffff) | 64'hffff;
+        2: a = (i / 8) % 2 == 0 ? (a & ~64'hffff_ffff) | 64'hffff_ffff : MASK48;
+        default: ;
+      endcase
       b = i % 2 == 0 ? (a + step) & MASK48 : (a - step) & MASK48;
     end else begin
       b = {$urandom, $urandom} & MASK48;
     end
     d = diff48(a, b);
     count++;
+    // the integration-control due test, r + 1 - apply_index >= 0
     if (csh_corr_lane_pkg::index_before(index_t'(a), index_t'(b)) != (d < 0)
-        || csh_corr_lane_pkg::index_just_before(index_t'(a), index_t'(b)) != (d == -1)) begin
+        || csh_corr_lane_pkg::index_next(index_t'(a)) != index_t'((a + 1) & MASK48)
+        || csh_corr_lane_pkg::index_before(csh_corr_lane_pkg::index_next(index_t'(a)),
+                                           index_t'(b)) != (diff48(a + 1, b) < 0)) begin
       errors++;
       if (errors <= 5) $display("index compare of %h and %h, difference %0d", a, b, d);
     end
@@ -1421,6 +1494,7 @@ task automatic run_scenarios();
   scenario_reset();
   scenario_generation();
   scenario_record_timing();
+  scenario_index_boundary();
   scenario_slews();
   scenario_code_ram();
   scenario_sec_index();
