@@ -278,10 +278,17 @@ package csh_model_pkg;
     static function int norm_shift(longint values[], int width);
       longint unsigned mask;
       longint unsigned field;
+      longint sign_fill;
       int n;
       field = (width >= 64) ? '1 : ((64'd1 << width) - 1);
       mask = 0;
-      foreach (values[k]) mask |= (longint'(values[k]) ^ (values[k] >>> (width - 1))) & field;
+      // The sign fill is shifted in a signed variable of its own. In one expression with the
+      // unsigned mask the shift would be logical, which sets the top bit of a 33-bit mask for
+      // every negative value.
+      foreach (values[k]) begin
+        sign_fill = values[k] >>> (width - 1);
+        mask |= longint'(values[k] ^ sign_fill) & field;
+      end
       n = bit_length(mask);
       return (n > 15) ? n - 15 : 0;
     endfunction
