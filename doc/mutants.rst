@@ -176,14 +176,6 @@ draw were run once before the commit that holds them.
      - control
      - ring_dma
      - killed (burst length check)
-   * - M012
-     - csh_loop_out
-     - csh_loop_out.sv:93
-     - ``... = round_index_i[HalfW-1:0] > head.late_index[HalfW-1:0];``
-     - ``... = round_index_i[HalfW+1:0] > head.late_index[HalfW-1:0];``
-     - data
-     - loop_engine_mutants
-     - killed (assertion UpdateLate and late check)
    * - M013
      - csh_timebase
      - csh_timebase.sv:221
@@ -481,8 +473,8 @@ draw were run once before the commit that holds them.
      - acq
      - killed (assertion TagMissing)
 
-Ten of the thirty rows drawn have left the table. Seven were control lines,
-so 8 of the 20 rows now in it are control lines.
+Eleven of the thirty rows drawn have left the table. Seven were control
+lines, so 8 of the 19 rows now in it are control lines.
 
 ======  ===================  ===============================================================
 Id      Kind                 Reason
@@ -497,6 +489,7 @@ M025    control              Does not build, aw_valid_q gets a second writer
 M026    control              Line gone, the integration-control pipeline moved to
                              csh_dump_intctl.sv
 M027    control              Line gone after the dump manager's register decode was retimed
+M012    data                 Line gone after the loop engine's late check became modular
 M029    control              Does not build, the fault leaves an expression as a statement
 M042    data                 Does not build, ``<<<`` becomes ``<=<<``
 ======  ===================  ===============================================================
@@ -564,9 +557,10 @@ and a third is killed by a case added to its unit test.
 ``dv/unit/loop_engine_mutants`` (``make test-loop_engine_mutants``) takes
 2,005 updates through the output queue of the loop engine, with the round
 index at or around ``apply_index - 16`` and with the apply index near the
-split of the 48-bit compare at bit 24. An update is expected late exactly when
-the round index is greater than ``apply_index - 16``, as the loop engine
-chapter gives it. The loop engine test keeps the round index below 2^24, which
+split of the 48-bit compare at bit 24 or near the wrap of the index. An update
+is expected late exactly when the round index is after ``apply_index - 16``
+modulo 2^48, as the loop engine chapter gives it. It was written for M012,
+whose line left the table when the check became modular. The loop engine test keeps the round index below 2^24, which
 is why M012 survived there.
 
 ``dv/unit/corr_lane_mutants`` (``make test-corr_lane_mutants``) drives the

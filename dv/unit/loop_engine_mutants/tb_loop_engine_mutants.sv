@@ -65,7 +65,7 @@ module tb_loop_engine_mutants;
     if (cycle > WatchdogCycles) $fatal(1, "watchdog: no progress after %0d cycles", cycle);
   end
 
-  // round index near a carry out of bit 23, with the bits above it set or clear
+  // round index near a carry out of bit 23, with the bits above it set or clear, or near the wrap
   function automatic index_t random_apply(int unsigned kind);
     index_t value;
     value = {$urandom(), $urandom()};
@@ -73,6 +73,7 @@ module tb_loop_engine_mutants;
       0: value[23:0] = 24'(LateMargin + $urandom_range(40));
       1: value[23:0] = 24'hff_ffff - 24'($urandom_range(40));
       2: value[25:24] = 2'($urandom_range(1, 3));
+      3: value = index_t'(LateMargin) + index_t'($urandom_range(80)) - index_t'(40);
       default: ;
     endcase
     return value;
@@ -86,7 +87,8 @@ module tb_loop_engine_mutants;
     bit expect_late;
     late_index = apply_index - index_t'(LateMargin);
     taken_at = late_index + index_t'(offset);
-    expect_late = taken_at > late_index;
+    // late when the round index is after the bound, modulo 2^48
+    expect_late = signed'(taken_at - late_index) > 0;
 
     e = '0;
     e.chan = chan_t'($urandom);
@@ -134,7 +136,7 @@ module tb_loop_engine_mutants;
     for (int n = 0; n < Cases; n++) begin
       index_t apply_index;
       longint offset;
-      apply_index = random_apply(n % 4);
+      apply_index = random_apply(n % 5);
       offset = longint'($urandom_range(80)) - 40;
       if (offset > 0) late_cases++;
       one_case(apply_index, offset);
