@@ -18,18 +18,21 @@ module tb_commit_disable;
   // start index of the second commit against the epoch where the first disables the channel
   localparam int Kinds = 3;
   localparam int StartDelta[Kinds] = '{0, -10, 30};
-  // 18 chips at 0.375 chip per sample: a code period of 48 samples
+  // 18 chips at the largest word whose period is not below 255 samples. The period
+  // exceeds 255 samples by under 10^-7 of a sample, so every period of the run holds 255.
   localparam int Chips = 18;
-  localparam int PeriodSamples = 48;
-  localparam logic [31:0] CodeWord = 32'h6000_0000;
-  // a start on the last chip reaches its first epoch three samples later
-  localparam int PrerollSamples = 3;
+  localparam int PeriodSamples = 255;
+  localparam logic [31:0] CodeWord = 32'h1212_1212;
+  // a start on the last chip reaches its first epoch after one chip's worth of samples
+  localparam int PrerollSamples = int'(((64'd1 <<< 32) + 64'(CodeWord) - 1) / 64'(CodeWord));
   localparam int Variants = 3;
   localparam int LockWindowLog2 = 5;
   // shadow words that hold code_freq (bits 125:94), carr_freq (157:126), load_freq (159)
   // and disable_ch (160)
   localparam int FlagWords[4] = '{2, 3, 4, 5};
-  // frequency words that a disabling commit of an entry trial loads into the idle channel
+  // Frequency words that a disabling commit of an entry trial loads into the idle channel.
+  // Its code word is lower than the running one, because a higher word would bring the
+  // period below the 255 samples that a commit may have.
   localparam logic [31:0] DisableCarrStep = 32'h0000_1000;
   localparam logic [31:0] DisableCodeStep = 32'h0000_0100;
   localparam logic [31:0] CommitErrorBit = 32'h200;
@@ -156,7 +159,7 @@ module tb_commit_disable;
     first.load_freq = load_on_disable;
     if (load_on_disable) begin
       first.carr_freq = second.carr_freq + DisableCarrStep;
-      first.code_freq = second.code_freq + DisableCodeStep;
+      first.code_freq = second.code_freq - DisableCodeStep;
     end
 
     env.write_shadow(c, first);
@@ -235,7 +238,7 @@ module tb_commit_disable;
     code = CodeWord;
     if (state == ChIdle || state == ChArmed) begin
       carr += DisableCarrStep;
-      code += DisableCodeStep;
+      code -= DisableCodeStep;
     end
     foreach (env.meas_log[k]) begin
       meas_entry_t e;
@@ -301,15 +304,16 @@ module tb_commit_disable;
   // measurement epoch, then a trial on that code epoch, so that the entry of the pass at
   // the epoch or one or two passes later is latched. The measurement epoch before it falls
   // between the two trials, so the entry's flags come from the second trial alone. The
-  // restart's first dump, three periods before that code epoch, sends a lock record that
-  // still waits there. The disabling commit of the second trial also loads frequency words.
+  // restart's first dump closes one period before that code epoch, and its lock record
+  // waits there for the round after it. The disabling commit of the second trial also
+  // loads frequency words.
   task automatic entry_trial(int c, int delay, int offset, int kind, inout longint epoch);
     longint meas;
     longint target;
     longint start;
     meas = meas_epoch_after(epoch + 200 + env.epoch_period);
     target = meas - delay;
-    start = target - PrerollSamples - 3 * PeriodSamples;
+    start = target - PrerollSamples - 2 * PeriodSamples;
     check(start > meas - env.epoch_period, "the restart of an entry trial falls before the epoch between");
     trial(c, AlignOffset, 0, epoch, start);
     check((target - epoch) % PeriodSamples == 0 && target >= epoch,

@@ -14,10 +14,11 @@ module tb_commit_replace;
   localparam int FirstOffset = -27;
   localparam int Positions = 28;
   localparam int EdgeFirst[2] = '{-20, -19};
-  // 18 chips at 0.375 chip per sample: a code period of 48 samples
+  // 18 chips at the largest word whose period is not below 255 samples. The period
+  // exceeds 255 samples by under 10^-7 of a sample, so every period of the run holds 255.
   localparam int Chips = 18;
-  localparam int PeriodSamples = 48;
-  localparam logic [31:0] CodeWord = 32'h6000_0000;
+  localparam int PeriodSamples = 255;
+  localparam logic [31:0] CodeWord = 32'h1212_1212;
   localparam int Variants = 3;
 
   csh_tb_harness #(
@@ -186,7 +187,7 @@ module tb_commit_replace;
     env.attach_band(0, u_harness.band_vif[0]);
     env.attach_band(1, u_harness.band_vif[1]);
     env.load_case();
-    env.watchdog_limit = 64'd572_880 * 6;
+    env.watchdog_limit = 64'd572_880 * 20;
 
     u_harness.rst_n = 1'b0;
     env.power_up();

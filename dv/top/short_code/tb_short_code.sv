@@ -9,13 +9,16 @@ module tb_short_code;
   localparam int Shorts = 6;
   // short codes on lane 0, each between two running channels of the plan
   localparam int ShortChan[Shorts] = '{2, 4, 6, 8, 11, 13};
-  localparam int ShortLength[Shorts] = '{1, 2, 7, 15, 7, 16};
+  localparam int ShortLength[Shorts] = '{1, 2, 7, 15, 7, 128};
   localparam bit ShortMemory[Shorts] = '{1'b0, 1'b0, 1'b0, 1'b0, 1'b1, 1'b0};
   localparam int Spacing[TAPS] = '{-128, -64, 0, 64, 128};
   // planned channel re-coded to a 15-chip code while it tracks
   localparam int Recoded = 9;
   localparam int RecodedLength = 15;
-  localparam int PeriodSamples = 32;
+  localparam int PeriodSamples = 255;
+  // the shortest code that the top rate (2^31 - 1) keeps at 255 samples or more
+  localparam int TopRateLength = 128;
+  localparam logic [31:0] TopRate = 32'h7FFF_FFFF;
 
   csh_tb_harness #(
     .LargeBuild (1'b0)
@@ -24,10 +27,25 @@ module tb_short_code;
   csh_env env;
   int refused;
   int accepted_commits;
+  chan_cfg_t started[int];
+  chan_cfg_t recoded[int];
 
-  // the word that gives a period of exactly 32 samples
+  // The largest word whose period is not below 255 samples. No word gives exactly 255
+  // samples, because 255 would have to divide the length, so the period exceeds 255 samples
+  // by the length divided by the word.
   function automatic logic [31:0] boundary_word(int length);
-    return 32'(longint'(length) <<< 27);
+    return 32'((longint'(length) <<< 32) / longint'(PeriodSamples));
+  endfunction
+
+  function automatic longint code_span(chan_cfg_t cfg);
+    return (longint'(cfg.code.len_m1) + 1) <<< 32;
+  endfunction
+
+  // code phase of sample n of a channel that has run at its committed word since its start
+  function automatic longint start_phase_at(chan_cfg_t cfg, longint n);
+    longint phase;
+    phase = (longint'(cfg.start_chip) <<< 32) | longint'(cfg.start_frac);
+    return (phase + (n - longint'(cfg.start_index)) * longint'(cfg.code_freq)) % code_span(cfg);
   endfunction
 
   function automatic chan_cfg_t short_config(int length, bit memory, longint start_round);
@@ -46,7 +64,7 @@ module tb_short_code;
     cfg.band = '0;
     cfg.load_freq = 1'b1;
     cfg.carr_freq = 32'(104_962 * length);
-    cfg.code_freq = (length == 16) ? 32'h7FFF_FFFF : boundary_word(length);
+    cfg.code_freq = (length == TopRateLength) ? TopRate : boundary_word(length);
     cfg.start_index = INDEX_W'(start_round);
     cfg.start_chip = CHIP_W'(length - 1);
     cfg.start_frac = 32'h4000_0000;
@@ -85,29 +103,58 @@ module tb_short_code;
     $display("round %0d: channel %0d, %s: accepted", round_now(), c, what);
   endtask
 
-  // prompt records of a channel and generation, every one of the expected length
+  // Prompt records of a channel and generation against the code NCO. A record starts on the
+  // sample whose phase passes the code's end, and holds the samples up to the next such
+  // sample. The phase of generation 1 runs from the start, and that of a re-code from what
+  // the old code left at the epoch of the first record of the new generation.
   task automatic check_periods(int c, int gen, int minimum);
+    chan_cfg_t cfg;
+    longint origin;
+    longint origin_phase;
     int count;
     int wrong;
+    int longer;
+    cfg = started[c];
+    origin = -1;
+    origin_phase = 0;
+    if (gen == 2) begin
+      foreach (env.board.seen_prompts[k]) begin
+        prompt_rec_t p;
+        p = env.board.seen_prompts[k];
+        if (int'(p.chan) == c && int'(p.gen) == gen && (origin < 0 || dump_first_sample(p) < origin)) begin
+          origin = dump_first_sample(p);
+        end
+      end
+      origin_phase = start_phase_at(cfg, origin);
+      check(origin >= 0 && origin_phase < longint'(cfg.code_freq),
+            $sformatf("channel %0d: the re-code took effect at %0d, which is no epoch of the old code", c, origin));
+      cfg = recoded[c];
+    end
     count = 0;
     wrong = 0;
+    longer = 0;
     foreach (env.board.seen_prompts[k]) begin
       prompt_rec_t p;
+      longint phase;
+      longint expected;
       p = env.board.seen_prompts[k];
       if (int'(p.chan) != c || int'(p.gen) != gen || p.flags.truncated) continue;
       count++;
-      // sixteen chips at 2^31 - 1 give a period a little over 32 samples
-      if (!(p.samples == PeriodSamples || (c == 13 && p.samples == PeriodSamples + 1))) begin
+      if (gen == 1) phase = start_phase_at(cfg, dump_first_sample(p));
+      else phase = (origin_phase + (dump_first_sample(p) - origin) * longint'(cfg.code_freq)) % code_span(cfg);
+      expected = (code_span(cfg) - phase + longint'(cfg.code_freq) - 1) / longint'(cfg.code_freq);
+      if (expected > PeriodSamples) longer++;
+      if (phase >= longint'(cfg.code_freq) || longint'(p.samples) != expected) begin
         wrong++;
-        if (wrong <= 4) $display("channel %0d: %s", c, prompt_str(p));
+        if (wrong <= 4) $display("channel %0d: phase %h at its first sample, %0d samples expected: %s", c,
+                                 phase, expected, prompt_str(p));
       end
     end
-    $display("channel %0d generation %0d: %0d prompt records, %0d of another length", c, gen,
-             count, wrong);
+    $display("channel %0d generation %0d: %0d prompt records, %0d of them longer than %0d samples, %0d off the code NCO",
+             c, gen, count, longer, PeriodSamples, wrong);
     check(count >= minimum, $sformatf("channel %0d generation %0d: %0d prompt records, expected %0d or more",
                                       c, gen, count, minimum));
-    check(wrong == 0, $sformatf("channel %0d generation %0d: %0d records not of %0d samples", c, gen,
-                                wrong, PeriodSamples));
+    check(wrong == 0, $sformatf("channel %0d generation %0d: %0d records off the code NCO", c, gen, wrong));
   endtask
 
   initial begin
@@ -135,9 +182,12 @@ module tb_short_code;
     // one code word above the boundary, and a start chip past the last chip, on idle channels
     for (int s = 0; s < Shorts; s++) begin
       cfg = short_config(ShortLength[s], ShortMemory[s], round_now() + 500);
-      cfg.code_freq = (ShortLength[s] == 16) ? 32'h8000_0000 : boundary_word(ShortLength[s]) + 32'd1;
+      cfg.code_freq = (ShortLength[s] == TopRateLength) ? TopRate + 32'd1 : boundary_word(ShortLength[s]) + 32'd1;
       refuse(ShortChan[s], cfg, $sformatf("%0d chips at %h", ShortLength[s], cfg.code_freq));
     end
+    cfg = short_config(TopRateLength - 1, 1'b0, round_now() + 500);
+    cfg.code_freq = TopRate;
+    refuse(13, cfg, $sformatf("%0d chips at %h", TopRateLength - 1, cfg.code_freq));
     cfg = short_config(7, 1'b0, round_now() + 500);
     cfg.start_chip = CHIP_W'(7);
     refuse(6, cfg, "start chip 7 of a 7-chip code");
@@ -150,6 +200,7 @@ module tb_short_code;
     for (int s = 0; s < Shorts; s++) begin
       cfg = short_config(ShortLength[s], ShortMemory[s], start_round + 3 * s);
       accept(ShortChan[s], cfg, $sformatf("%0d chips at %h", ShortLength[s], cfg.code_freq));
+      started[ShortChan[s]] = cfg;
     end
     env.run_rounds(8000);
     for (int s = 0; s < Shorts; s++) begin
@@ -174,8 +225,11 @@ module tb_short_code;
     env.run_rounds(3000);
 
     // and at the boundary, applied at each channel's next epoch
-    accept(2, short_config(2, 1'b0, 0), "re-code from 1 chip to 2");
-    accept(Recoded, short_config(RecodedLength, 1'b0, 0), "re-code from 1,023 chips to 15");
+    recoded[2] = short_config(2, 1'b0, 0);
+    recoded[Recoded] = short_config(RecodedLength, 1'b0, 0);
+    started[Recoded] = env.plan_config(env.plan_of(Recoded));
+    accept(2, recoded[2], "re-code from 1 chip to 2");
+    accept(Recoded, recoded[Recoded], "re-code from 1,023 chips to 15");
     env.run_rounds(8000);
     env.chan_status(2, status);
     check(status[1:0] == 2'(ChTracking) && status[15:8] == 8'd2 && !status[16],
@@ -185,12 +239,12 @@ module tb_short_code;
           $sformatf("channel %0d: status %h after its re-code", Recoded, status));
     env.drain();
 
-    for (int s = 0; s < Shorts; s++) check_periods(ShortChan[s], 1, 300);
-    check_periods(2, 2, 200);
-    check_periods(Recoded, 2, 200);
-    check(refused == 11 && accepted_commits == 8,
+    for (int s = 0; s < Shorts; s++) check_periods(ShortChan[s], 1, 35);
+    check_periods(2, 2, 25);
+    check_periods(Recoded, 2, 25);
+    check(refused == 12 && accepted_commits == 8,
           $sformatf("%0d commits refused and %0d accepted", refused, accepted_commits));
-    env.report(3000, Channels * 10);
+    env.report(450, Channels * 10);
     finish_test();
     $finish;
   end

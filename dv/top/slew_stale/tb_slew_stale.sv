@@ -14,8 +14,11 @@ module tb_slew_stale;
   localparam int ChLoopFirst = 4;
   localparam int ChHostFirst = 18;
 
-  // 25 chips at a quarter chip per sample: a code period of 100 samples
-  localparam longint Period = 100;
+  // 25 chips at the largest word whose period is not below 255 samples. The period
+  // exceeds 255 samples by under 10^-7 of a sample, so code epochs lie 255 rounds apart
+  // where no slew applies, and a commit at the epoch after a dump applies one round before
+  // the dump's loop record.
+  localparam longint Period = 255;
   localparam longint HalfChip = 64'sd1 <<< 31;
   localparam int BumpCount = 3;
   localparam logic [31:0] BumpSlew = 32'h0080_0000;
@@ -23,8 +26,8 @@ module tb_slew_stale;
   localparam logic [31:0] HostSlewHostFirst = 32'h0010_0000;
   // Measurement epochs every ten code periods, half a period from the code epochs, so
   // that no entry falls within the rounds in which a record is on its way to its lane
-  localparam longint EpochPeriod = 1000;
-  localparam longint EpochPhase = 50;
+  localparam longint EpochPeriod = 10 * Period;
+  localparam longint EpochPhase = Period / 2;
   // the index runs back this many rounds, and the host slew waits that long
   localparam longint Back = 300;
   // rounds from the request of the host slew to the dump that sends the bump-jump slew
@@ -338,9 +341,12 @@ module tb_slew_stale;
     env.host_slew(ChLoopFirst, 1'b0, int'($signed(HostSlewLoopFirst)));
     expect_waiting(ChLoopFirst, HostSlewLoopFirst, 1, BumpSlew, 1, 1'b0, gen);
     reseed_commit(ChLoopFirst, loop_cfg, epoch);
-    check(epoch == loop_dump_index + Period, $sformatf("channel %0d: the commit applies at %0d, not one period after the dump",
-                                                       ChLoopFirst, epoch));
-    env.wait_round(epoch + 20);
+    check(epoch == loop_dump_index + Period && apply_index == epoch + 1,
+          $sformatf("channel %0d: the commit applies at %0d, not one period after the dump and one round before %0d",
+                    ChLoopFirst, epoch, apply_index));
+    // the pass of the epoch applies the commit and drops the loop part, and the next one
+    // applies the host part
+    model_through(csh_round_map::count_of(epoch));
     m = env.model.cand[ChLoopFirst][0];
     check(m.gen == gen + 8'd1 && m.reseed_gen == gen + 8'd1,
           $sformatf("channel %0d: the model missed the commit (generation %0d, reseed %0d)", ChLoopFirst, m.gen,
@@ -384,7 +390,7 @@ module tb_slew_stale;
     reseed_commit(ChHostFirst, host_cfg, epoch);
     check(csh_round_map::count_of(epoch) == dump_round + Period,
           $sformatf("channel %0d: the commit applies at %0d, not one period after the dump", ChHostFirst, epoch));
-    wait_count(csh_round_map::count_of(epoch) + 20);
+    model_through(csh_round_map::count_of(epoch));
     m = env.model.cand[ChHostFirst][0];
     check(m.gen == gen + 8'd1 && m.reseed_gen == gen + 8'd1,
           $sformatf("channel %0d: the model missed the commit (generation %0d, reseed %0d)", ChHostFirst, m.gen,
@@ -446,7 +452,7 @@ module tb_slew_stale;
     end
 
     env.summary();
-    env.report(40, Channels * 4);
+    env.report(30, Channels * 4);
     finish_test();
     $finish;
   end
