@@ -158,6 +158,13 @@ testbench, but their data is not in this merge. The longest runs were
 ``sync_loss`` (3,480 s) of wall-clock time, on a machine loaded with 10 to 25
 jobs on eight cores.
 
+Later runs, not in this merge, completed the two ``sync_*`` tests on the RTL
+of that commit with its two equivalent timing changes: ``sync_secondary``
+passed in Verilator in 3,652 s and ``sync_seg_wrap`` in 2,162 s. Since then
+the correlator lane, the band interface, the loop engine and the channel
+manager have changed, and of the top-level tests only those named in the
+README's known issues have run in Verilator on the changed RTL, each passing.
+
 Every merged run passed. ``ring_dma`` had stopped on ``HoldRisesAfterAdmit``
 of ``csh_ring_meas`` in a build with ``-fno-inline`` (349,453 ns, seed 1). The
 cause was in the testbench. Its test sequence cleared the epoch enable with a

@@ -119,9 +119,12 @@ not exist says so.
        shifts by one sample in measurements marked valid.
      - high
      - The sequence tag counts every band clock, and the read side compares each
-       entry's tag with the expected one.
+       entry's tag with the expected one. A head register holds the oldest entry
+       with its compare, so a round start can pass over a late head to the entry
+       behind it.
      - ``make test-band_if``: one missing sample rides as one invalid sample and no
-       later sample moves
+       later sample moves, and every round of a sweep of band clock phase and
+       period is compared with the testbench's model of the read side
    * - 11
      - Secondary-code sign changes inside the coherent millisecond of an
        acquisition make the search report a Doppler 750 Hz off.
@@ -189,7 +192,8 @@ not exist says so.
      - medium
      - Samples keep their rounds by tag. Only a band that runs off by more than
        its FIFO holds is re-centred, and the shift is counted in SLIP.
-     - ``make test-band_if`` (no-slip cases and forced re-centring)
+     - ``make test-band_if`` (no-slip cases, forced re-centring, and recentrings
+       in the sweep of band clock period, each shift against the model)
    * - 20
      - A reset of one clock domain changes FIFO and handshake outputs in the
        other domain between its clock edges.
@@ -230,8 +234,9 @@ not exist says so.
      - medium
      - The interface chapter states the take in cycles from the write
        handshake, and the model follows it with no fork.
-     - ``make test-commit_epoch`` (28 consecutive handshake cycles around the
-       epoch pass, every record compared)
+     - ``make test-commit_epoch`` and ``make test-commit_epoch_late`` (28
+       consecutive handshake cycles around the epoch pass between them, every
+       record compared)
    * - 25
      - A coefficient swap of the notch bank loaded notch 3 a round early and
        notch 0 twice, so the last sample of the old set ran with the new
@@ -308,3 +313,72 @@ not exist says so.
        state (``+verilator+rand+reset+2``). Which other top-level tests have
        run in Verilator on the present tree is given in the coverage chapter,
        "Results"
+   * - 31
+     - A lane kept one generation and one host bit for a waiting slew sum. A
+       host slew that joined a waiting loop slew of an older generation was
+       discarded with it, and a loop slew of an older generation that arrived
+       while a host slew waited was applied with it.
+     - high
+     - Each slot holds the host part and the loop part of a sum apart, the loop
+       part with the generation of its newest record. A loop slew that is old
+       on arrival is dropped at the port, and the write-back of a pass that
+       moves the reseed generation drops an old loop part while the host part
+       still applies.
+     - ``make test-slew_stale`` (both cases at the top, against the model),
+       ``make test-corr_lane`` (directed commits that re-seed the loops while a
+       sum waits, and old loop slews taken in and around the write-back cycle)
+   * - 32
+     - A late band head seen in the last slot of a round hid the on-time entry
+       behind it, so a sample that reached the FIFO in time became a
+       substitute, and a missing sample counted as an underflow when its next
+       entry first appeared in a round start cycle.
+     - medium
+     - A head register holds the oldest entry with its compare, so a round
+       start delivers the entry behind a late head, and the cause follows from
+       the round's first entry that is not late.
+     - ``make test-band_if`` (late entries seen in slots 6 to 13 with the
+       on-time entry behind them, missing samples whose next entry appears in
+       slots 9 to 2, and a sweep of band clock period and phase), and
+       ``make test-band_phase`` at the top (band clocks of 13, 15 and wandering
+       core cycles, and placed late pairs and round-start arrivals)
+   * - 33
+     - The loop engine's input queue could fill under a burst of dumps and hold
+       the dump manager's forward for a time no one had bounded, so the bound
+       of an integration-control record rested on an assumption.
+     - medium
+     - The queue holds 96 dumps, and a truncated dump no longer waits for its
+       channel's earlier dump, so with every code period of at least 255
+       samples at most 72 dumps wait and a forward is never held. An assertion
+       fires on a held forward.
+     - ``make test-loop_engine`` (84 epoch dumps and 14 disables now in 98
+       cycles with the update port granted one cycle in four, and a cycle
+       checker of the forward and issue rules on every case)
+   * - 34
+     - With one-period integrations on codes of under about 230 samples, every
+       loop and lock record was replaced by the next dump's before it applied,
+       so such loops never updated.
+     - medium
+     - A commit whose code period is under 255 samples is refused with SLVERR.
+     - ``make test-chan_mgr`` (both sides of the boundary for codes of 1, 2,
+       17, 64 and 127 chips) and ``make test-short_code`` at the top
+   * - 35
+     - The loop engine compared the round index with a record's late bound as
+       unsigned 48-bit numbers, so records of dumps within 240 rounds of the
+       wrap of the round index were counted late and failed the engine's
+       assertion, about 80 days after reset or at once after a preset.
+     - medium
+     - The late check is modular. The high halves are subtracted and the low
+       halves compared, which is exact while the indices lie within 2^47
+       rounds of each other.
+     - ``make test-preset_running`` (tracking loops across the wrap after a
+       preset near 2^48)
+   * - 36
+     - A lane tested whether an integration-control record was due at the next
+       pass with a split compare that missed apply indices whose low 16 bits
+       are 0, so such a record became due one pass late and could miss the
+       epoch at its apply index.
+     - medium
+     - The head cycle forms the next round index in three 16-bit parts and the
+       due test uses the same compare as every other index compare.
+     - ``make test-corr_lane`` (scenario ``index_boundary``: apply indices with
+       low 16 and low 32 bits of 0 and at the wrap, each on an epoch)

@@ -141,17 +141,23 @@ the pass that the interface chapter gives for that cycle.
 ==============================================================  ==========================
 Case                                                            Test
 ==============================================================  ==========================
-Re-code commits whose handshakes sweep 28 cycles before the     ``commit_epoch``
-pass on the first sample of a code period, in a round where
-both neighbours dump
+Re-code commits whose handshakes sweep the 18 cycles from 34    ``commit_epoch``
+to 17 cycles before the pass on the first sample of a code
+period, across the last cycle that applies at that epoch, in a
+round where both neighbours dump
+The same re-code commits with handshakes 16 to 7 cycles before  ``commit_epoch_late``
+the pass, each applying at the next epoch
 A commit replaced by a second one, both handshakes swept over   ``commit_replace``
 the 28 cycles up to the passes of two epoch rounds one period
 apart (784 pairs), and the second sweep on the first and last
 slot of a round
-Commits at exactly 32 samples a code period (codes of 1, 2, 7   ``short_code``
-and 15 chips and a 7-chip memory code) and at 16 chips with
-2^31 - 1, started and tracked between running neighbours, and
-one code word faster refused with SLVERR and nothing changed
+Commits at the largest code word whose period is not below      ``short_code``
+255 samples (codes of 1, 2, 7 and 15 chips and a 7-chip memory
+code) and at 128 chips with 2^31 - 1, started and tracked
+between running neighbours, every dump as long as the code NCO
+gives. One code word faster (a period just below 255 samples,
+or 2^31 at 128 chips) and 127 chips at 2^31 - 1 refused with
+SLVERR and nothing changed
 Eight spacing-only commits back to back, five times, the first  ``commit_latency``
 2 to 30 cycles before the pass of its channel's epoch. Each
 must apply at the epoch that the commit rule gives for its
@@ -320,6 +326,10 @@ sample before the recentring
 ``START_INDEX``, ``SLIP``, ``RECENTRES``, ``FAULT_COUNT``,      ``band_recentre``
 ``FAULT_CAUSE`` and ``band_fault`` after the recentring, and
 the other band unchanged
+The band interface model run on the recorded band clock edges   ``band_recentre``
+after the test: the rounds, sides and shifts of both
+recentrings, the registers read and the three ``band_fault``
+pulses
 ==============================================================  ==========================
 
 Disabling commits, stale slews and late lock records
@@ -331,7 +341,7 @@ also checks the block's own records against the rule it covers.
 ==============================================================  ==========================
 Case                                                            Test
 ==============================================================  ==========================
-A commit with ``disable_ch`` seen inside a code period of 48    ``commit_disable``
+A commit with ``disable_ch`` seen inside a code period of 255   ``commit_disable``
 samples, then a plain commit whose handshake sweeps the 55
 cycles from 27 before to 27 after the head cycle of the pass
 that ends the period, with start indices at the epoch, 10
@@ -349,7 +359,8 @@ two passes later, with a lock record waiting: the state
 commit), the generation, and the ``discarded`` flag of the
 record dropped at the epoch pass
 A host code slew added to a waiting bump-jump slew, and a       ``slew_stale``
-commit with ``loop_reset`` applied while the sum waits. The
+commit with ``loop_reset`` applied while the sum waits, one
+round before its index on a code of 255 samples. The
 bump-jump slew is discarded and counted, and the host slew
 alone applies at the bump-jump slew's index: the dump that
 holds that index is the first slewed one, and the slew count
@@ -369,12 +380,15 @@ skips its apply index, applied at the first pass after it and
 not late
 ==============================================================  ==========================
 
-The interface chapter gives the time at which a loop or lock record reaches
-its lane only as about 22 rounds after the dump. These tests therefore write no
-host slew or commit and latch no entry in the 40 rounds after a dump whose
-record could meet it, and no waiting record of a channel applies within 40
-rounds after that channel's last dump. ``late_lock`` relies on the lower bound
-that the chapters do give. The lane offers a dump 12 cycles after the
+The model runs the delivery of loop, lock, integration-control and host
+records cycle by cycle, as the interface chapter gives it (Delivery of update
+records), so the pass that first sees each record follows from the rules.
+``update_delivery`` sends its host slews through the model's arbiter and
+sweeps them and disables across record grants. The environment's slew task,
+which ``main_path``, ``random_mix``, ``sync_loss`` and ``slew_mix`` use, still
+places a host slew at its lane without the arbiter, so those tests keep their
+host slews 40 rounds or more from a dump whose record could meet them.
+``late_lock`` relies on the lower bound that the chapters give. The lane offers a dump 12 cycles after the
 head of its pass and the lock unit queues its record 20 cycles after the dump,
 so a preset that takes effect in the round after the dump's pass precedes the
 record. Its model places the record at the earliest pass after the preset, and
@@ -386,6 +400,81 @@ A record on its way from the loop engine when a forward preset lands is not
 tested. The loop engine chapter makes such a record fail the engine's
 ``UpdateLate`` assertion in simulation, so no passing test can send one.
 
+Register timing and presets
+---------------------------
+
+``reg_timing`` drives the AXI4-Lite ports cycle by cycle and takes every
+expected cycle from Register access timing and Preset of the round index in the
+interface chapter. The launch cycle of every access is computed from its
+handshake and the response handshake of the access before it, with a waiting
+read and write alternating. ``preset_running`` compares every prompt record and
+measurement entry with the reference model.
+
+==============================================================  ==========================
+Case                                                            Test
+==============================================================  ==========================
+The first response cycle of every row of the timing table, for  ``reg_timing``
+accesses whose U falls in five round slots (all 14 for the
+coefficient, code RAM, COMMIT and shadow rows), refused
+accesses of each row (a start chip past the code and a
+254-sample period among them), DECERR windows, and unaligned
+and strobe-free accesses answered from U
+A write and a read presented in the same cycle, a write and a   ``reg_timing``
+read waiting together behind a slower access, and six runs of
+twelve accesses presented back to back, so that about a
+hundred accesses launch later than the cycle after their
+handshake
+INDEX_LO with U in every slot. A preset armed with U in each    ``reg_timing``
+slot 0 to 13, forward, backward and to 2^48 - 1, with INDEX_LO
+and CTRL.PRESET read around the preset round. PRESET_LO
+written with U in slot 11 and in slot 12 of the round before
+it, and a second arming write in slot 13 of that round
+PPS_EN written with U in slot 11 and slot 12, the 1PPS rises    ``reg_timing``
+that follow, IRQ_PENDING and IRQ_OUT read with U from one cycle
+before to three after the source pulse, a clearing write with
+U in the pulse's cycle and one cycle later, and ``irq_o`` after
+IRQ_SET, IRQ_ENABLE and IRQ_PENDING writes
+EPOCH_COUNT read with U from two cycles before to one after     ``reg_timing``
+slot 0 of an epoch round, after an EPOCH_EN write in slot 11.
+Four event marks raised in the middle of a cycle: EVENT_STATUS
+read with U from one cycle before to two after the stamp
+cycle, and the index and slot of every stamp
+CHAN_STATUS read with U from two cycles before to one after     ``reg_timing``
+the twelfth cycle after the head cycle of the pass that starts
+an armed channel, a code RAM read decided in the last code RAM
+cycle before a disable now takes effect and in the first after
+it, and DUMPS_FORWARDED read around the forward of a lone
+channel's dump
+Presets with U in each slot 0 to 13, forward by 1,500 to        ``preset_running``
+2,761 rounds and backward by 150 to 319, while seven channels
+track on both lanes, three in closed loop, and a channel on a
+256-sample code integrates two periods. ``START_INDEX`` must
+not move, the first 1PPS edge must come in the preset round
+that reaches PPS_FIRST and the later ones every PPS_PERIOD
+rounds, and ``LATE_COUNT``, ``ERROR`` and ``LATE_UPDATE`` must
+stay 0
+An armed channel whose start index a forward preset passes,     ``preset_running``
+started in the preset round with ``late_start``,
+``LATE_START`` 1 and ``commit_error``, and one whose start a
+backward preset delays
+An integration-control record posted by a two-period dump for   ``preset_running``
+the epoch one period later, once at an index whose low 16 bits
+are not 0 and once, after a preset, at 327,680 (5 * 2^16): the
+dump closed there must be truncated with 256 samples. Known
+failure, the block applies the second one an epoch later
+A forward preset that puts a closed loop's dump 100 rounds      ``preset_running``
+before the 48-bit wrap. ``UPDATES`` must equal the model's
+records across the wrap, every loop's records after the wrap
+must match the model, and ``LATE_COUNT``, ``ERROR.LATE`` and
+``loop_late`` must stay clear
+==============================================================  ==========================
+
+Measurement records written after the jump to the wrap are read but not
+compared, because the scoreboard places a record by its index. The prompt
+records of the 256-sample channel from the second integration-control record's
+apply index to its disable now are left out of the comparison with the model
+and checked against the rule instead.
+
 Band drift
 ----------
 
@@ -394,14 +483,16 @@ against 1/14 of the core clock, with runs of missing samples (``band_valid_i``
 low), a stretch at 4 % fast and stretches in which single edges are placed in
 chosen core cycles, while band B runs at the nominal rate. Eight channels track
 on the two bands, three of them in closed loops. A model of the band
-interface's write and read sides (``dv/top/model/csh_model_band_pkg.sv``)
-takes the core cycle of every band clock edge and applies the rules of the band
+interface's write and read sides (``dv/top/model/csh_model_band_pkg.sv``) takes
+the core cycle of every band clock edge and applies the rules of the band
 interface chapter cycle by cycle: the drop level of the write side with the
-pops it has seen, the discard of late heads in every slot, new heads at round
-starts, the separate top and bottom counts, the recentring discard and wait,
-and the cycle from which each register holds its new value. The reference
-model's band map follows the rounds the model gives, so every prompt record,
-measurement entry and header is compared exactly.
+pops it has seen, the head register and the first entry of the FIFO behind it,
+the discard of a late entry in the register in every cycle, the round start's
+choice between the two, the first entry of a round that decides the bottom
+condition and the cause, the separate top and bottom counts, the recentring
+discard and wait, and the cycle from which each register holds its new value.
+The reference model's band map follows the rounds the model gives, so every
+prompt record, measurement entry and header is compared exactly.
 
 The band clock is planned four edges ahead, with each sample fixed when its
 edge is planned, so the model runs about 50 cycles ahead of the block and the
@@ -427,14 +518,16 @@ round start after next. Samples dropped after that discard add to
 Band A 400 ppm slow, a run of missing samples that leaves the FIFO      ``band_drift``
 empty at ``LIMIT + 1`` round starts (recentred from the bottom)
 Every sample seen in slot 0 of the round before its own, then one       ``band_drift``
-missing sample, so a new head ahead of the expected tag counts as
-behind (an underflow) and is delivered in its own round
-Samples seen in slot 13 of their own round (discarded at the next       ``band_drift``
-round start) and in slot 0 of the next round (a new head behind,
+missing sample, so the next sample first reaches the FIFO in the
+missing sample's round start, ahead of it (a missing-sample fault),
+and is delivered in its own round
+Samples seen in slot 13 of their own round (late in the head register   ``band_drift``
+at the next round start and discarded there) and in slot 0 of the next
+round (behind at the round start, moved into the head register and
 discarded in slot 1), with ``STATUS.LEVEL`` read in slots 0, 1 and 2
 of each. Then ``LIMIT`` 10 written to reach the band in slot 12, which
-recentres from the bottom at the next round start and pops the late
-head in it
+recentres from the bottom at the next round start and discards the
+late entry in it
 Band A 400 ppm slow again, until it runs off the bottom by itself       ``band_drift``
 ``STATUS`` with ``LEVEL``, ``FAULT_COUNT``, ``FAULT_CAUSE``,            ``band_drift``
 ``DROP_COUNT``, ``START_INDEX``, ``SLIP`` with ``RECENTRES`` and
@@ -444,7 +537,42 @@ against the model in the cycle the read is taken
 ``band_fault`` on ``irq_o[3]`` from slot 2 of the round that presents   ``band_drift``
 each fault's first substitute
 Band B and its channels unchanged                                       ``band_drift``
+Band A at 13 core cycles per sample for 3,000 rounds, with its phase    ``band_phase``
+passing through every slot: the write side drops samples (overflow
+faults and ``DROP_COUNT``) and the band is recentred from the top
+Band A at 15 core cycles per sample for 3,000 rounds: samples first     ``band_phase``
+seen late in every slot, late entries in the head register at round
+starts, underflows and recentrings from the bottom
+A period that wanders between 13 and 15 core cycles for 8,000 rounds,   ``band_phase``
+with one missing sample every 97 rounds
+Six times, a sample first seen in slot 13 of its own round and the      ``band_phase``
+next one 1.5 core cycles later, in its own round start, which finds a
+late entry in the head register and the equal one in the FIFO and
+delivers the latter
+Six times, two late samples and the sample of a round, the last two     ``band_phase``
+first seen together in its round start (edges half a core cycle
+apart), so both entries the round start looks at are behind and the
+round gets a substitute although its sample is there
+Six times, every sample first seen in slot 0 of the round before its    ``band_phase``
+own, then one missing sample, so the next entry first reaches the FIFO
+in the missing sample's round start: a missing-sample fault, not an
+underflow
+Every record, the band registers every 500 rounds and on both sides    ``band_phase``
+of each change, and ``band_fault`` on ``irq_o[3]``, as in
+``band_drift``, with band B and its channels unchanged
 ======================================================================  ==============
+
+``band_phase`` runs the ``band_drift`` testbench with another scenario and
+its channels started 100 us earlier. The scenario starts 1,000 rounds after the
+band's first sample, after the set-up whose host accesses take random times, so
+both simulators drive the same band clock. The wandering period is
+``14 + sin(2 pi n / 700)`` core cycles for edge ``n`` plus a jitter of up to
+0.3 cycles, kept within 13 and 15, and the jitter comes from a generator of the
+testbench's own, so both simulators drive the same clock. A late entry in the
+head register at a round start with the round's own entry behind it needs two
+edges in consecutive core cycles. With periods of 13 to 15 core cycles an entry
+seen in slot 13 and the next one are at least 13 cycles apart, so the test
+places those edges itself.
 
 A band register read is taken in the cycle after its request reaches the band
 interface (band interface chapter, Pipeline). The test takes the request to
@@ -459,7 +587,8 @@ least 150 cycles away, so every pulse that follows a clear must raise
 ``irq_o[3]`` in exactly the cycle the model gives.
 
 A top round start next to a bottom one, or both conditions at one round
-start, cannot be reached with band clocks near the nominal rate. A round start
+start, cannot be reached with band clocks of 13 to 15 core cycles per sample,
+and neither test reaches one. A round start
 in Run that sees 12 entries leaves no late entry behind it, and a bottom round
 start cannot be followed by 12 entries one round later. The test therefore
 cannot tell two counts from one shared count, and a copy of the model with one
@@ -513,13 +642,14 @@ its lane                                    (channel manager chapter). ``late_up
                                             slews where both ends give the same pass.
 Whether measurement epochs move with a      No. They keep counting rounds, so the epoch after a
 preset of the index                         jump comes ``EPOCH_PERIOD`` rounds after the last one.
-Which samples fill the FIFO in the wait     Those written after the FIFO has been emptied, one
-after a recentring                          entry a cycle from the recentring round's start, and
-                                            a sample is seen three cycles after its band clock
-                                            edge. With edges in the seventh cycle of a round, the
-                                            wait ends 8 rounds after a recentring from the bottom
-                                            and 9 after one from the top (12 entries).
-                                            ``band_recentre`` checks both, and the band interface
+Which samples fill the FIFO in the wait     Those written after the read side has been emptied,
+after a recentring                          one entry a cycle from the cycle after the recentring
+                                            round start, and a sample is seen three cycles after
+                                            its band clock edge. With edges in the seventh cycle
+                                            of a round, the wait ends 8 rounds after a recentring
+                                            from the bottom and 9 after one from the top (12
+                                            entries). ``band_recentre`` checks both, by hand and
+                                            with the band interface model, and the band interface
                                             chapter's measured 9 invalid rounds per recentring of
                                             a fast band agree.
 How many cycles a search takes              The same for searches with the same settings.
@@ -535,3 +665,72 @@ only approximately                          of a measurement entry latched withi
 The following are not tested at the top level: a measurement ring left full
 (only the prompt ring is filled) and a unit register access that times out (no
 unit can be made to stay silent).
+
+Delivery of update records
+--------------------------
+
+``update_delivery`` runs 24 channels on both lanes, six on each of four
+satellites whose code epochs lie five rounds apart, so that every 4,092 rounds
+their dumps, their lock records (one-dump windows) and their loop records meet
+in one burst at the dump manager, the loop engine and the update arbiter. On
+each satellite one channel runs half a chip behind the signal with bump-jump
+at ``BUMP_COUNT`` 1 and an open carrier loop, three run closed carrier loops,
+and two run closed carrier loops and are disabled and started again in turn.
+Two channels have their ``INTCFG`` length changed every period. Every prompt
+record and measurement entry is compared with the reference model, whose
+delivery of update records follows the interface chapter cycle by cycle.
+
+==============================================================  ==========================
+Case                                                            Test
+==============================================================  ==========================
+A host code slew of minus half a chip to a bump-jump channel,   ``update_delivery``
+its handshake at every cycle from 14 before to 14 after the
+first cycle in which that channel's loop record, which carries
+a bump-jump slew, is offered to the arbiter, and two writes
+further before. The host slew joins the waiting bump-jump
+slew, is joined by it, or applies before it arrives, as the
+passes that see the two records give
+A disable now with its handshake at every cycle from 14 before  ``update_delivery``
+to 14 after the grant of the channel's loop record, and two
+further before, so that the record is discarded at the
+disabling pass or at the idle pass after it. ``DISCARDED`` is
+read in a quiet round of every period and must equal the
+model's count of passes that discarded a record
+``DUMPS_FORWARDED``, ``UPDATES``, ``JUMPS``, ``LOCK_UPDATES``,  ``update_delivery``
+``INTCTL_POSTS``, ``DISCARDED``, ``LATE_UPDATE`` and
+``LATE_COUNT`` at the end, against the model's dumps and
+records
+==============================================================  ==========================
+
+A host record offered in the cycle of the loop record's grant can take that
+grant, so the slew sweep is placed against the loop record's first offer. The
+offsets are taken from the model's grants, the sweep goes on until every
+offset has been reached, and the test fails unless each sweep reached all 29
+and each of its outcomes at least once.
+
+FLL loop records
+----------------
+
+``loop_fll`` runs the 28 channels of the small build on four satellites at
+64 dB-Hz with 4,092-sample code periods, seven channels on each. They use the
+FLL (carrier mode 3) with the Costas and the four-quadrant discriminator, the
+FLL-assisted PLL (mode 2) with both, and a wider FLL in either mode that
+starts 100 Hz or 30 Hz off the signal. Two of the seven kinds close the code
+loop as well.
+Measurement epochs come every 1,001 rounds, so every carrier and code word is
+seen in an entry. Every prompt record and measurement entry of 37 updates of
+each channel is compared with the reference model, and ``UPDATES`` with the
+model's count of loop records.
+
+==============================================================  ==========================
+Case                                                            Test
+==============================================================  ==========================
+FLL updates whose cross or dot product is negative, where the   ``loop_fll``
+33-bit normalization of the two products sets the last bit of
+the carrier word, in both modes and with both discriminators.
+Before the run, 409 product pairs (the 33-bit extremes, small
+and zero pairs, and products of random prompts) are normalized
+and angled by the model and checked against the loop engine
+chapter's arithmetic, which the test's generator works out
+apart from the model
+==============================================================  ==========================
