@@ -130,7 +130,7 @@ requirements' figures.
 | Cycle slips in 1,000 bandwidth switches at 40 dB-Hz | at most 2 | 0 | `make test-loop_accuracy` |
 | Loop updates when 84 channels dump in one round | all within 256 rounds | worst margin 218 rounds beyond the 16-round reserve | `make test-loop_engine` |
 | Dump collection, 84 dumps ready at once | 84 cycles | 84 cycles | `make test-dump_mgr` |
-| Core clock 572.88 MHz, ASAP7 slow corner, large build | met | met: +50.2 ps worst slack, no failing endpoint by netlist timing, +126 ps by the synthesis layout estimate | `make synth` |
+| Core clock 572.88 MHz, ASAP7 slow corner, large build | met | missed: -86.0 ps worst slack on 684 endpoints by netlist timing, -32 ps by the synthesis layout estimate; every unit alone meets | `make synth` |
 
 The acquisition and mitigation figures are long runs on the units (the search
 core with the large build's 32 hypotheses and 4 FFT pipelines, and one
@@ -138,8 +138,7 @@ mitigation unit), as the requirements' verification paragraph asks. The
 registers per lane and for the whole design are in `syn/README.rst`.
 
 Verification runs: `make test` passes every unit test in both simulators and
-every top-level test in the simulator except `slew_stale`, which finds a
-design fault and is listed in `dv/known_failures.txt`. Every test of the design starts it from a random
+every top-level test in the simulator. Every test of the design starts it from a random
 state in both simulators (`model_codes` checks the model's codes alone). The top-level tests of the small build compare every
 record bit for bit with the reference model in `dv/top/model/`, and the
 acquisition results also against a floating-point acquisition of the same
@@ -150,27 +149,33 @@ assumptions allow traffic (`make formal`, `doc/formal.rst`).
 
 ## Known issues
 
-- Timing comes from synthesis alone: the whole large build meets 572.88 MHz
-  at the slow corner by netlist timing and by the layout estimate
-  (`make synth`), with the netlist built for 92 % of the period and timed
-  against the full period. Place and route, hold timing, equivalence of
-  netlists and the small build's synthesis have not been run
-  (`syn/README.rst`).
+- Timing comes from synthesis alone. On the present RTL the whole large build
+  misses 572.88 MHz at the slow corner by 86.0 ps on 684 endpoints by netlist
+  timing and by 32 ps by the layout estimate (`make synth SYN_TOPS=csh_gnss`),
+  in the dump manager's lane select into the lanes' dump buffers, the
+  acquisition detector's peak product and the lane's code NCO step. The run
+  just before the lane's last change missed by 1.4 ps. Every unit meets the
+  clock alone (`make synth`, `syn/README.rst`). The
+  netlist is built for 92 % of the period and timed against the full period.
+  Place and route, hold timing, equivalence of netlists and the small build's
+  synthesis have not been run.
 - Top-level tests run in Verilator only under `make coverage`, outside CI,
-  because each builds for about five minutes there and runs three to
+  because each builds for four to twelve minutes there and runs three to
   twenty times its simulator time. `make coverage` has not completed on the
-  present tree. Its test runs were made on one tree whose RTL differs from the
-  present one only in the two timing changes, each proved equivalent to the
-  earlier RTL. Of the 49 top-level tests, 33 passed there from a random start
-  state, 10 more (`acq_handoff`, `acq_isolation`, `acq_reset`, `acq_ring`,
-  `acq_secondary`, `agc_step`, `band_recentre`, `code_ram_load`,
-  `commit_latency` and `commit_replace`) passed on the RTL before both
-  timing changes, and `band_drift`, `commit_disable`, `late_lock` and the
-  present `commit_latency` passed on the present testbench. `sync_secondary`
-  and `sync_seg_wrap` were stopped before their end and have no Verilator
-  result on this tree, and `slew_stale` fails in both simulators (a design
-  fault below). No run failed. Coverage merged from the runs of that tree is
-  in `doc/coverage.rst`.
+  present tree, and the merged coverage in `doc/coverage.rst` comes from the
+  runs of an earlier tree. On the present RTL or on trees that differ from it
+  only in test files, these top-level tests passed in Verilator: `band_drift`,
+  `band_phase`, `band_recentre`, `commit_disable`, `commit_replace`,
+  `late_update`, `loop_fll`, `main_path`, `preset_running`, `reg_timing`,
+  `replace_commit`, `short_code`, `slew_mix`, `slew_stale` and
+  `update_delivery`, and `commit_epoch` and `commit_epoch_late` on the RTL
+  before this round of changes. `sync_secondary` and `sync_seg_wrap` passed
+  in Verilator on that earlier RTL too, so every top-level test has passed in
+  Verilator at least once, but not all on the present RTL.
+- The CI run takes about 34 minutes on an 8-core machine, against an aim of
+  ten. The test step alone needs about 33 minutes of its eight cores, and the
+  longest tests (`sync_bits`, `sync_e6`, `sync_loss`, `sync_secondary`) each
+  need their full simulated time to reach synchronization.
 - Single 2,000-update jitter runs range from -1.92 to +1.36 dB around the
   formula, so several single runs miss the 1 dB target, while the pooled
   figure of six runs meets it (`make test-loop_accuracy`).
@@ -181,37 +186,48 @@ assumptions allow traffic (`make formal`, `doc/formal.rst`).
   to the code's length in periods (the 20 ms setting for 50 bit/s data) every
   checked dump starts there, so sync is then given up only by a commit or a
   disable.
-- Design fault: a lane keeps one generation and one host bit for a waiting
-  slew sum. A host slew that joins a waiting loop slew of an older generation
-  is discarded with it, and a loop slew of an older generation that arrives
-  while a host slew waits is applied with it. The interface specification
-  (Updates) keeps every host slew and discards every such loop record.
-  `slew_stale` finds both and fails in both simulators; holding host and loop
-  sums apart in each slot would remove both (`doc/corr_lane.rst`).
-- The specification gives the delivery of loop, lock and integration-control
-  records to their lanes in cycles (Delivery of update records), but the
-  reference model does not follow it yet: it takes a loop record as waiting
-  from its dump round. Tests keep host slews and commits 40 or more rounds
-  from the delivery window. The worst stall of the loop engine's input queue
-  under a burst of dumps has not been bounded, so the 442-cycle bound of an
-  integration-control record assumes none.
-- With one-period integrations on codes under about 230 samples, every loop
-  and lock record is replaced by the next before it applies, so such loops
-  never update. The specification does not say so.
+- A lane still applies an old loop slew together with a current one when both
+  arrive before the write-back of the pass that moves the reseed generation
+  past the old one. This needs a record 64 generations stale and no test
+  drives it (`doc/corr_lane.rst`). A slew sum counts its records in 8 bits and
+  an assertion fires if a part would wrap past 255 records.
+- The commit check uses the committed `code_freq`. Loop words or code slews
+  that later shorten a code period below 255 samples are not refused, and
+  records can then be replaced before they apply and the loop engine's input
+  queue can fill (its assertion `ForwardNeverHeld` fires). The bound of 72
+  waiting dumps is a count by hand, confirmed by the worst burst of the unit
+  test.
+- A backward preset of the round index while a slew waits holds every later
+  slew of that kind for as many rounds as the jump, so the specification
+  allows a backward preset only while no slew waits (Preset of the round
+  index). The reference model follows forward presets only, and its
+  integration-control timing and armed starts do not take the wrap of the
+  48-bit index into account, so `preset_running` checks neither across the
+  wrap.
+- The environment's host slew task, used by `main_path`, `random_mix`,
+  `sync_loss` and `slew_mix`, places a host slew at its lane without the
+  model's arbiter, so those tests keep host slews away from other records'
+  grants. Only `update_delivery` sweeps host slews across grants, and it does
+  not reach the loop engine's forward limit, its credit limit or a
+  replacement inside the lock and integration-control queues.
 - A loop-engine update cannot be made late at the top level without failing
   the engine's own assertion, so only host slews (`late_update`) and a lock
   record (`late_lock`) are forced late.
-- In the band interface, a late head seen in slot 13 is discarded at the next
-  round start without the entry behind it being looked at, so an on-time
-  sample can be lost with a band clock far from 14 core cycles, and a missing
-  sample whose next entry first appears in a round start cycle is counted as
-  an underflow (`doc/band_if.rst`). Recentring is tested at the top level by
-  `band_recentre` and `band_drift`, but the top and bottom counts cannot be
-  made to run apart there.
-- The specification does not give the cycle in which a register request
-  reaches a unit other than the channel manager, nor the cycle whose value a
-  read of a global register returns, nor whether a preset of the round index
-  is allowed while channels run (`slew_stale` uses one).
+- With a band clock faster than the core clock, two late entries can stand
+  before the entry of a round, which then rides its round as a substitute
+  (`doc/band_if.rst`). The top and bottom recentring counts cannot be made to
+  run apart at the top level, and the band model has no band or core reset.
+- The specification does not give the cycle of the event-mark interrupt, the
+  timing of a refused slew register access, or the cycle of the event that
+  each statistics counter counts. `reg_timing` checks the read and write
+  cycles of the time base, the interrupt registers and the channel manager,
+  and only the response cycle of the other units' registers.
+- Check counts of a few top-level tests differ between the two simulators
+  (for example `commit_epoch_late`, `band_phase`, `commit_disable`). The runs
+  differ in the number of bus accesses and ring bursts, which the testbench's
+  random bus and memory delays decide, and each simulator draws its own
+  stream. This was not traced further. Every comparison with the model matches
+  in both.
 - The acquisition record has no room for the second peak's Doppler bin.
 - The acquisition clock gates are built from a latch and an AND cell, because
   the platform bars the kit's integrated clock gates in synthesis.
