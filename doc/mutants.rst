@@ -116,6 +116,12 @@ clean clone (``make ci``): 34 killed, 8 proved equivalent and 2 waived, so 44
 passed and 0 failed, in 261 s of wall time on 8 jobs. The rows of the later
 draw were run once before the commit that holds them.
 
+After the later changes to the lane, the loop engine and the band interface,
+the table of 44 rows ran on a clean clone with 4 jobs (483 s): 32 killed, 8
+proved equivalent, 2 waived, M012's line gone, and M035 survived. M012 has
+left the table, because its line went with the modular late check, and M035
+is waived, because its copy reads past the end of an array (Waivers).
+
 .. list-table::
    :header-rows: 1
    :widths: 6 14 18 26 26 7 14 19
@@ -311,7 +317,7 @@ draw were run once before the commit that holds them.
      - ``late_start: pipe_d[LANE_WB].valid && pipe_q[LANE_WB].eve ...``
      - control
      - corr_lane
-     - killed
+     - waived (reads past the end of ``pipe_d``)
    * - M036
      - csh_lock_eval
      - csh_lock_eval.sv:78
@@ -537,8 +543,16 @@ and ``s3_keep_q`` set in reset for M055.
 Waivers
 -------
 
-Both waivers change only the reset value of a register that is loaded before
-it is ever used. In M005 the commit slot register of the channel manager is
+M035 is not a real fault. ``pipe_d`` has ``LANE_WB`` entries, so the copy
+reads ``pipe_d[LANE_WB]`` past its end, and the value of that read is
+undefined. The simulator's two-state start draws it from the seed. At seed 1
+it is 1, and the line then equals the design, because a pass's ``late_start``
+bit is set only while the pass is valid. At seed 2 in the simulator and in
+Verilator it is 0, every late start is lost, and ``corr_lane``, which compares
+the ``late_start`` event of every pass with its model, fails on the copy.
+
+The two other waivers change only the reset value of a register that is loaded
+before it is ever used. In M005 the commit slot register of the channel manager is
 loaded on every access that leads to a commit, before ``commit_valid_o``
 rises, so the fault shows only on ``commit_o`` while no commit is offered. An
 eqy proof with ``commit_o`` masked by ``commit_valid_o`` was tried and stayed

@@ -64,6 +64,13 @@ package corr_lane_model_pkg;
     bit discarded;
   } events_t;
 
+  // late start decision of one pass, in the order of the passes
+  typedef struct {
+    bit              late_start;
+    int unsigned     slot;
+    longint unsigned index;
+  } pass_start_t;
+
   class slot_model;
     int unsigned   slot;
     chan_state_e   state;
@@ -176,6 +183,7 @@ package corr_lane_model_pkg;
     dump_t       dumps[$];
     meas_entry_t meas[SLOTS];
     int unsigned count_late_start;
+    pass_start_t start_trace[$];
     int unsigned count_discarded;
     int unsigned count_late_update;
     int unsigned count_dumps;
@@ -659,6 +667,8 @@ package corr_lane_model_pkg;
     endfunction
 
     function void finish_pass(slot_model s, events_t ev, bit blank, bit meas_latch);
+      start_trace.push_back('{late_start: ev.late_start, slot: s.slot,
+                              index: s.next_index - 1});
       if (ev.late_start) count_late_start++;
       if (ev.discarded) count_discarded++;
       if (ev.late_update) count_late_update++;

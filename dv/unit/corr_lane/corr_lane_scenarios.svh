@@ -1486,6 +1486,96 @@ task automatic scenario_sec_index();
   end_scenario();
 endtask
 
+// The late_start pulse of a pass comes in the cycle after its write-back, 12 cycles after its head
+// cycle, and is checked there against the model's decision for that pass.
+localparam int unsigned StartEventDelay = csh_corr_lane_pkg::LANE_WB + 1;
+
+always @(negedge clk) begin
+  if (rst_n && monitor_on && model.start_trace.size() >= StartEventDelay) begin
+    pass_start_t expected;
+    check(model.start_trace.size() == StartEventDelay, "late_start trace out of step");
+    expected = model.start_trace.pop_front();
+    if (lane_event.late_start != expected.late_start) begin
+      check(0, $sformatf("late_start %0d for the pass of slot %0d at index %0d, model %0d",
+                         lane_event.late_start, expected.slot, expected.index,
+                         expected.late_start));
+    end
+  end
+end
+
+function automatic chan_cfg_t start_cfg(int unsigned k, longint unsigned start_index,
+                                         bit disable_start);
+  chan_cfg_t c;
+  c = random_cfg(k % Bands, 31 + k, 0.3, start_index % Wrap48);
+  c.disable_ch = disable_start;
+  return c;
+endfunction
+
+// commits for the slots from first on, one a cycle, each taken in the cycle before the head of
+// its slot, so the passes that read them follow each other
+task automatic commit_run(int unsigned first, longint unsigned starts[$], bit disables[$]);
+  commit_lock.get();
+  do @(negedge clk); while (round_slot != slot_t'((first + SLOTS - 1) % SLOTS));
+  foreach (starts[i]) begin
+    commit_valid = 1'b1;
+    commit.slot = slot_t'((first + i) % SLOTS);
+    commit.cmd = CmdCommit;
+    commit.cfg = start_cfg((first + i) % SLOTS, starts[i], disables[i]);
+    @(posedge clk);
+    check(commit_ready, $sformatf("late_starts: commit of slot %0d not taken before its head",
+                                  (first + i) % SLOTS));
+    @(negedge clk);
+  end
+  commit_valid = 1'b0;
+  commit_lock.put();
+endtask
+
+// late starts in the first pass of a slot that can take a commit after reset, in a run of
+// adjacent passes across the round boundary, alternating with passes that wait for their start
+// index, with and without disable, and across the 48-bit wrap of the round index
+task automatic scenario_late_starts();
+  longint unsigned base;
+  longint unsigned now;
+  longint unsigned starts[$];
+  bit              disables[$];
+  base = Wrap48 - 4;
+  start_scenario("late_starts", base);
+
+  // nothing is taken in the cycle after reset, so slot 2 is the first that can start
+  send_commit(2, CmdCommit, start_cfg(2, base - 2, 1'b0));
+  check(model.slots[2].arm && round_slot == slot_t'(2) && round_index == index_t'(base),
+        "late_starts: commit of slot 2 taken before its first head");
+
+  // slots 11 to 13 and then 0 and 1 of the next round
+  starts = '{base - 6, base - 7, base - 9, base - 1, base - 300};
+  disables = '{0, 1, 0, 0, 0};
+  commit_run(11, starts, disables);
+  wait_rounds(1);
+  check(model.count_late_start == 6, "late_starts: a run of five late starts");
+
+  // late, waiting, late, waiting and late with disable in slots 3 to 7
+  now = round_index;
+  starts = '{now - 1, now + 3, now - 2, now + 3, now - 3};
+  disables = '{0, 0, 0, 0, 1};
+  commit_run(3, starts, disables);
+  @(negedge clk);
+  check(model.count_late_start == 9 && model.slots[4].state == ChArmed
+        && model.slots[6].state == ChArmed, "late_starts: late starts between waiting ones");
+
+  // a start index before the wrap reached after it
+  wait_rounds(4);
+  check(round_index < index_t'(100), "late_starts: round index past the wrap");
+  send_commit(8, CmdCommit, start_cfg(8, Wrap48 - 1, 1'b0));
+  wait_rounds(8);
+
+  check(model.count_late_start == 10, $sformatf("late_starts: %0d late starts, expected 10",
+                                                model.count_late_start));
+  check(model.slots[4].state != ChIdle && model.slots[6].state != ChIdle
+        && model.slots[12].state == ChIdle && model.slots[7].state == ChIdle,
+        "late_starts: on-time starts running, disabled starts idle");
+  end_scenario();
+endtask
+
 task automatic run_scenarios();
   check_index_compares();
   scenario_all_slots();
@@ -1498,4 +1588,5 @@ task automatic run_scenarios();
   scenario_slews();
   scenario_code_ram();
   scenario_sec_index();
+  scenario_late_starts();
 endtask
