@@ -163,15 +163,16 @@ assumptions allow traffic (`make formal`, `doc/formal.rst`).
   because each builds for four to twelve minutes there and runs three to
   twenty times its simulator time. `make coverage` has not completed on the
   present tree, and the merged coverage in `doc/coverage.rst` comes from the
-  runs of an earlier tree. On the present RTL or on trees that differ from it
-  only in test files, these top-level tests passed in Verilator: `band_drift`,
-  `band_phase`, `band_recentre`, `commit_disable`, `commit_replace`,
-  `late_update`, `loop_fll`, `main_path`, `preset_running`, `reg_timing`,
-  `replace_commit`, `short_code`, `slew_mix`, `slew_stale` and
-  `update_delivery`, and `commit_epoch` and `commit_epoch_late` on the RTL
-  before this round of changes. `sync_secondary` and `sync_seg_wrap` passed
-  in Verilator on that earlier RTL too, so every top-level test has passed in
-  Verilator at least once, but not all on the present RTL.
+  runs of an earlier tree. `preset_running` passed in Verilator on the
+  present RTL, and `band_drift`, `band_phase`, `band_recentre`,
+  `commit_disable`, `commit_replace`, `late_update`, `loop_fll`, `main_path`,
+  `reg_timing`, `replace_commit`, `short_code`, `slew_mix`, `slew_stale` and
+  `update_delivery` on trees whose RTL lacked at most the lane's last change
+  (the write-back drop of old loop slews and the integration-control due
+  test). `commit_epoch` and `commit_epoch_late`, and `sync_secondary` and
+  `sync_seg_wrap`, passed in Verilator on the RTL before this round of
+  changes. So every top-level test has passed in Verilator at least once, but
+  most not on the present RTL.
 - The CI run takes about 34 minutes on an 8-core machine, against an aim of
   ten. The test step alone needs about 33 minutes of its eight cores, and the
   longest tests (`sync_bits`, `sync_e6`, `sync_loss`, `sync_secondary`) each
