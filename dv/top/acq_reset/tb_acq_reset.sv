@@ -60,6 +60,9 @@ module tb_acq_reset;
     acq.reg_read(ACQ_STATUS, status);
     check(status[2:0] == 3'd3, "the search ended before the reset");
 
+    // The ring reader stays off until the rings are set up again, because a reset
+    // clears SIZE and an RD write to an unsized ring is refused.
+    env.pause_polling();
     env.host.lock.get(1);
     foreach (env.bands[b]) env.bands[b].stop();
     @(negedge u_harness.clk);
@@ -137,6 +140,7 @@ module tb_acq_reset;
     env.read_value(csh_regs::ring(ACQ_RING, 'h0C), 32'd0, '1, "acquisition ring WR after reset");
     foreach (env.bands[b]) env.bands[b].file_pos = 0;
     bring_up();
+    env.poll_rings = 1'b1;
     check(acq.done_rises == 0, "acq_done rose for the search lost to the reset");
 
     // a search after the reset runs normally
