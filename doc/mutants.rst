@@ -120,7 +120,11 @@ After the later changes to the lane, the loop engine and the band interface,
 the table of 44 rows ran on a clean clone with 4 jobs (483 s): 32 killed, 8
 proved equivalent, 2 waived, M012's line gone, and M035 survived. M012 has
 left the table, because its line went with the modular late check, and M035
-is waived, because its copy reads past the end of an array (Waivers).
+is waived, because its copy reads past the end of an array (Waivers). The
+table of 43 rows then ran in CI on a clean clone (``make ci``): 32 killed, 8
+proved equivalent and 3 waived, so 43 passed and 0 failed, in 279 s of wall
+time on 8 jobs, with the baseline of its 14 unit tests taken from the test
+step of the same run.
 
 .. list-table::
    :header-rows: 1
