@@ -382,3 +382,18 @@ not exist says so.
        due test uses the same compare as every other index compare.
      - ``make test-corr_lane`` (scenario ``index_boundary``: apply indices with
        low 16 and low 32 bits of 0 and at the wrap, each on an epoch)
+   * - 42
+     - With ``PERIODS`` equal to the cycle length ``K`` in bit mode or in
+       secondary mode with ``DATA`` (20 ms integrations on 50 bit/s data),
+       every checked dump starts a bit and only sets the polarity, so a slip
+       of the bit edges or of the code was never found and the channel kept
+       integrating across bit edges until a commit.
+     - high
+     - A synced channel counts the bit starts since its last compared dump.
+       The eighth starts a verification of one cycle of one-period dumps,
+       whose truncated first dump sets the polarity and whose other dumps are
+       compared, and the integrations then lengthen on the cycle again.
+     - ``make test-dump_mgr`` (bit sync at 20 periods and a 10-bit code with
+       data at 10 periods, a slip of half a bit and of one code period, the
+       loss found in the first verification and the sync found again). No
+       top-level test at 20 ms exists yet.

@@ -170,7 +170,7 @@ Synchronization pipeline
 
 ``csh_dump_sync`` runs beside the integration-control pipeline and hands it
 its result for each dump in the last of the seven stages. The channel's state
-row (candidate sets or bins, positions, counts, polarity and flags, 309 bits)
+row (candidate sets or bins, positions, counts, polarity and flags, 313 bits)
 is read from a 1R1W RAM in the cycle after the dump is taken and written back
 five cycles later, before the channel's next dump can read it. The settings
 sit in a flop register file and the codes in four word-wide RAMs, both read
@@ -179,7 +179,8 @@ since reset, and another marks channels whose settings were written, so no
 state relies on RAM contents after reset.
 
 The stages after the read remove candidates and move them by one position,
-count sign changes, and check synced dumps (stage 2), find whether exactly
+count sign changes, check synced dumps and count bit starts toward a
+verification (stage 2), find whether exactly
 one candidate is left and its position, and the largest bin (stage 3), judge
 the bins and decide (stage 4), and write back (stage 5). Positions advance by
 up to 20 periods modulo the cycle length through five conditional
@@ -254,7 +255,12 @@ against its own model of the lanes and of the posting rule above
   codes of both polarities, bit sync on 50 bit/s data over 20-period bits with
   20-period integrations, a commit in the middle of a search, and a polarity
   inversion that loses the sync and finds it again, beside a channel with
-  synchronization off. At the end every synced secondary channel's generator
+  synchronization off. Two channels integrate over whole cycles (bit sync at
+  20 periods per bit and 20-period integrations, and the 10-bit code with
+  data at 10 periods) until their bit edges move by half a bit and their
+  code by one period. Each verifies its sync every 8 long dumps, loses it at
+  the first verification after the slip (within 180 and 90 periods) and is
+  synced again at the end. At the end every synced secondary channel's generator
   index equals the received position, every channel runs its configured
   length, and every long dump ends on a multiple of its length within the
   cycle. ``SYNC_GAINED``, ``SYNC_LOST`` and ``SYNC_STATUS`` match the model.

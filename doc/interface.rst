@@ -696,17 +696,40 @@ Synced channels. Each dump moves the position by ``n`` modulo ``K``. A dump is
 checked when it has neither ``invalid`` nor ``truncated`` and no alignment
 record is waiting to apply in it. Its relative sign is ``b XOR sec[j] XOR sec[m]``
 in secondary mode (``m`` the position of its first period) and ``b`` in bit
-mode. In bit mode, and in secondary mode with ``DATA``, a checked dump whose
-first period has position 0 takes its relative sign as the new polarity.
-Every other checked dump is a mismatch when its relative sign differs from
-the polarity. A mismatch adds one to the loss count and a match takes one
-off (not below 0). When a mismatch brings the count to ``LOSS`` the sync is
-lost: ``SYNC_LOST`` counts it, and the next dump starts a new search with every
-candidate in both sets or with cleared bins. A lost secondary alignment is
-not undone, because ``j`` stays known.
+mode. In bit mode, and in secondary mode with ``DATA`` (the data modes), a
+dump whose first period has position 0 is a bit start. A bit start with
+neither ``invalid`` nor a waiting alignment takes its relative sign as the new
+polarity, also when it is truncated. Every other checked dump is compared,
+and it is a mismatch when its relative sign differs from the polarity. A
+mismatch adds one to the loss count, and every other checked dump, a bit
+start included, takes one off (not below 0). When a mismatch brings the count
+to ``LOSS`` the sync is lost: ``SYNC_LOST`` counts it, and the next dump starts
+a new search with every candidate in both sets or with cleared bins. A lost
+secondary alignment is not undone, because ``j`` stays known.
+
+Verification. A long integration that starts a bit can only set the
+polarity, so with ``PERIODS`` equal to ``K`` in a data mode no dump would be
+compared. A synced channel therefore counts the checked bit starts since its
+last compared dump, in a count that every compared dump clears and that is 0
+when sync is declared or lost. A checked bit start that finds the count at 7
+clears it and starts a verification, so the eighth checked bit start in a row
+starts one. From that dump on the channel targets one period, up to and
+including the first later dump after which the period that starts at the
+dump's index has position ``K - 1``. At that dump the target is ``PERIODS``
+again, so the posting rule lengthens the integrations on the cycle as after a
+declaration. In between the channel runs one cycle of one-period dumps: the
+first, at position 0, is closed by the length change as a truncated dump and
+sets the polarity, and those at positions 1 to ``K - 1`` are compared. A
+verification changes neither the sync flag nor ``SYNC_STATUS``. A channel in
+secondary mode without ``DATA`` compares every checked dump, so it never
+verifies. With ``K = PERIODS = 20`` the channel runs 8 dumps of 20 periods and
+then 20 dumps of one period, 180 periods in all, and a slip of the data bits
+or of the code is found in the first verification whose compared dumps bring
+the loss count to ``LOSS``.
 
 Integration length. With ``MODE`` not 0 and ``INTCFG.ENABLE`` set, the target
-is one period while the channel is not synced and ``PERIODS`` while it is.
+is one period while the channel is not synced or verifies, and ``PERIODS``
+otherwise.
 The posting rule of the dump manager applies with phase 0, except that a
 channel that runs one-period integrations posts ``PERIODS`` at the dump after
 which the period that starts at the dump's index has position ``K - 1``, so
@@ -716,8 +739,8 @@ length and an alignment posted at the same dump travel in one record. The loop
 engine uses the channel's long-integration coefficient set (``CTRL.LONG_SET``
 with ``CTRL.LONG_EN``) for every dump that covers more than one code period,
 so it changes sets on the first long dump and changes back on the first
-one-period dump after a loss of sync or a commit (see the loop engine
-chapter, Coefficients).
+one-period dump after a loss of sync, a commit or the start of a
+verification (see the loop engine chapter, Coefficients).
 
 The ``sync`` lock flag of a channel is its sync state after the previous
 dump, carried with each dump to the lock unit and reported by the windows
@@ -730,6 +753,7 @@ Event                                       Effect on synchronization
 Start of tracking, commit (new generation)  Restart, ``j = 0`` at the epoch where it applied
 ``SYNCCFG`` or ``SECCODE`` write            Restart at the next dump, ``j`` unknown
 ``invalid`` or ``truncated`` dump           Search starts over, a synced channel is not checked
+                                            (a truncated bit start sets the polarity)
 Disable now                                 None until the channel starts again
 ==========================================  ================================================
 

@@ -348,7 +348,8 @@ when all of these hold, and ``SET`` otherwise:
 * ``(period_count[7:0] - stored) mod 256`` is greater than 1.
 
 A channel that gains sync therefore takes ``LONG_SET`` from its first long
-dump on. After a loss of sync or a commit the dump manager returns it to
+dump on. After a loss of sync, a commit or the start of a verification of
+sync (interface specification, Synchronization) the dump manager returns it to
 one-period integrations, and the first one-period dump takes ``SET`` again.
 The long integration cut short there is truncated and is not processed, and
 a long dump of a new generation that comes before the return still takes

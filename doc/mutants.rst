@@ -404,7 +404,7 @@ step of the same run.
      - proved equivalent
    * - M047
      - csh_dump_sync
-     - csh_dump_sync.sv:431
+     - csh_dump_sync.sv:455
      - ``assign s3_alive = s3_pos_mask_q | s3_neg_mask_q;``
      - ``assign s3_alive = s3_pos_mask_q & s3_neg_mask_q;``
      - data
@@ -420,9 +420,9 @@ step of the same run.
      - killed (assertion SyncResultInStep)
    * - M049
      - csh_dump_sync
-     - csh_dump_sync.sv:371
-     - ``if ((s2_ctx_q.cfg.mode == SyncBit || s2_ctx_q.cfg.data) ...``
-     - ``if ((s2_ctx_q.cfg.mode != SyncBit || s2_ctx_q.cfg.data) ...``
+     - csh_dump_sync.sv:370
+     - ``s2_bit_start = (s2_ctx_q.cfg.mode == SyncBit || s2_ctx_q.cfg.data) ...``
+     - ``s2_bit_start = (s2_ctx_q.cfg.mode != SyncBit || s2_ctx_q.cfg.data) ...``
      - control
      - dump_mgr
      - killed (sync update count check)

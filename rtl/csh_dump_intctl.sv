@@ -351,7 +351,8 @@ module csh_dump_intctl
   end
 
   // With synchronization on, a channel runs one-period integrations until it is synced and
-  // then the configured length, started where a secondary code or bit cycle begins.
+  // then the configured length, started where a secondary code or bit cycle begins. A synced
+  // channel that verifies its sync runs one-period integrations for one cycle.
   logic [PERIODS_W-1:0] target_periods_m1;
   logic [PERIODS_W-1:0] target_phase;
   logic aligned_here;
@@ -361,7 +362,7 @@ module csh_dump_intctl
     target_phase = t5_cfg_q.phase;
     aligned_here = t5_residue_q == before_phase;
     if (sync_i.on) begin
-      target_periods_m1 = sync_i.synced ? t5_cfg_q.periods_m1 : '0;
+      target_periods_m1 = sync_i.synced && !sync_i.verify ? t5_cfg_q.periods_m1 : '0;
       target_phase = '0;
       aligned_here = sync_i.cycle_end;
     end

@@ -19,6 +19,10 @@ package csh_dump_mgr_pkg;
   localparam int unsigned MAX_BIT_PERIODS = 20;
   localparam int unsigned SEC_WORDS = SEC_W / 32;
 
+  // a synced channel in a data mode re-checks its sync after this many long dumps without a check
+  localparam int unsigned VERIFY_DUMPS = 8;
+  localparam int unsigned VERIFY_W = $clog2(VERIFY_DUMPS);
+
   typedef enum logic [1:0] {
     SyncOff       = 2'd0,
     SyncSecondary = 2'd1,
@@ -47,6 +51,8 @@ package csh_dump_mgr_pkg;
     logic                 pol;
     logic [SEC_IDX_W-1:0] pos_next;
     logic [CONFIRM_W-1:0] count;
+    logic                 verify;
+    logic [VERIFY_W-1:0]  unchecked;
     logic                 prev_valid;
     logic                 prev_sign;
     logic [BITS_W-1:0]    rounds;
@@ -58,6 +64,7 @@ package csh_dump_mgr_pkg;
   typedef struct packed {
     logic                 on;
     logic                 synced;
+    logic                 verify;
     logic                 cycle_end;
     logic                 sec_post;
     logic [SEC_IDX_W-1:0] sec_index;

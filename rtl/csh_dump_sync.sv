@@ -12,18 +12,18 @@ module csh_dump_sync
     input  logic                                 accept_i,
     input  dump_t                                taken_i,
     input  logic                                 cfg_we_i,
-    input  logic         [ChanAddrW-1:0]         cfg_waddr_i,
+    input  logic         [        ChanAddrW-1:0] cfg_waddr_i,
     input  synccfg_t                             cfg_wdata_i,
-    input  logic         [ChanAddrW-1:0]         cfg_raddr_i,
+    input  logic         [        ChanAddrW-1:0] cfg_raddr_i,
     output synccfg_t                             cfg_rdata_o,
     input  logic                                 code_we_i,
-    input  logic         [ChanAddrW-1:0]         code_waddr_i,
+    input  logic         [        ChanAddrW-1:0] code_waddr_i,
     input  logic         [$clog2(SEC_WORDS)-1:0] code_word_i,
-    input  logic         [               31:0]   code_wdata_i,
+    input  logic         [                 31:0] code_wdata_i,
     output logic                                 result_valid_o,
     output sync_result_t                         result_o,
-    output logic         [  NumChannels-1:0]     synced_o,
-    output logic         [  NumChannels-1:0]     pol_o,
+    output logic         [      NumChannels-1:0] synced_o,
+    output logic         [      NumChannels-1:0] pol_o,
     output logic                                 gained_o,
     output logic                                 lost_o
 );
@@ -38,13 +38,13 @@ module csh_dump_sync
 
   // what travels with a dump between the state read and the write-back
   typedef struct packed {
-    chan_t                chan;
-    gen_t                 gen;
-    logic [CountW-1:0]    period;
-    logic                 first;
-    logic                 invalid;
-    logic                 truncated;
-    logic                 sign;
+    chan_t             chan;
+    gen_t              gen;
+    logic [CountW-1:0] period;
+    logic              first;
+    logic              invalid;
+    logic              truncated;
+    logic              sign;
   } dump_info_t;
 
   typedef struct packed {
@@ -110,7 +110,7 @@ module csh_dump_sync
       .rdata_o(cfg_rdata)
   );
 
-  assign cfg_rdata_o = synccfg_t'(cfg_rdata[1]);
+  assign cfg_rdata_o  = synccfg_t'(cfg_rdata[1]);
   assign cfg_raddr[1] = cfg_raddr_i;
 
   // stage 0, the dump as taken
@@ -309,7 +309,11 @@ module csh_dump_sync
   logic s2_bit_restart;
   logic s2_round_done;
   logic s2_mismatch;
+  logic s2_bit_start;
   logic s2_checked;
+  logic s2_compared;
+  logic [VERIFY_W-1:0] s2_unchecked;
+  logic s2_verify_start;
   logic s2_pol;
   logic [CONFIRM_W-1:0] s2_loss_count;
   logic s2_lost;
@@ -323,7 +327,7 @@ module csh_dump_sync
     logic [SEC_W-1:0] agree;
     pos_base = s2_ctx_q.restart ? s2_full : s2_ctx_q.state.pos_mask;
     neg_base = s2_ctx_q.restart ? s2_full : s2_ctx_q.state.neg_mask;
-    agree = ~(s2_code_q ^ {SEC_W{s2_ctx_q.raw}});
+    agree = ~(s2_code_q ^{SEC_W{s2_ctx_q.raw}});
     s2_pos_kept = pos_base & agree & s2_full;
     s2_neg_kept = neg_base & ~agree & s2_full;
     s2_pos_wrap = s2_pos_kept[s2_ctx_q.cfg.len_m1];
@@ -363,25 +367,41 @@ module csh_dump_sync
 
   // once synced, the sign may only change where a data bit can start
   always_comb begin
+    s2_bit_start = (s2_ctx_q.cfg.mode == SyncBit || s2_ctx_q.cfg.data) &&
+        s2_ctx_q.state.pos_next == '0;
     s2_checked = s2_ctx_q.periods_known && !s2_ctx_q.info.invalid && !s2_ctx_q.info.truncated &&
         !s2_ctx_q.align;
+    s2_compared = s2_checked && !s2_bit_start;
+
+    // A truncated dump of whole periods still carries the sign of its bit, and the one-period
+    // dumps of a verification start with one, so it sets the polarity without being checked.
     s2_pol = s2_ctx_q.state.pol;
-    s2_mismatch = 1'b0;
-    if (s2_checked) begin
-      if ((s2_ctx_q.cfg.mode == SyncBit || s2_ctx_q.cfg.data) && s2_ctx_q.state.pos_next == '0) begin
-        s2_pol = s2_ctx_q.relative;
-      end else begin
-        s2_mismatch = s2_ctx_q.relative != s2_ctx_q.state.pol;
-      end
+    if (s2_bit_start && s2_ctx_q.periods_known && !s2_ctx_q.info.invalid && !s2_ctx_q.align) begin
+      s2_pol = s2_ctx_q.relative;
     end
+    s2_mismatch = s2_compared && s2_ctx_q.relative != s2_ctx_q.state.pol;
+
     s2_loss_count = s2_ctx_q.state.count;
-    if (s2_checked && s2_mismatch) begin
+    if (s2_mismatch) begin
       s2_loss_count = s2_ctx_q.state.count + 1'b1;
     end else if (s2_checked && s2_ctx_q.state.count != '0) begin
       s2_loss_count = s2_ctx_q.state.count - 1'b1;
     end
-    s2_lost = s2_ctx_q.in_sync && s2_checked && s2_mismatch &&
-        s2_loss_count >= s2_ctx_q.cfg.loss;
+    s2_lost = s2_ctx_q.in_sync && s2_mismatch && s2_loss_count >= s2_ctx_q.cfg.loss;
+
+    // checked dumps that only set the polarity, counted up to a verification
+    s2_unchecked = s2_ctx_q.state.unchecked;
+    s2_verify_start = 1'b0;
+    if (s2_compared) begin
+      s2_unchecked = '0;
+    end else if (s2_checked) begin
+      if (s2_ctx_q.state.unchecked == VERIFY_W'(VERIFY_DUMPS - 1)) begin
+        s2_unchecked = '0;
+        s2_verify_start = 1'b1;
+      end else begin
+        s2_unchecked = s2_ctx_q.state.unchecked + 1'b1;
+      end
+    end
   end
 
   // stage 3, unique candidate, largest bin and the index reductions
@@ -396,6 +416,8 @@ module csh_dump_sync
   logic s3_pol_q;
   logic [CONFIRM_W-1:0] s3_loss_count_q;
   logic s3_lost_q;
+  logic [VERIFY_W-1:0] s3_unchecked_q;
+  logic s3_verify_start_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -419,6 +441,8 @@ module csh_dump_sync
       s3_pol_q <= s2_pol;
       s3_loss_count_q <= s2_loss_count;
       s3_lost_q <= s2_lost;
+      s3_unchecked_q <= s2_unchecked;
+      s3_verify_start_q <= s2_verify_start;
     end
   end
 
@@ -435,15 +459,15 @@ module csh_dump_sync
     logic [SEC_W-1:0] many;
     logic [SEC_W-1:0][SEC_IDX_W-1:0] where;
     for (int unsigned i = 0; i < SEC_W; i++) begin
-      any[i] = s3_alive[i];
-      many[i] = 1'b0;
+      any[i]   = s3_alive[i];
+      many[i]  = 1'b0;
       where[i] = SEC_IDX_W'(i);
     end
     for (int unsigned width = SEC_W / 2; width >= 1; width = width / 2) begin
       for (int unsigned k = 0; k < width; k++) begin
-        many[k] = many[2*k] || many[2*k+1] || (any[2*k] && any[2*k+1]);
+        many[k]  = many[2*k] || many[2*k+1] || (any[2*k] && any[2*k+1]);
         where[k] = any[2*k] ? where[2*k] : where[2*k+1];
-        any[k] = any[2*k] || any[2*k+1];
+        any[k]   = any[2*k] || any[2*k+1];
       end
     end
     s3_any = any[0];
@@ -453,17 +477,17 @@ module csh_dump_sync
 
   // largest bin and its lowest index
   logic [HIST_W-1:0] s3_peak;
-  logic [BinW-1:0] s3_peak_bin;
+  logic [  BinW-1:0] s3_peak_bin;
 
   // a tree of pairs, the lower position winning a tie
   localparam int unsigned PeakLeaves = 2 ** BinW;
 
   always_comb begin
     logic [PeakLeaves-1:0][HIST_W-1:0] value;
-    logic [PeakLeaves-1:0][BinW-1:0] bin;
+    logic [PeakLeaves-1:0][  BinW-1:0] bin;
     for (int unsigned j = 0; j < PeakLeaves; j++) begin
       value[j] = '0;
-      bin[j] = BinW'(j);
+      bin[j]   = BinW'(j);
       if (j < HistBins && SEC_IDX_W'(j) <= s3_ctx_q.cfg.len_m1) begin
         value[j] = s3_hist_q[j];
       end
@@ -472,10 +496,10 @@ module csh_dump_sync
       for (int unsigned k = 0; k < width; k++) begin
         if (value[2*k+1] > value[2*k]) begin
           value[k] = value[2*k+1];
-          bin[k] = bin[2*k+1];
+          bin[k]   = bin[2*k+1];
         end else begin
           value[k] = value[2*k];
-          bin[k] = bin[2*k];
+          bin[k]   = bin[2*k];
         end
       end
     end
@@ -495,6 +519,8 @@ module csh_dump_sync
   logic s4_pol_q;
   logic [CONFIRM_W-1:0] s4_loss_count_q;
   logic s4_lost_q;
+  logic [VERIFY_W-1:0] s4_unchecked_q;
+  logic s4_verify_start_q;
   logic s4_any_q;
   logic s4_many_q;
   logic [SEC_IDX_W-1:0] s4_position_q;
@@ -523,6 +549,8 @@ module csh_dump_sync
       s4_pol_q <= s3_pol_q;
       s4_loss_count_q <= s3_loss_count_q;
       s4_lost_q <= s3_lost_q;
+      s4_unchecked_q <= s3_unchecked_q;
+      s4_verify_start_q <= s3_verify_start_q;
       s4_any_q <= s3_any;
       s4_many_q <= s3_many;
       s4_position_q <= s3_position;
@@ -576,6 +604,9 @@ module csh_dump_sync
       s4_state.pol = s4_pol_q;
       s4_state.count = s4_loss_count_q;
       s4_state.pos_next = s4_ctx_q.pos_sum[SEC_IDX_W-1:0];
+      s4_state.unchecked = s4_unchecked_q;
+      s4_state.verify = s4_verify_start_q ||
+          (s4_ctx_q.state.verify && s4_state.pos_next != s4_ctx_q.cfg.len_m1);
       if (s4_lost_q) begin
         // back to the search, which starts from no candidates removed
         s4_lost = 1'b1;
@@ -583,6 +614,8 @@ module csh_dump_sync
         s4_state.pol = 1'b0;
         s4_state.count = '0;
         s4_state.pos_next = '0;
+        s4_state.unchecked = '0;
+        s4_state.verify = 1'b0;
         if (s4_ctx_q.cfg.mode == SyncSecondary) begin
           s4_state.pos_mask = length_mask(s4_ctx_q.cfg.len_m1);
           s4_state.neg_mask = length_mask(s4_ctx_q.cfg.len_m1);
@@ -628,7 +661,7 @@ module csh_dump_sync
       end
       if (s4_evaluate) begin
         s4_state.pos_mask = '0;
-        s4_state.rounds = '0;
+        s4_state.rounds   = '0;
         if (s4_margin) begin
           s4_declare = 1'b1;
           s4_state.synced = 1'b1;
@@ -644,6 +677,7 @@ module csh_dump_sync
 
     s4_result.on = s4_ctx_q.cfg.mode != SyncOff;
     s4_result.synced = s4_state.synced;
+    s4_result.verify = s4_state.verify;
     s4_result.cycle_end = s4_state.synced && s4_state.pos_next == s4_ctx_q.cfg.len_m1;
   end
 
@@ -699,9 +733,10 @@ module csh_dump_sync
   assign unused = ^{taken_i, s4_ctx_q};
 
   `CSH_ASSERT_STATIC(ChannelsFit, NumChannels <= PaddedChannels)
-  `CSH_ASSERT_NEVER(ChannelTwiceInFlight,
-                    s0_valid_q && ((s1_valid_q && s1_info_q.chan == s0_info_q.chan) || (s2_valid_q && s2_ctx_q.info.chan == s0_info_q.chan) || (s3_valid_q && s3_ctx_q.info.chan == s0_info_q.chan) || (s4_valid_q && s4_ctx_q.info.chan == s0_info_q.chan) || (s5_valid_q && s5_chan_q == s0_info_q.chan)),
-                    clk_i, rst_ni)
+  `CSH_ASSERT_NEVER(
+      ChannelTwiceInFlight,
+      s0_valid_q && ((s1_valid_q && s1_info_q.chan == s0_info_q.chan) || (s2_valid_q && s2_ctx_q.info.chan == s0_info_q.chan) || (s3_valid_q && s3_ctx_q.info.chan == s0_info_q.chan) || (s4_valid_q && s4_ctx_q.info.chan == s0_info_q.chan) || (s5_valid_q && s5_chan_q == s0_info_q.chan)),
+      clk_i, rst_ni)
   `CSH_ASSERT(SyncedChannelInRange, s5_valid_q |-> 32'(s5_chan_q) < NumChannels, clk_i, rst_ni)
   `CSH_ASSERT(DeclareOnlyWhenSearching, s4_valid_q && s4_declare |-> s4_ctx_q.in_search, clk_i,
               rst_ni)

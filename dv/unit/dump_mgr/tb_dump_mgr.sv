@@ -1143,6 +1143,10 @@ module tb_dump_mgr;
     bit              commit_due;
     int unsigned     aligned_starts;
     int unsigned     misaligned_starts;
+    bit              alternate;
+    int unsigned     lost;
+    int unsigned     gained;
+    int unsigned     verifications;
   } sig_t;
 
   typedef struct {
@@ -1158,6 +1162,8 @@ module tb_dump_mgr;
     bit          pol;
     int unsigned pos_next;
     int unsigned count;
+    bit          verify;
+    int unsigned unchecked;
     bit          prev_valid;
     bit          prev_sign;
     int unsigned rounds;
@@ -1180,8 +1186,9 @@ module tb_dump_mgr;
   endfunction
 
   // returns the sync result of one dump and updates the model state
-  function automatic void model_sync(dump_t d, output bit on, output bit synced, output bit cycle_end,
-                                     output bit sec_post, output int unsigned sec_index);
+  function automatic void model_sync(dump_t d, output bit on, output bit synced, output bit verify,
+                                     output bit cycle_end, output bit sec_post,
+                                     output int unsigned sec_index);
     int c;
     sync_m st;
     sync_m nx;
@@ -1219,21 +1226,40 @@ module tb_dump_mgr;
     nx.prev_valid = usable;
     if (in_sync) begin
       bit checked;
+      bit bit_start;
       bit mismatch;
+      bit start;
       checked = periods_known && !d.flags.invalid && !d.flags.truncated && !align;
+      bit_start = (cf.mode == 2 || cf.data) && st.pos_next == 0;
       nx.synced = 1;
       nx.pol = st.pol;
       nx.count = st.count;
+      nx.unchecked = st.unchecked;
       mismatch = 0;
+      start = 0;
+      // a bit start sets the polarity, truncated or not
+      if (bit_start && periods_known && !d.flags.invalid && !align) nx.pol = rel;
       if (checked) begin
-        if ((cf.mode == 2 || cf.data) && st.pos_next == 0) nx.pol = rel;
-        else mismatch = rel != st.pol;
+        if (!bit_start) mismatch = rel != st.pol;
         if (mismatch) nx.count = st.count + 1;
         else if (st.count != 0) nx.count = st.count - 1;
+        if (!bit_start) begin
+          nx.unchecked = 0;
+        end else if (st.unchecked == 7) begin
+          nx.unchecked = 0;
+          start = 1;
+        end else begin
+          nx.unchecked = st.unchecked + 1;
+        end
       end
       nx.pos_next = (st.pos_next + n) % len;
+      nx.verify = start || (st.verify && nx.pos_next != len - 1);
+      if (start) sig[c].verifications++;
       if (checked && mismatch && nx.count >= cf.loss) begin
         model_lost++;
+        sig[c].lost++;
+        nx.verify = 0;
+        nx.unchecked = 0;
         nx.synced = 0;
         nx.pol = 0;
         nx.count = 0;
@@ -1291,6 +1317,7 @@ module tb_dump_mgr;
       end
       if (nx.count != 0 && nx.count >= cf.confirm && nx.known) begin
         model_gained++;
+        sig[c].gained++;
         nx.synced = 1;
         nx.pol = !pr[where];
         nx.count = 0;
@@ -1333,6 +1360,7 @@ module tb_dump_mgr;
         nx.rounds = 0;
         if (margin) begin
           model_gained++;
+          sig[c].gained++;
           nx.synced = 1;
           nx.pol = sign;
           nx.count = 0;
@@ -1341,6 +1369,7 @@ module tb_dump_mgr;
       end
     end
     synced = nx.synced;
+    verify = nx.verify;
     cycle_end = nx.synced && nx.pos_next == cf.len - 1;
     sm[c] = nx;
     sm_flag[c] = nx.synced;
@@ -1350,16 +1379,16 @@ module tb_dump_mgr;
   function automatic void model_post_sync(dump_t d);
     int c;
     posted_m cur;
-    bit on, synced, cycle_end, sec_post;
+    bit on, synced, verify, cycle_end, sec_post;
     int unsigned sec_index, target, post_periods;
     c = d.chan;
-    model_sync(d, on, synced, cycle_end, sec_post, sec_index);
+    model_sync(d, on, synced, verify, cycle_end, sec_post, sec_index);
     cur = posted[c];
     if (d.flags.first) cur = '{known: 1'b1, gen: d.gen, periods: 1, phase: 0};
     else if (cur.gen != d.gen) cur.known = 1'b0;
     cur.gen = d.gen;
     post_periods = 0;
-    target = synced ? sig[c].periods : 1;
+    target = synced && !verify ? sig[c].periods : 1;
     if (on && chan_state[c].cfg_enable && !(cur.known && cur.periods == target && cur.phase == 0)) begin
       if (cur.known && cur.periods == 1) begin
         if (cycle_end) post_periods = target;
@@ -1473,7 +1502,7 @@ module tb_dump_mgr;
       // advance the signal and the generator to the period that starts now
       s.t = (s.t + 1) % s.len;
       s.j = sec_set ? sec_value : (s.j + 1) % s.len;
-      if (s.t == 0 && (s.mode == 2 || s.data)) s.data_sign = $urandom_range(1);
+      if (s.t == 0 && (s.mode == 2 || s.data)) s.data_sign = s.alternate ? !s.data_sign : 1'($urandom_range(1));
       if (close) begin
         dump_t d;
         d = random_dump(c, 0);
@@ -1549,6 +1578,9 @@ module tb_dump_mgr;
     chan_state[c] = '{default: 0};
   endfunction
 
+  localparam int unsigned SyncSteps = 1000;
+  localparam int unsigned SlipStep = 400;
+
   task automatic sync_test();
     bit [127:0] code20;
     bit [127:0] code10;
@@ -1556,6 +1588,8 @@ module tb_dump_mgr;
     bit [127:0] code128b;
     logic [31:0] value;
     int unsigned synced_at[NumChannels];
+    int unsigned slip_lost[2];
+    int unsigned lost_at[2];
     string code20_text;
     string code10_text;
     code20_text = "00000100110101001110";
@@ -1596,6 +1630,15 @@ module tb_dump_mgr;
     sig_start(42, 0, 1'b0, 540);
     sig[42].t = 11;
     sync_configure(42, 2, 0, 0, 20, 3, 10, 3, '0, 20);
+    // bit sync at 20 ms on alternating data, whose bit edges move by half a bit later
+    sig_start(43, 0, 1'b1, 560);
+    sig[43].t = 4;
+    sig[43].alternate = 1'b1;
+    sync_configure(43, 2, 0, 0, 20, 3, 10, 3, '0, 20);
+    // 10-bit code with data at 10 periods, whose code position jumps later
+    sig_start(15, 6, 1'b0, 530);
+    sig[15].alternate = 1'b1;
+    sync_configure(15, 1, 1, 2, 10, 3, 0, 0, code10, 10);
     // sync off: today's behaviour with INTCFG alone
     sig_start(56, 0, 1'b0, 560);
     sig[56].len = 1;
@@ -1607,15 +1650,59 @@ module tb_dump_mgr;
     sig_start(70, 2, 1'b0, 610);
     sync_configure(70, 1, 0, 2, 20, 2, 0, 0, code20, 5);
     for (int c = 0; c < NumChannels; c++) synced_at[c] = 0;
+    lost_at = '{0, 0};
 
-    for (int step = 0; step < 420; step++) begin
+    for (int step = 0; step < SyncSteps; step++) begin
       if (step == 6) sig[70].commit_due = 1'b1;
       // a half-cycle slip inverts the prompts of the 20-bit channel: sync is lost and found again
       if (step == 200) sig[0].pol = !sig[0].pol;
+      // While integrating over whole cycles, the bit edges of channel 43 move by half a bit and
+      // the code of channel 15 by one period. Only a verification can find either.
+      if (step == SlipStep) begin
+        check(sm_flag[43] && sig[43].lane_periods == 20 && sm_flag[15] &&
+              sig[15].lane_periods == 10, "channels 43 and 15 synced on whole cycles before the slip");
+        sig[43].t = (sig[43].t + 10) % 20;
+        sig[15].t = (sig[15].t + 1) % 10;
+        slip_lost[0] = sig[43].lost;
+        slip_lost[1] = sig[15].lost;
+      end
       sync_step();
       for (int c = 0; c < NumChannels; c++) begin
         if (sig[c].on && sm_flag[c] && synced_at[c] == 0) synced_at[c] = step;
       end
+      // long dumps across the moved edges are counted from the loss on
+      if (step >= SlipStep && sig[43].lost != slip_lost[0] && lost_at[0] == 0) begin
+        lost_at[0] = step;
+        sig[43].aligned_starts = 0;
+        sig[43].misaligned_starts = 0;
+      end
+      if (step >= SlipStep && sig[15].lost != slip_lost[1] && lost_at[1] == 0) begin
+        lost_at[1] = step;
+        sig[15].aligned_starts = 0;
+        sig[15].misaligned_starts = 0;
+      end
+    end
+
+    // the loss is found by the first verification after the slip, within 9 cycles
+    check(lost_at[0] != 0 && lost_at[0] - SlipStep <= 9 * 20, $sformatf(
+          "channel 43: bit sync lost %0d periods after the slip", lost_at[0] - SlipStep));
+    check(lost_at[1] != 0 && lost_at[1] - SlipStep <= 9 * 10, $sformatf(
+          "channel 15: secondary sync lost %0d periods after the slip", lost_at[1] - SlipStep));
+    check(sig[43].gained >= 2 && sig[15].gained >= 2 && sig[43].verifications >= 2 &&
+          sig[15].verifications >= 2, $sformatf(
+          "channels 43 and 15: %0d and %0d gains, %0d and %0d verifications", sig[43].gained,
+          sig[15].gained, sig[43].verifications, sig[15].verifications));
+    $display("sync: slip found after %0d and %0d periods, %0d and %0d verifications",
+             lost_at[0] - SlipStep, lost_at[1] - SlipStep, sig[43].verifications,
+             sig[15].verifications);
+
+    // finish any verification in progress, so that every synced channel runs its length again
+    for (int step = 0; step < 40; step++) begin
+      bit busy;
+      busy = 1'b0;
+      foreach (sig[c]) if (sig[c].on && (sm[c].verify || sig[c].pend)) busy = 1'b1;
+      if (!busy) break;
+      sync_step();
     end
 
     // the lane runs the configured lengths with the generator on the received secondary code

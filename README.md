@@ -182,11 +182,12 @@ assumptions allow traffic (`make formal`, `doc/formal.rst`).
   figure of six runs meets it (`make test-loop_accuracy`).
 - A band that runs off by more than 32,767 samples leaves `SLIP` and
   `START_INDEX` wrong by a multiple of 65,536.
-- Loss of synchronization is found only by the sign checks of dumps that do
-  not start at position 0 of the bit or secondary code. With `PERIODS` equal
-  to the code's length in periods (the 20 ms setting for 50 bit/s data) every
-  checked dump starts there, so sync is then given up only by a commit or a
-  disable.
+- A synced channel compares only one-period dumps or dumps that do not start
+  a bit or code cycle, so, like one-period tracking, it misses a slip whose
+  mismatches within one cycle never outnumber the matches by `LOSS` (for
+  example bit edges that moved one period earlier). With whole-cycle integrations
+  such a check runs once in every 8 long dumps (interface specification,
+  Synchronization).
 - A lane still applies an old loop slew together with a current one when both
   arrive before the write-back of the pass that moves the reseed generation
   past the old one. This needs a record 64 generations stale and no test
