@@ -498,7 +498,7 @@ decision is made for every search, also when the capture was invalid.
 Record
 ------
 
-One record of four words is offered per search that is not aborted. Its
+One record of five words is offered per search that is not aborted. Its
 fields and the handoff results are given in the interface specification
 (Acquisition record). ``acq_handoff`` pulses together with ``acq_done`` when
 the handoff result is busy, refused or late.
@@ -607,6 +607,7 @@ noise, and checks every snapshot sample offered to the core against a model
 of the capture arithmetic above (carrier table computed from
 its definition, requantization, blanked and invalid samples). It checks the
 record word by word against the core's result and the configuration, the
+second peak's bin also at its bits of word 4 with the rest of that word 0, the
 detection flag against the rule computed from the record's numbers, the peak
 against the signal's hypothesis and bin, and the handoff request and the
 ACQ_HO registers against a model of the handoff arithmetic. It also checks the

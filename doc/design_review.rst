@@ -397,3 +397,25 @@ not exist says so.
        data at 10 periods, a slip of half a bit and of one code period, the
        loss found in the first verification and the sync found again). No
        top-level test at 20 ms exists yet.
+   * - 43
+     - The acquisition record had no field for the second peak's Doppler bin,
+       so software could not tell a second peak in another bin, such as a
+       cross-correlation peak, from a side peak of the first.
+     - low
+     - The record has a fifth word whose bits 6:0 hold ``second_bin``. The
+       ring DMA writes acquisition records of five words and prompt records
+       of four.
+     - ``make test-acq`` (word 4 of every record against the core's result and
+       the bin range), ``make test-ring_dma`` (five-word acquisition records
+       written and wrapped at the ring end) and ``make test-acq_search`` (the
+       core's ``second_bin`` against the model)
+   * - 44
+     - The register header defined the record offsets of ``second_mag``,
+       ``cell_count``, ``ho_result``, ``noncoh_m1`` and ``second_hyp`` with no
+       space between name and value, so each became an empty macro with the
+       value in its name, and software using them did not compile.
+     - low
+     - The five definitions are separated, and the testbench package generated
+       from the header now carries them.
+     - ``scripts/gen_tb_regs.py --check`` on the committed header and package.
+       No software test compiles the header.

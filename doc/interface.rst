@@ -1220,8 +1220,8 @@ period_count   3       63:32      Period count
 Acquisition record
 ~~~~~~~~~~~~~~~~~~
 
-One record per search that was not aborted, four words. The arithmetic behind
-the fields is given in the acquisition chapter.
+One record per search that was not aborted, five words (40 bytes). The
+arithmetic behind the fields is given in the acquisition chapter.
 
 ===========  ======  =========  ==========================================================
 Field        Word    Bits       Meaning
@@ -1240,14 +1240,14 @@ ho_result    2       58:56      Handoff result (table below)
 noncoh_m1    2       63:59      NONCOH_M1 of the search
 cell_sum     3       47:0       Sum of all cells
 second_hyp   3       63:48      Hypothesis of ``second_mag``
+second_bin   4       6:0        Doppler bin of ``second_mag``, signed, in 250 Hz steps
 ===========  ======  =========  ==========================================================
 
 The flags are ``detected`` (the detection rule held), ``invalid`` (an invalid
 round sample was captured), ``late_start`` (the capture began after its start
 index), ``blanked`` (a blanked round sample was captured), ``windowed``,
 ``handoff_en`` (HANDOFF of the search) and ``narrow`` (1-bit snapshot
-storage). Bits 56 and 55 of word 1 are 0. The Doppler bin of the second peak
-is not recorded.
+storage). Bits 56 and 55 of word 1 and bits 63 to 7 of word 4 are 0.
 
 ==========  ========  ===========================================================
 ho_result   Name      Meaning

@@ -322,6 +322,8 @@ module csh_acq
 
   assign rec_valid_o = state_q == AcqRecord;
   assign rec_o = '{
+          rsvd4: '0,
+          second_bin: result_q.second_bin,
           second_hyp: result_q.second_hyp,
           cell_sum: result_q.cell_sum,
           noncoh_m1: cfg_q.cap.noncoh_m1,
@@ -356,10 +358,7 @@ module csh_acq
   assign irq_done_o    = irq_done_q;
   assign irq_handoff_o = irq_handoff_q;
 
-  logic unused_result;
-  assign unused_result = result_q.second_bin[0];
-
-  `CSH_ASSERT_STATIC(RecordWords, $bits(acq_rec_t) == 4 * 64)
+  `CSH_ASSERT_STATIC(RecordWords, $bits(acq_rec_t) == 5 * 64)
   `CSH_ASSERT_STATIC(
       RecordWidths,
       ACQ_REC_MAG_W == ACQ_MAG_W && ACQ_REC_HYP_W == ACQ_HYP_W && ACQ_REC_BIN_W == ACQ_BIN_W && ACQ_REC_SUM_W == ACQ_SUM_W && ACQ_REC_CELLS_W == ACQ_CELLS_W && ACQ_REC_MS_W == ACQ_MS_W)

@@ -344,8 +344,10 @@ package csh_pkg;
     logic detected;
   } acq_flags_t;
 
-  // acquisition ring record, four words, word 0 in bits [63:0]
+  // acquisition ring record, five words, word 0 in bits [63:0]
   typedef struct packed {
+    logic [63-ACQ_REC_BIN_W:0]         rsvd4;
+    logic signed [ACQ_REC_BIN_W-1:0]   second_bin;
     logic [ACQ_REC_HYP_W-1:0]          second_hyp;
     logic [ACQ_REC_SUM_W-1:0]          cell_sum;
     logic [ACQ_REC_MS_W-1:0]           noncoh_m1;

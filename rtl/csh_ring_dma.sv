@@ -66,7 +66,8 @@ module csh_ring_dma
   localparam int unsigned MeasWords = 2 + MEAS_ENTRY_WORDS * NumChannels;
   localparam int unsigned PromptWords = $bits(prompt_rec_t) / AXI_DATA_W;
   localparam int unsigned AcqWords = $bits(acq_rec_t) / AXI_DATA_W;
-  localparam int unsigned SmallRecW = $bits(prompt_rec_t);
+  localparam int unsigned SmallRecW =
+      $bits(acq_rec_t) > $bits(prompt_rec_t) ? $bits(acq_rec_t) : $bits(prompt_rec_t);
   localparam int unsigned WordsW = 12;
   localparam int unsigned BeatBytes = AXI_DATA_W / 8;
 
@@ -412,7 +413,7 @@ module csh_ring_dma
     end else begin
       if ((select_acq || select_prompt) && job_start) begin
         small_busy_q  <= 1'b1;
-        small_words_q <= 3'(PromptWords);
+        small_words_q <= select_acq ? 3'(AcqWords) : 3'(PromptWords);
       end else if (small_busy_q && data_push_ready) begin
         small_words_q <= small_words_q - 1'b1;
         if (small_words_q == 3'd1) begin
@@ -702,6 +703,7 @@ module csh_ring_dma
   // master handshakes
   `CSH_ASSERT(WHeld, m_axi_wvalid_o && !m_axi_wready_i |=> m_axi_wvalid_o && $stable(m_axi_wdata_o)
                      && $stable(m_axi_wlast_o), clk_i, rst_ni)
+  `CSH_ASSERT_STATIC(SmallWordsFit, AcqWords < 8 && PromptWords < 8)
   `CSH_ASSERT(ResponseExpected, m_axi_bvalid_i |-> !track_empty, clk_i, rst_ni)
   `CSH_ASSERT(ResponseIdZero, m_axi_bvalid_i |-> m_axi_bid_i == '0, clk_i, rst_ni)
   `CSH_ASSERT_NEVER(WriteDescOverflow, track_push && wdesc_full, clk_i, rst_ni)

@@ -326,18 +326,20 @@
 #define CSH_ACQ_REC_PEAK_BIN_W   7u
 #define CSH_ACQ_REC_HO_CHAN_LSB  121u
 #define CSH_ACQ_REC_HO_CHAN_W    7u
-#define CSH_ACQ_REC_SECOND_MAG_LSB128u
+#define CSH_ACQ_REC_SECOND_MAG_LSB 128u
 #define CSH_ACQ_REC_SECOND_MAG_W 32u
-#define CSH_ACQ_REC_CELL_COUNT_LSB160u
+#define CSH_ACQ_REC_CELL_COUNT_LSB 160u
 #define CSH_ACQ_REC_CELL_COUNT_W 24u
-#define CSH_ACQ_REC_HO_RESULT_LSB184u
+#define CSH_ACQ_REC_HO_RESULT_LSB 184u
 #define CSH_ACQ_REC_HO_RESULT_W  3u
-#define CSH_ACQ_REC_NONCOH_M1_LSB187u
+#define CSH_ACQ_REC_NONCOH_M1_LSB 187u
 #define CSH_ACQ_REC_NONCOH_M1_W  5u
 #define CSH_ACQ_REC_CELL_SUM_LSB 192u
 #define CSH_ACQ_REC_CELL_SUM_W   48u
-#define CSH_ACQ_REC_SECOND_HYP_LSB240u
+#define CSH_ACQ_REC_SECOND_HYP_LSB 240u
 #define CSH_ACQ_REC_SECOND_HYP_W 16u
+#define CSH_ACQ_REC_SECOND_BIN_LSB 256u
+#define CSH_ACQ_REC_SECOND_BIN_W 7u
 
 /* acquisition record flags, bits of the flags field */
 #define CSH_ACQ_FLAG_DETECTED    (1u << 0)
@@ -479,6 +481,6 @@ typedef struct {
 #define CSH_MEAS_HEADER_WORDS    2u
 #define CSH_MEAS_ENTRY_WORDS     5u
 #define CSH_PROMPT_WORDS         4u
-#define CSH_ACQ_WORDS            4u
+#define CSH_ACQ_WORDS            5u
 
 #endif

@@ -600,6 +600,17 @@ module tb_acq;
           rec_seen.second_hyp == core_result.second_hyp &&
           rec_seen.cell_sum == core_result.cell_sum &&
           rec_seen.cell_count == core_result.cell_count, "record carries the core result");
+    // the second peak's bin sits in bits 6:0 of word 4, and the rest of that word is 0
+    begin
+      logic [4:0][63:0] words;
+      words = rec_seen;
+      check($bits(acq_rec_t) == 5 * 64 && words[4][6:0] == 7'(core_result.second_bin) &&
+            words[4][63:7] == '0, $sformatf("record word 4 is %h, second peak bin %0d", words[4],
+                                            core_result.second_bin));
+      check(words[4][6:0] == 7'(rec_seen.second_bin) && (rec_seen.second_mag == 0 ||
+            ($signed(rec_seen.second_bin) >= -40 && $signed(rec_seen.second_bin) <= 40)),
+            $sformatf("second peak bin %0d outside the 81 bins", $signed(rec_seen.second_bin)));
+    end
     check(rec_seen.flags.detected == detected, $sformatf(
           "detected %0b, model %0b (peak %0d count %0d sum %0d threshold %0d)",
           rec_seen.flags.detected, detected, rec_seen.peak_mag, rec_seen.cell_count,

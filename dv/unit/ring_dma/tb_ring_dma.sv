@@ -14,6 +14,7 @@ module tb_ring_dma;
   // record lengths in 64-bit words, from the record formats
   localparam int unsigned MeasWords = 2 + 5 * NumChannels;
   localparam int unsigned SmallWords = 4;
+  localparam int unsigned AcqWords = 5;
 
   localparam logic [1:0] Okay = 2'b00;
   localparam logic [1:0] SlvErr = 2'b10;
@@ -512,10 +513,10 @@ module tb_ring_dma;
       end
       if (acq_valid && acq_ready) begin
         record_t rec;
-        logic [3:0][63:0] acq_words;
-        rec.words = new[SmallWords];
+        logic [AcqWords-1:0][63:0] acq_words;
+        rec.words = new[AcqWords];
         acq_words = acq;
-        for (int k = 0; k < SmallWords; k++) rec.words[k] = acq_words[k];
+        for (int k = 0; k < AcqWords; k++) rec.words[k] = acq_words[k];
         rec.id = acq_words[0][47:0];
         rec.maybe = 1'b0;
         model_offer(2, rec);
@@ -739,8 +740,8 @@ module tb_ring_dma;
       acq_valid <= 1'b0;
     end else if (acq_pending) begin
     end else if (sources_on_q[2] && pick(random_acq, 0, 999) < acq_rate_q) begin
-      logic [3:0][63:0] a;
-      for (int k = 0; k < SmallWords; k++) a[k] = next_random(random_acq);
+      logic [AcqWords-1:0][63:0] a;
+      for (int k = 0; k < AcqWords; k++) a[k] = next_random(random_acq);
       a[0][47:0] = 48'h2_0000_0000 + 48'(acq_sent);
       acq <= acq_rec_t'(a);
       acq_valid <= 1'b1;
@@ -922,7 +923,7 @@ module tb_ring_dma;
     reg_note_valid = 1'b0;
     rec_words[0] = MeasWords;
     rec_words[1] = SmallWords;
-    rec_words[2] = SmallWords;
+    rec_words[2] = AcqWords;
     for (int r = 0; r < Rings; r++) begin
       expect_q[r].delete();
       model_enable[r] = 1'b0;
@@ -994,7 +995,7 @@ module tb_ring_dma;
     // rings placed across 4 KiB pages, record sizes that do not divide the ring
     configure(0, 40'h12_3456_7F00, 32'(3 * 8 * MeasWords + 296));
     configure(1, 40'h00_0000_0FC8, 32'd1000);
-    configure(2, 40'h80_0000_0FF0, 32'd200);
+    configure(2, 40'h80_0000_0FF0, 32'd216);
     for (int r = 0; r < Rings; r++) begin
       expect_reg(r, 2, cfg_size[r], "size");
       reg_write(r, 5, 32'h1);
