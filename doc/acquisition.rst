@@ -470,9 +470,9 @@ the detection decision is ready in cycle ``T + 7``. Without a handoff the record
 is offered from cycle ``T + 8``. With a handoff the steps below take fixed
 cycles up to the request, and the record is offered three cycles after the
 channel manager answers. The record stays offered until the ring DMA takes
-it. In the cycle after that, ``acq_done`` pulses, ACQ_STATUS takes the
-record's DETECTED, INVALID and HANDOFF, SEARCHES increments and the engine is
-idle.
+it. When the ring DMA takes the record in cycle ``k``, ``acq_done`` pulses
+in ``k + 1``, and from ``k + 1`` the engine is idle and ACQ_STATUS shows the
+record's DETECTED, INVALID and HANDOFF and SEARCHES counts the record.
 
 The ring DMA takes every record at once, or within two cycles of a pointer
 change, whether it writes or drops it. A record dropped at a full, disabled or

@@ -264,6 +264,12 @@ against its own model of the lanes and of the posting rule above
   index equals the received position, every channel runs its configured
   length, and every long dump ends on a multiple of its length within the
   cycle. ``SYNC_GAINED``, ``SYNC_LOST`` and ``SYNC_STATUS`` match the model.
+* The event cycle of four counters against their table, with reads
+  presented 0 to 8 cycles after a dump is taken: ``DUMPS_FORWARDED``,
+  ``INTCTL_POSTS``, ``INTCTL_DEFERRED`` (the third post of a channel into a
+  held update port) and ``PROMPT_DROPS`` (records into a full FIFO).
+  ``SYNC_GAINED`` and ``SYNC_LOST`` share the stage of ``INTCTL_POSTS`` and
+  are compared in count only.
 * Register reset values, masks, refused ``INTCFG`` and ``SYNCCFG`` writes,
   write-only secondary codes, read-only registers, unaligned and unused
   offsets.

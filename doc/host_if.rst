@@ -69,7 +69,10 @@ address and holds it until the unit answers with ``ready``. The request is
 withdrawn in the cycle after the answer. An answer with ``err`` gives SLVERR.
 A unit must answer in one of the first 64 cycles of ``valid``. Otherwise the
 request is withdrawn after the 64th cycle, the access answers SLVERR and
-REG_TIMEOUTS counts one. An answer that arrives after the request was withdrawn
+REG_TIMEOUTS counts one. With ``valid`` first high in cycle ``U``, the last
+cycle in which an answer counts is ``U + 63``, and a timed-out access drops
+``valid`` in ``U + 64``, shows its SLVERR response from ``U + 64`` and is
+counted in REG_TIMEOUTS from ``U + 64``. An answer that arrives after the request was withdrawn
 is ignored, so it must not come while a later request to the same unit is
 valid.
 
@@ -120,7 +123,8 @@ and a write presented in the first cycle after reset, a reset during an
 access), every global register with byte strobes, each SLVERR case, DECERR at
 every unmapped region including the windows beyond the build, the timeout and
 its count, address before data, data before address and both together, B and R
-backpressure, 200 random and 150 back-to-back accesses, ten writes and ten reads
+backpressure, 200 random and 150 back-to-back accesses, the cycles of every
+timed-out request (``valid`` for 64 cycles and the response in the next), ten writes and ten reads
 issued ahead of their responses, a write stream and a read stream at once, the
 read and write order in both cases, and the interrupt pending, enable, status,
 set and clear paths with the source pulse in the same cycle as a clearing write.

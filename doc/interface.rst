@@ -981,6 +981,7 @@ Channel manager, status            \-               S                S + 2
 Channel manager, shadow rows       S + 3            S                S + 4
 Channel manager, COMMIT            T + 1            \-               T + 2
 Channel manager, slews             G + 1            \-               G + 2
+Channel manager, refused slews     \-               \-               S + 2
 Code RAM pages                     C + 1            C                C + 2
 =================================  ===============  ===============  ===============
 
@@ -1026,7 +1027,8 @@ CTRL. After an RD or SIZE write the ring takes no record in ``U + 3`` and
 
 Dump manager. An INTCFG, SYNCCFG or SECCODE write applies to every dump that
 the dump manager takes in cycle ``U + 1`` or later. A counter counts an event
-of cycle ``e`` from cycle ``e + 1``. A CLEAR_STATS write makes the counters
+of cycle ``e`` from cycle ``e + 1``, and the dump manager's register page gives
+``e`` for each counter. A CLEAR_STATS write makes the counters
 read 0 in ``U + 2``, with every event up to cycle ``U + 1`` cleared and every
 event from ``U + 2`` counted.
 
@@ -1050,7 +1052,9 @@ status group, with its response from ``S + 2``. A shadow write is merged into th
 it. A slew write builds a record whose ``apply_index`` is the round index of
 cycle ``S`` plus 2 and whose generation is the one CHAN_STATUS shows in ``S``,
 and offers it to the update arbiter from ``S + 2``. The record reaches the
-lane in ``G + 1``.
+lane in ``G + 1``. A refused slew access (a read of CODE_SLEW or CARR_SLEW,
+or a write for a channel at or above the channel count) builds no record and
+has its SLVERR response from ``S + 2``, like the status group.
 
 Code RAM pages. A write is carried out in ``C`` and a read samples the word in
 ``C``, both decided on the channel state in ``C``.

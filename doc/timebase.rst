@@ -99,6 +99,14 @@ Subtracting two slots from the stamp, with a borrow from the index past slot
 a clock edge can be stamped one cycle later. The input must stay high and low
 for at least two core cycles each for every edge to be seen.
 
+For a mark stamped in cycle ``d``, EVENT_STATUS counts it from ``d + 1`` and
+``irq_event_mark_o`` pulses in ``d + 1``, so the host interface shows it in
+IRQ_PENDING from ``d + 2`` and on ``irq_o[4]`` from ``d + 3`` when it is
+enabled. A mark lost in cycle ``d`` sets EVENT_STATUS.OVERFLOW from ``d + 1``
+and pulses ``irq_event_overflow_o`` in ``d + 1``. Counted from the cycle
+during which the input rose, the event-mark interrupt pulse is three cycles
+later.
+
 Verification
 ------------
 
@@ -109,4 +117,5 @@ of its own in every cycle. It presets the index across the carries at 2^16,
 runs epochs near the 2^47 carry with periods of 3, 1 (acting as 2) and 41, and
 1PPS in slots 0, 13 and 6 with widths of 1, 40 and 9 cycles. It reads back
 event marks raised in the middle of a cycle, across a round boundary, and six
-marks into the queue of four.
+marks into the queue of four, and checks that the interrupt of every mark,
+stored or lost, pulses in the cycle after its stamp.

@@ -34,6 +34,8 @@ and sends nothing. So does a commit (CMD 0) whose row has ``start_chip`` above
 samples (``(code.len_m1 + 1) * 2^32 < 32 * code_freq``), after the row has
 been read. A COMMIT write is answered once the lane has taken the
 commit, and a slew write once the update arbiter has taken the update record.
+A refused slew access (a read, or a channel at or above the channel count)
+sends nothing and is answered as fast as a CHAN_STATUS read.
 CHAN_STATUS shows the lane's slot status in the cycle in which the channel
 manager serves the read (cycle ``S`` under Register access timing).
 

@@ -9,7 +9,7 @@ answer with SLVERR. Bits not listed read as 0 and ignore writes.
 Register           Offset  Bits   Reset       Meaning
 =================  ======  =====  ==========  ==========================================================
 DUMP_CTRL          0x000   0      0           PROMPT_EN, prompt records are written
-\                          31     0           CLEAR_STATS, writing 1 clears the four counters, reads 0
+\                          31     0           CLEAR_STATS, writing 1 clears the six counters, reads 0
 DUMP_STATUS        0x004   6:0    0           Records in the prompt FIFO, read only
 DUMPS_FORWARDED    0x008   31:0   0           Dumps taken by the loop engine, read only, wraps
 PROMPT_DROPS       0x00C   31:0   0           Prompt records dropped at a full FIFO, read only, wraps
@@ -55,3 +55,19 @@ read-only register returns SLVERR. When a CLEAR_STATS write and a counter
 increment fall in the same cycle, the counter reads 0 afterwards. Like a
 SYNCCFG write, an INTCFG write answered in cycle ``A`` applies to every dump
 taken in cycle ``A - 1`` or later.
+
+The counters count an event of cycle ``e`` as the interface specification
+gives under Register access timing. For a dump taken from its lane in cycle
+``t``, the event cycle of each counter is this.
+
+=================  =========================================================================
+Counter            Event cycle ``e``
+=================  =========================================================================
+DUMPS_FORWARDED    The cycle in which the loop engine takes the dump (``dump_valid_o`` and
+                   ``dump_ready_i`` high), ``t + 1`` at the earliest
+PROMPT_DROPS       ``t + 2``, when the dump's prompt record finds the FIFO full
+INTCTL_POSTS       ``t + 6``, when the dump's post is decided
+INTCTL_DEFERRED    ``t + 6``, when the dump's post replaces a waiting record
+SYNC_GAINED        ``t + 6``, when the dump declares sync
+SYNC_LOST          ``t + 6``, when the dump loses sync
+=================  =========================================================================

@@ -25,5 +25,9 @@ LOCK_STATUS[c]  0x100   15:0   0       C/N0 of channel c, dB-Hz in unsigned 8.8,
 A write of LOCK_CTRL with LOCK_COUNT equal to 0 returns SLVERR and changes
 nothing. A write to a read-only register returns SLVERR. A CLEAR_STATS write
 clears every event up to the cycle in which its request reaches the unit, and
-the counters count every later event (Register access timing). LOCK_STATUS
-shows the values of the channel's last update record, or 0 after a restart.
+the counters count every later event (Register access timing). For a dump
+presented to the unit in cycle ``f`` (cycle 0 of the pipeline, the cycle in
+which the loop engine takes it), a skipped dump is an event of cycle
+``f + 2`` for LOCK_SKIPPED, and a record queued, with the waiting record it
+replaces, is an event of cycle ``f + 20`` for LOCK_UPDATES and LOCK_LOST.
+LOCK_STATUS shows the values of the channel's last update record, or 0 after a restart.

@@ -49,7 +49,9 @@ Offset  Name        Access  Fields
                             write sets it to 0
 ======  ==========  ======  ============================================================
 
-The counters reset to 0 and keep counting while they are read. When a host
+The counters reset to 0 and keep counting while they are read. UPDATES,
+LATE_COUNT and JUMPS count a record that the update arbiter takes in cycle
+``e`` from cycle ``e + 2``, and ``ERROR.LATE`` is set from ``e + 2`` too. When a host
 write and a hardware update meet on ``SLACK_MIN`` or ``QUEUE_MAX`` in one cycle,
 the host write wins. When a late update sets ``ERROR.LATE`` in the cycle of a
 write of 1 to it, the bit stays set.

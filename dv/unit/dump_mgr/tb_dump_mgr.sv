@@ -1578,6 +1578,106 @@ module tb_dump_mgr;
     chan_state[c] = '{default: 0};
   endfunction
 
+  // Counter timing: the dump is taken in cycle t, its counter event falls in t + delay, and a
+  // read presented in cycle p samples in p + 1, so it counts the event when p >= t + delay.
+  bit take_seen;
+  int unsigned take_cycle;
+
+  always @(negedge clk) begin
+    if (rst_n && lane_valid[0] && lane_ready[0]) begin
+      take_seen = 1'b1;
+      take_cycle = cycle;
+    end
+  end
+
+  task automatic counter_case(int unsigned offset, int unsigned delay, int unsigned read_after,
+                              dump_t d, string name);
+    logic [31:0] count_before;
+    logic [31:0] count_after;
+    int unsigned pushed;
+    reg_read(offset, count_before);
+    idle(2);
+    take_seen = 1'b0;
+    lane_queue[0].push_back(d);
+    pushed = cycle;
+    repeat (read_after) @(negedge clk);
+    reg_read(offset, count_after);
+    check(take_seen && take_cycle == pushed + 1, $sformatf("%s: dump taken in cycle %0d, pushed in %0d",
+                                                           name, take_cycle, pushed));
+    check(count_after == count_before + (pushed + read_after + 1 >= pushed + 1 + delay ? 1 : 0), $sformatf(
+          "%s: read presented %0d cycles after the push reads %0d, %0d before", name,
+          read_after, count_after, count_before));
+    idle(12);
+  endtask
+
+  task automatic counter_timing_test();
+    dump_t d;
+    logic [31:0] value;
+    rst_n = 1'b0;
+    idle(5);
+    rst_n = 1'b1;
+    idle(3);
+    foreach (lane_queue[l]) lane_queue[l].delete();
+    dump_ready_percent = 100;
+    upd_ready_percent = 100;
+    upd_ready_every = 0;
+    prompt_hold = 1'b0;
+    // channel 5 posts a length of one at every dump of a new generation
+    reg_write('h100 + 4 * 5, (1 << 16) | 1);
+    for (int k = 0; k <= 8; k++) begin
+      d = random_dump(5, 1000 + k);
+      d.flags = '0;
+      counter_case('h008, 1, k, d, "DUMPS_FORWARDED");
+      d = random_dump(5, 2000 + k);
+      d.flags = '0;
+      counter_case('h010, 6, k, d, "INTCTL_POSTS");
+    end
+
+    // with the update port held, the third post of a channel replaces the second
+    upd_ready_percent = 0;
+    for (int k = 4; k <= 8; k++) begin
+      for (int n = 0; n < 2; n++) begin
+        d = random_dump(5, 3000 + 10 * k + n);
+        d.flags = '0;
+        lane_queue[0].push_back(d);
+        idle(14);
+      end
+      d = random_dump(5, 3000 + 10 * k + 2);
+      d.flags = '0;
+      counter_case('h014, 6, k, d, "INTCTL_DEFERRED");
+      upd_ready_percent = 100;
+      idle(20);
+      upd_ready_percent = 0;
+    end
+    upd_ready_percent = 100;
+    idle(20);
+
+    // prompt records of channel 5 into a held ring: 34 kept, then each record is dropped
+    reg_write('h000, 1);
+    prompt_hold = 1'b1;
+    for (int n = 0; n < 34; n++) begin
+      d = random_dump(5, 4000 + n);
+      d.flags = '0;
+      lane_queue[0].push_back(d);
+      idle(8);
+    end
+    reg_read('h004, value);
+    for (int k = 0; k <= 4; k++) begin
+      d = random_dump(5, 5000 + k);
+      d.flags = '0;
+      counter_case('h00C, 2, k, d, "PROMPT_DROPS");
+    end
+    prompt_hold = 1'b0;
+    reg_write('h000, 0);
+    idle(60);
+    updates.delete();
+    prompts.delete();
+    forwarded.delete();
+    forwarded_sync.delete();
+    forwarded_cycle.delete();
+    reg_write('h100 + 4 * 5, 1);
+  endtask
+
   localparam int unsigned SyncSteps = 1000;
   localparam int unsigned SlipStep = 400;
 
@@ -1788,6 +1888,9 @@ module tb_dump_mgr;
 
     // one channel's configuration leaves every other channel's records and dumps unchanged
     isolation_test();
+
+    // the event cycle of each counter
+    counter_timing_test();
 
     // secondary-code and bit synchronization
     sync_test();

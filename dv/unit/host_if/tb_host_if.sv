@@ -138,6 +138,7 @@ module tb_host_if;
   logic [19:0] unit_log_addr[$];
   logic        unit_log_write[$];
   int          unit_delay_max = 6;
+  int unsigned timeouts_seen = 0;
 
   function automatic logic [31:0] unit_default(input logic [19:0] a);
     return {12'hA5C, a} ^ 32'h1357_9BDF;
@@ -163,8 +164,27 @@ module tb_host_if;
           check(held.addr[1:0] == 2'b00, "unit request aligned");
           check(!held.write || held.wstrb != 4'h0, "unit write has strobes");
           // 0x3D answers in the last cycle allowed, 0x3C one cycle too late
-          if (hang) delay = 1000;
-          else if (held.addr[7:2] == 6'h3D) delay = 62;
+          if (hang) begin
+            // valid in cycles U to U + 63, and the response from U + 64
+            int unsigned valid_cycles;
+            bit cut;
+            valid_cycles = 1;
+            cut = 1'b0;
+            forever begin
+              @(posedge clk);
+              if (!rst_n) cut = 1'b1;
+              if (!reg_req[t].valid || cut) break;
+              check(!bvalid && !rvalid, "no response while a timed-out request is valid");
+              valid_cycles++;
+            end
+            if (!cut) begin
+              check(valid_cycles == 64 && (bvalid || rvalid), $sformatf(
+                    "timed-out request valid for %0d cycles, response %0b in the cycle after",
+                    valid_cycles, bvalid || rvalid));
+              timeouts_seen++;
+            end
+            delay = 0;
+          end else if (held.addr[7:2] == 6'h3D) delay = 62;
           else if (held.addr[7:2] == 6'h3C) delay = 63;
           else delay = $urandom_range(0, unit_delay_max);
           for (int i = 0; i < delay; i++) begin
@@ -842,6 +862,7 @@ module tb_host_if;
     do_read(20'h00014, "enable after reset");
 
     settle();
+    check(timeouts_seen >= 3, $sformatf("%0d timed-out requests timed", timeouts_seen));
     $display("%0d passed, %0d failed", passed, failed);
     if (failed == 0) begin
       $display("TEST PASSED");

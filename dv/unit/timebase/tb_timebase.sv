@@ -270,10 +270,25 @@ module tb_timebase;
   int unsigned irq_mark_count;
   int unsigned irq_overflow_count;
 
+  // every mark's interrupt, stored or lost, pulses in the cycle after its stamp
+  stamp_t irq_expected[$];
+
   always @(posedge clk) begin
     if (rst_n) begin
       irq_mark_count += irq_mark;
       irq_overflow_count += irq_overflow;
+      if (irq_mark || irq_overflow) begin
+        stamp_t want;
+        check(!(irq_mark && irq_overflow), "mark and overflow interrupts in one cycle");
+        if (irq_expected.size() == 0) begin
+          check(1'b0, "mark interrupt without a mark");
+        end else begin
+          want = irq_expected.pop_front();
+          check(round.index == want.index && round.slot == want.slot, $sformatf(
+                "mark interrupt in %012h/%0d, expected the cycle after the stamp, %012h/%0d",
+                round.index, round.slot, want.index, want.slot));
+        end
+      end
     end
   end
 
@@ -293,6 +308,7 @@ module tb_timebase;
     @(posedge clk);
     #(offset);
     stamp = later(m_index, m_slot, MarkLatency);
+    irq_expected.push_back(later(stamp.index, stamp.slot, 1));
     event_mark = 1'b1;
     repeat (3) @(posedge clk);
     #(offset);
@@ -533,6 +549,8 @@ module tb_timebase;
     read_index(index);
     check(index >= 4 && index <= 5, $sformatf("index %0d four rounds after reset", index));
 
+    check(irq_expected.size() == 0, $sformatf("%0d marks without their interrupt",
+                                              irq_expected.size()));
     check(round_errors == 0, $sformatf("%0d round mismatches", round_errors));
     check(epoch_errors == 0, $sformatf("%0d epoch mismatches", epoch_errors));
     check(pps_errors == 0, $sformatf("%0d pps mismatches", pps_errors));
