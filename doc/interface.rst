@@ -713,13 +713,16 @@ compared. A synced channel therefore counts the checked bit starts since its
 last compared dump, in a count that every compared dump clears and that is 0
 when sync is declared or lost. A checked bit start that finds the count at 7
 clears it and starts a verification, so the eighth checked bit start in a row
-starts one. From that dump on the channel targets one period, up to and
-including the first later dump after which the period that starts at the
-dump's index has position ``K - 1``. At that dump the target is ``PERIODS``
+starts one. From that dump on, the channel targets one period until the
+first later dump after which the period that starts at the dump's index has
+position ``K - 1``. That dump ends the verification and targets ``PERIODS``
 again, so the posting rule lengthens the integrations on the cycle as after a
 declaration. In between the channel runs one cycle of one-period dumps: the
 first, at position 0, is closed by the length change as a truncated dump and
-sets the polarity, and those at positions 1 to ``K - 1`` are compared. A
+sets the polarity, and those at positions 1 to ``K - 1`` are compared. With
+a code period of 255 samples the length applies one epoch later, because the
+apply index lies 256 samples after the long dump, so the truncated dump
+covers positions 0 and 1 and the compared dumps start at position 2. A
 verification changes neither the sync flag nor ``SYNC_STATUS``. A channel in
 secondary mode without ``DATA`` compares every checked dump, so it never
 verifies. With ``K = PERIODS = 20`` the channel runs 8 dumps of 20 periods and
