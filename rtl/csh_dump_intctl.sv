@@ -75,15 +75,14 @@ module csh_dump_intctl
   logic [PeriodCountW-1:0] t0_period_q;
   logic t0_first_q;
 
+  // taken in every cycle and qualified by t0_valid_i, as in the synchronization pipeline
   always_ff @(posedge clk_i) begin
-    if (accept_i) begin
-      t0_chan_q <= taken_i.chan;
-      t0_gen_q <= taken_i.gen;
-      t0_index_q <= taken_i.index;
-      t0_samples_q <= taken_i.samples;
-      t0_period_q <= taken_i.period_count;
-      t0_first_q <= taken_i.flags.first;
-    end
+    t0_chan_q <= taken_i.chan;
+    t0_gen_q <= taken_i.gen;
+    t0_index_q <= taken_i.index;
+    t0_samples_q <= taken_i.samples;
+    t0_period_q <= taken_i.period_count;
+    t0_first_q <= taken_i.flags.first;
   end
 
   // configuration read and apply index

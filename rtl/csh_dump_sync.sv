@@ -125,16 +125,16 @@ module csh_dump_sync
     end
   end
 
+  // Taken in every cycle and qualified by s0_valid_q. An enable would load the take signal,
+  // which decides the lane grant late in its cycle.
   always_ff @(posedge clk_i) begin
-    if (accept_i) begin
-      s0_info_q.chan <= taken_i.chan;
-      s0_info_q.gen <= taken_i.gen;
-      s0_info_q.period <= taken_i.period_count[CountW-1:0];
-      s0_info_q.first <= taken_i.flags.first;
-      s0_info_q.invalid <= taken_i.flags.invalid;
-      s0_info_q.truncated <= taken_i.flags.truncated;
-      s0_info_q.sign <= taken_i.acc[TapP].i[ACC_W-1];
-    end
+    s0_info_q.chan <= taken_i.chan;
+    s0_info_q.gen <= taken_i.gen;
+    s0_info_q.period <= taken_i.period_count[CountW-1:0];
+    s0_info_q.first <= taken_i.flags.first;
+    s0_info_q.invalid <= taken_i.flags.invalid;
+    s0_info_q.truncated <= taken_i.flags.truncated;
+    s0_info_q.sign <= taken_i.acc[TapP].i[ACC_W-1];
   end
 
   assign cfg_raddr[0] = ChanAddrW'(s0_info_q.chan);
