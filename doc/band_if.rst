@@ -55,7 +55,7 @@ takes the popped samples, none of them flagged.
 Write side
 ----------
 
-Every band clock edge advances a 16-bit sequence tag, whether ``band_valid_i``
+Every band clock edge advances a 48-bit sequence tag, whether ``band_valid_i``
 is high or not. A valid sample is written into a 16-entry ``csh_async_fifo``
 together with the tag of its edge. The write side counts the entries it holds
 as the entries written less the pops it has seen, and drops a valid sample
@@ -72,9 +72,11 @@ which the read side counts as 14 or 15 with the head register (Read side).
 The tag numbers the band's samples, so the read side can tell where every entry
 belongs. A missing sample (``band_valid_i`` low for an edge) shows as a tag
 that skips one value, and a run of dropped samples as a tag that skips the
-length of the run. The gap flag only tells a drop from a missing sample. A
-16-bit tag places an entry without ambiguity while the band is less than
-32,768 samples ahead of or behind its rounds.
+length of the run. The gap flag only tells a drop from a missing sample. The
+read side places entries by the low 16 bits of the tag, which is without
+ambiguity while the band is less than 32,768 samples ahead of or behind its
+rounds. A band that runs further off is recentred, and only the shift of a
+recentring uses the whole tag.
 
 Read side
 ---------
@@ -95,13 +97,14 @@ entries, ``R`` and the FIFO's level, and the Wait threshold, the top condition
 and STATUS.LEVEL all use this count. In every cycle in which the FIFO's read
 side is in reset the register counts as empty and is emptied.
 
-The read side holds an expected tag, the tag of the sample that belongs to the
-next round start. The expected tag changes at the end of every round start
+The read side holds an expected tag of 48 bits, the tag of the sample that
+belongs to the next round start. The expected tag changes at the end of every round start
 cycle, so a round start compares with the tag of its own round and slots 1 to
 13 compare with the tag of the next round. It advances by one, except at a
 round start that delivers an entry in Wait, which sets it to the delivered tag
-plus one. An entry is behind when its tag less the expected tag is negative in
-16 bits, equal when the difference is zero and ahead when it is positive.
+plus one. An entry is behind when the low 16 bits of its tag less those of the
+expected tag are negative in 16 bits, equal when the difference is zero and
+ahead when it is positive.
 
 In Run, ``R`` is discarded in every cycle in which it is behind, round starts
 included. An entry that moves into the register in cycle ``c`` is thus
@@ -218,10 +221,13 @@ discard, which adds them to DROP_COUNT. The expected tag keeps advancing during
 the wait.
 
 The sample that ends the wait carries tag ``h`` where the old alignment
-expected tag ``e`` at that round start. The shift ``h - e`` (16-bit two's
-complement, positive when the band had run ahead) is added to SLIP, which
-saturates at -32,768 and +32,767, and is subtracted from ``START_INDEX``, which
-does not saturate. The rule for ``START_INDEX + k`` then holds again with ``k``
+expected tag ``e`` at that round start. The shift ``h - e`` (48-bit two's
+complement, positive when the band had run ahead) is exact while the band is
+less than 2^47 samples off. It is subtracted from ``START_INDEX`` modulo 2^48
+and added to SLIP, which saturates at -32,768 and +32,767. A sum that saturates
+sets SLIP.SATURATED, which only a core reset clears, so software knows that
+the 16-bit SLIP no longer holds the sum of the shifts and takes the band's
+position from ``START_INDEX``. The rule for ``START_INDEX + k`` then holds again with ``k``
 still counted from the first sample of the start. A recentring is counted as a
 fault of its own.
 
@@ -271,7 +277,7 @@ Register                    Changes in                                       New
 ==========================  ===============================================  ================
 FAULT_COUNT, FAULT_CAUSE    The pop round whose start decided the event      Slot 2
 RECENTRES                   The recentring round                             Slot 2
-SLIP                        The round whose start ends the wait              Slot 2
+SLIP, SLIP.SATURATED        The round whose start ends the wait              Slot 2
 START_INDEX, recentring     The round whose start ends the wait              Slot 4
 START_INDEX, start          The round after the one whose start ends the     Slot 2
                             wait
@@ -301,15 +307,22 @@ Band clock 5000 ppm slow, ``LIMIT`` 20               28                underflow
 Reads held for 20,000 band clocks, twice             57 each           overflow, recentre   +19,998,
                                                                                             +19,999
 Band clock stopped for 20,000 rounds                 20,000            underflow, recentre  -20,000
+Band clock stopped for 32,765, 32,768 and 40,000     as long           underflow, recentre  as long
+rounds
+Reads held for 36,000 band clocks                    71                underflow, recentre  +35,999
 Band reset of 5 band clocks                          19                reset                none
 Core reset                                           14 from the       none                 none
                                                      release
 ===================================================  ================  ===================  =========
 
-The two long holds of the reads took SLIP to +32,767, and the long stop then
-brought it to +12,767. The testbench also checks that the FIFO's read side and
-the AGC output change only at edges of their own clocks through both resets,
-and that ``band_agc_o`` holds through a core reset. With the band clock 100 ppm
+The two long holds of the reads took SLIP to +32,767 and set SATURATED, and
+the long stop then brought it to +12,767. Stops of 32,765, 32,768 and 40,000
+rounds and a hold of the reads for 36,000 band clocks then moved the band by
+exactly those amounts (-32,765, -32,768, -40,000 and +35,999 samples), seen
+in START_INDEX, while SLIP saturated at -32,768 and then read 3,231. The
+testbench also checks that the FIFO's read side and the AGC output change only
+at edges of their own clocks through both resets, and that ``band_agc_o``
+holds through a core reset. With the band clock 100 ppm
 fast or slow for 25,000 rounds no fault was seen.
 
 The testbench carries a model of the write side and of the rules in Read side

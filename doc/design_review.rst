@@ -382,3 +382,17 @@ not exist says so.
        due test uses the same compare as every other index compare.
      - ``make test-corr_lane`` (scenario ``index_boundary``: apply indices with
        low 16 and low 32 bits of 0 and at the wrap, each on an epoch)
+   * - 40
+     - A band that ran off by more than 32,767 samples, for example a band
+       clock stopped for 40,000 rounds, was recentred with a 16-bit shift, so
+       ``SLIP`` and ``START_INDEX`` were wrong by a multiple of 65,536 and
+       nothing showed it.
+     - high
+     - The band tag has 48 bits. Placement still compares its low 16 bits, and
+       the shift of a recentring is the 48-bit difference, so ``START_INDEX``
+       is exact modulo 2^48. SLIP keeps 16 bits and saturates, and its new
+       bit SATURATED tells software that it no longer holds the sum.
+     - ``make test-band_if`` (band clock stopped for 32,765, 32,768 and 40,000
+       rounds and reads held for 36,000 band clocks, each checked on
+       START_INDEX against the band edges and on SLIP and SATURATED; the
+       40,000-round stop fails on the earlier RTL)

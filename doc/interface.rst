@@ -125,10 +125,12 @@ bottom (no entry seen that is not late) at more than ``LIMIT`` consecutive round
 conditions are counted apart, and the band interface chapter gives both in
 cycles (Read side and Recentring). One round gets an invalid sample, the FIFO
 is emptied, and the band waits until the FIFO holds 8 entries at a round start.
-The shift in samples, positive when the band had run ahead, is added to the
-band's read-only ``SLIP`` register (16-bit two's complement, saturating at
--32768 and +32767). It is also subtracted from ``START_INDEX`` and counted as a
-fault. The round of a re-centring and its shift follow the synchronizers'
+The shift in samples, positive when the band had run ahead, is exact for any
+run-off of less than 2^47 samples. It is added to the band's read-only ``SLIP``
+register (16-bit two's complement, saturating at -32768 and +32767), whose
+``SATURATED`` bit is set when a sum saturates and stays set until a core reset.
+It is also subtracted from ``START_INDEX`` (48 bits, modulo 2^48 like every
+round index) and counted as a fault. The round of a re-centring and its shift follow the synchronizers'
 timing, which on silicon can differ by a core or band clock edge from a
 simulation of the same inputs, so software takes the shift from ``SLIP`` and
 ``START_INDEX`` and never from the round.

@@ -31,8 +31,10 @@ module csh_band_if
   localparam int unsigned Depth = 16;
   localparam int unsigned PtrW = $clog2(Depth) + 1;
   localparam int unsigned TagW = 16;
+  // the high part of the tag is only used for the shift of a recentring
+  localparam int unsigned TagHighW = INDEX_W - TagW;
   localparam int unsigned DropW = 4;
-  localparam int unsigned EntryW = TagW + 16;
+  localparam int unsigned EntryW = INDEX_W + 16;
   localparam logic [PtrW-1:0] HalfLevel = PtrW'(Depth / 2);
   // the write side sees pops a few band clocks late and drops from about 14 entries on, 15 with
   // the head register
@@ -57,9 +59,10 @@ module csh_band_if
   } fault_cause_t;
 
   typedef struct packed {
-    logic [TagW-1:0] tag;
-    logic [7:0]      i;
-    logic [7:0]      q;
+    logic [TagHighW-1:0] tag_high;
+    logic [TagW-1:0]     tag;
+    logic [7:0]          i;
+    logic [7:0]          q;
   } entry_t;
 
   // {sign, count of thresholds at or below |x|}
@@ -84,19 +87,22 @@ module csh_band_if
     return low[HalfW] ? high_borrowed[HalfW-1] : high[HalfW-1];
   endfunction
 
-  function automatic logic [SLIP_W-1:0] add_saturated(logic [SLIP_W-1:0] sum,
-                                                      logic [SLIP_W-1:0] step);
-    logic [SLIP_W:0] wide;
-    wide = {sum[SLIP_W-1], sum} + {step[SLIP_W-1], step};
-    if (wide[SLIP_W] != wide[SLIP_W-1]) begin
-      return wide[SLIP_W] ? {1'b1, {(SLIP_W - 1) {1'b0}}} : {1'b0, {(SLIP_W - 1) {1'b1}}};
+  // the sum in INDEX_W + 1 bits is in range when its bits above the slip's sign agree
+  function automatic logic [SLIP_W:0] add_saturated(logic [SLIP_W-1:0] sum,
+                                                    logic [INDEX_W-1:0] step);
+    logic [INDEX_W:0] wide;
+    logic             fits;
+    wide = {{(INDEX_W + 1 - SLIP_W) {sum[SLIP_W-1]}}, sum} + {step[INDEX_W-1], step};
+    fits = wide[INDEX_W:SLIP_W-1] == '0 || wide[INDEX_W:SLIP_W-1] == '1;
+    if (!fits) begin
+      return {1'b1, wide[INDEX_W] ? {1'b1, {(SLIP_W - 1) {1'b0}}} : {1'b0, {(SLIP_W - 1) {1'b1}}}};
     end
-    return wide[SLIP_W-1:0];
+    return {1'b0, wide[SLIP_W-1:0]};
   endfunction
 
   // band domain: tag counts every band clock edge
-  logic            band_rst_n;
-  logic [TagW-1:0] tag_q;
+  logic               band_rst_n;
+  logic [INDEX_W-1:0] tag_q;
 
   csh_rst_sync u_band_rst_sync (
       .clk_i (band_clk_i),
@@ -108,7 +114,7 @@ module csh_band_if
     if (!band_rst_n) begin
       tag_q <= '0;
     end else begin
-      tag_q <= tag_q + TagW'(1);
+      tag_q <= tag_q + INDEX_W'(1);
     end
   end
 
@@ -125,7 +131,12 @@ module csh_band_if
   logic   [ PtrW-1:0] rd_level;
   logic               rd_in_reset;
 
-  assign wr_entry = '{tag: tag_q, i: band_i_i, q: band_q_i};
+  assign wr_entry = '{
+          tag_high: tag_q[INDEX_W-1:TagW],
+          tag: tag_q[TagW-1:0],
+          i: band_i_i,
+          q: band_q_i
+      };
 
   csh_async_fifo #(
       .Width(EntryW),
@@ -173,6 +184,7 @@ module csh_band_if
   logic                        reset_event;
   logic                        reset_pending_q;
   logic         [    TagW-1:0] expect_tag_q;
+  logic         [TagHighW-1:0] expect_high_q;
   logic                        at_top;
   logic                        at_half;
   logic                        above_half;
@@ -325,6 +337,7 @@ module csh_band_if
       in_reset_q      <= 1'b1;
       reset_pending_q <= 1'b0;
       expect_tag_q    <= '0;
+      expect_high_q   <= '0;
       top_count_q     <= '0;
       bottom_count_q  <= '0;
     end else begin
@@ -350,6 +363,11 @@ module csh_band_if
       if (round_start) begin
         in_fault_q   <= !take;
         expect_tag_q <= take_head && state_q == StWait ? head_next_tag : expect_tag_q + TagW'(1);
+        if (take_head && state_q == StWait) begin
+          expect_high_q <= head_q.tag_high + TagHighW'(head_q.tag == '1);
+        end else begin
+          expect_high_q <= expect_high_q + TagHighW'(expect_tag_q == '1);
+        end
         if (cause.reset || cause.recentre) begin
           state_q    <= StWait;
           recentre_q <= cause.recentre;
@@ -369,52 +387,54 @@ module csh_band_if
   end
 
   // START_INDEX: set by the first sample after a start, moved by every recentring
-  logic                         seed_q;
-  logic                         seed_add_q;
-  logic        [  HalfIndexW:0] seed_low_q;
-  logic        [HalfIndexW-1:0] seed_high_q;
-  logic                         count_q;
-  logic                         shift_valid_q;
-  logic        [    SLIP_W-1:0] shift_q;
-  logic                         move_valid_q;
-  index_t                       move_q;
-  logic                         sum_valid_q;
-  logic        [      ThirdW:0] sum_low_q;
-  logic        [      ThirdW:0] sum_mid_q;
-  logic        [    ThirdW-1:0] sum_high_q;
-  logic                         carry_mid;
-  logic                         carry_high;
-  index_t                       start_index_q;
-  logic        [    SLIP_W-1:0] slip_q;
-  logic signed [      SLIP_W:0] shift_negated;
+  logic                    seed_q;
+  logic                    seed_add_q;
+  logic   [  HalfIndexW:0] seed_low_q;
+  logic   [HalfIndexW-1:0] seed_high_q;
+  logic                    count_q;
+  logic                    shift_valid_q;
+  logic   [   INDEX_W-1:0] shift_q;
+  logic                    move_valid_q;
+  index_t                  move_q;
+  logic                    sum_valid_q;
+  logic   [      ThirdW:0] sum_low_q;
+  logic   [      ThirdW:0] sum_mid_q;
+  logic   [    ThirdW-1:0] sum_high_q;
+  logic                    carry_mid;
+  logic                    carry_high;
+  index_t                  start_index_q;
+  logic   [    SLIP_W-1:0] slip_q;
+  logic                    slip_saturated_q;
+  logic   [      SLIP_W:0] slip_next;
 
-  assign shift_negated = -$signed({shift_q[SLIP_W-1], shift_q});
-  assign carry_mid     = sum_low_q[ThirdW];
-  assign carry_high    = sum_mid_q[ThirdW] || (&sum_mid_q[ThirdW-1:0] && carry_mid);
+  assign slip_next  = add_saturated(slip_q, shift_q);
+  assign carry_mid  = sum_low_q[ThirdW];
+  assign carry_high = sum_mid_q[ThirdW] || (&sum_mid_q[ThirdW-1:0] && carry_mid);
 
-  // the shift is registered, negated in its own width and added in three parts before it is
+  // the shift is registered, negated and added in three parts before it is
   // applied, to keep the tag compare and a 48-bit carry out of one cycle; the carries of the
   // parts are resolved in the cycle that applies the sum. the first index is the round index
   // plus the rest of the band latency, added in two halves
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      seed_q        <= 1'b0;
-      seed_add_q    <= 1'b0;
-      seed_low_q    <= '0;
-      seed_high_q   <= '0;
-      shift_valid_q <= 1'b0;
-      shift_q       <= '0;
-      move_valid_q  <= 1'b0;
-      move_q        <= '0;
-      sum_valid_q   <= 1'b0;
-      sum_low_q     <= '0;
-      sum_mid_q     <= '0;
-      sum_high_q    <= '0;
-      start_index_q <= '0;
-      slip_q        <= '0;
+      seed_q           <= 1'b0;
+      seed_add_q       <= 1'b0;
+      seed_low_q       <= '0;
+      seed_high_q      <= '0;
+      shift_valid_q    <= 1'b0;
+      shift_q          <= '0;
+      move_valid_q     <= 1'b0;
+      move_q           <= '0;
+      sum_valid_q      <= 1'b0;
+      sum_low_q        <= '0;
+      sum_mid_q        <= '0;
+      sum_high_q       <= '0;
+      start_index_q    <= '0;
+      slip_q           <= '0;
+      slip_saturated_q <= 1'b0;
     end else begin
       shift_valid_q <= round_start && take && state_q == StWait && recentre_q;
-      shift_q       <= SLIP_W'(head_q.tag - expect_tag_q);
+      shift_q       <= {head_q.tag_high, head_q.tag} - {expect_high_q, expect_tag_q};
       seed_add_q    <= round_start && seed_q;
       if (round_start) begin
         seed_q <= take && state_q == StWait && !recentre_q;
@@ -429,9 +449,10 @@ module csh_band_if
         };
       end
       move_valid_q <= shift_valid_q;
-      move_q       <= index_t'(shift_negated);
+      move_q       <= index_t'(-shift_q);
       if (shift_valid_q) begin
-        slip_q <= add_saturated(slip_q, shift_q);
+        slip_q <= slip_next[SLIP_W-1:0];
+        slip_saturated_q <= slip_saturated_q | slip_next[SLIP_W];
       end
       sum_valid_q <= move_valid_q;
       sum_low_q   <= {1'b0, start_index_q[ThirdW-1:0]} + {1'b0, move_q[ThirdW-1:0]};
@@ -683,7 +704,8 @@ module csh_band_if
       .stat_pow_i       (stat_pow),
       .stat_full_i      (stat_full),
       .start_index_i    (start_index_q),
-      .slip_i           (slip_q)
+      .slip_i           (slip_q),
+      .slip_saturated_i (slip_saturated_q)
   );
 
   `CSH_ASSERT_STATIC(BandInRange, BandIndex < MAX_BANDS)

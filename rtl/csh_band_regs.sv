@@ -42,7 +42,8 @@ module csh_band_regs
     input  logic     [ POW_SUM_W-1:0] stat_pow_i,
     input  logic     [FULL_SUM_W-1:0] stat_full_i,
     input  index_t                    start_index_i,
-    input  logic     [    SLIP_W-1:0] slip_i
+    input  logic     [    SLIP_W-1:0] slip_i,
+    input  logic                      slip_saturated_i
 );
 
   // register offsets
@@ -291,7 +292,7 @@ module csh_band_regs
       OffStatFull: rsp_rdata_d = 32'(stat_full_i);
       OffStartLo: rsp_rdata_d = start_index_i[31:0];
       OffStartHi: rsp_rdata_d = {16'h0, start_hi_latch_q};
-      OffSlip: rsp_rdata_d = {recentre_count_i, 8'h0, slip_i};
+      OffSlip: rsp_rdata_d = {recentre_count_i, 7'h0, slip_saturated_i, slip_i};
       OffRecentre: begin
         rsp_rdata_d = {24'h0, limit_q};
         read_only   = 1'b0;

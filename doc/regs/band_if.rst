@@ -37,6 +37,8 @@ START_LO        0x2C    31:0   0           START_INDEX bits 31:0, read only. A r
 START_HI        0x30    15:0   0           START_INDEX bits 47:32 as latched, read only
 SLIP            0x34    15:0   0           Sum of the recentring shifts in samples, two's
                                            complement, saturating at -32768 and +32767, read only
+\                       16     0           SATURATED, a sum saturated since the core reset, so
+                                           bits 15:0 no longer hold the sum of the shifts
 \                       31:24  0           RECENTRES, recentrings, wraps
 RECENTRE        0x38    7:0    63          LIMIT, a top or bottom condition at more than LIMIT
                                            consecutive round starts recentres the band

@@ -153,6 +153,7 @@ package csh_tb_regs_pkg;
   localparam logic [31:0] CSH_BAND_REQUANT_T2 = 32'(CSH_FIELD(32'd8, 32'd8));
   localparam logic [31:0] CSH_BAND_REQUANT_T3 = 32'(CSH_FIELD(32'd16, 32'd8));
   localparam logic [31:0] CSH_BAND_SLIP_SAMPLES = 32'(CSH_FIELD(32'd0, 32'd16));
+  localparam logic [31:0] CSH_BAND_SLIP_SATURATED = 32'((32'd1 << 32'd16));
   localparam logic [31:0] CSH_BAND_SLIP_RECENTRES = 32'(CSH_FIELD(32'd24, 32'd8));
   localparam logic [31:0] CSH_BAND_RECENTRE_LIMIT = 32'(CSH_FIELD(32'd0, 32'd8));
   localparam logic [31:0] CSH_BAND_AGC_WORD = 32'(CSH_FIELD(32'd0, 32'd6));

@@ -20,7 +20,7 @@ package band_if_model_pkg;
 
   typedef struct {
     longint      edge_index;
-    logic [15:0] tag;
+    logic [47:0] tag;
     longint      seen;
     bit          gap;
     int          drops;
@@ -38,8 +38,9 @@ package band_if_model_pkg;
     cause_e cause;
   } model_round_t;
 
-  function automatic bit behind(logic [15:0] tag, logic [15:0] expected);
-    return shortint'(tag - expected) < 0;
+  // placement compares the low 16 bits of the tag only
+  function automatic bit behind(logic [47:0] tag, logic [47:0] expected);
+    return shortint'(tag[15:0] - expected[15:0]) < 0;
   endfunction
 
   // The read side of the band interface chapter, cycle by cycle, with the write side that
@@ -58,7 +59,7 @@ package band_if_model_pkg;
     bit          flush;
     bit          in_fault;
     bit          recentred;
-    logic [15:0] expected;
+    logic [47:0] expected;
     bit          head_valid;
     entry_t      head;
     int          top_count;
@@ -72,6 +73,7 @@ package band_if_model_pkg;
     bit          shift_done;
     int          shift;
     int          slip;
+    bit          slip_saturated;
     longint      drop_total;
     int          causes[5];
 
@@ -116,11 +118,12 @@ package band_if_model_pkg;
       shift_done = 1'b0;
       drop_total = 0;
       slip = 0;
+      slip_saturated = 1'b0;
       causes = '{0, 0, 0, 0, 0};
     endfunction
 
     // one rising band clock edge, falling in core cycle edge_cycle
-    function void band_edge(longint edge_index, logic [15:0] tag, longint edge_cycle, bit valid);
+    function void band_edge(longint edge_index, logic [47:0] tag, longint edge_cycle, bit valid);
       entry_t x;
       if (edge_index < first_edge) return;
       foreach (pops[k]) begin
@@ -180,9 +183,9 @@ package band_if_model_pkg;
       first = '{default: 0};
       if (fifo_shown) first = fifo[0];
       head_behind = head_valid && behind(head.tag, expected);
-      head_equal = head_valid && head.tag == expected;
+      head_equal = head_valid && head.tag[15:0] == expected[15:0];
       fifo_behind = fifo_shown && behind(first.tag, expected);
-      fifo_equal = fifo_shown && first.tag == expected;
+      fifo_equal = fifo_shown && first.tag[15:0] == expected[15:0];
 
       take_head = 1'b0;
       take_fifo = 1'b0;
@@ -259,16 +262,17 @@ package band_if_model_pkg;
         in_fault = !(take_head || take_fifo);
         if (take_head && !was_running) begin
           if (recentred) begin
-            shift = int'(shortint'(head.tag - expected));
+            shift = int'(longint'($signed(head.tag - expected)));
             shift_done = 1'b1;
             slip = slip + shift;
+            if (slip > 32767 || slip < -32768) slip_saturated = 1'b1;
             if (slip > 32767) slip = 32767;
             if (slip < -32768) slip = -32768;
           end
-          expected = head.tag + 16'd1;
+          expected = head.tag + 48'd1;
           running = 1'b1;
         end else begin
-          expected = expected + 16'd1;
+          expected = expected + 48'd1;
         end
       end
       if (!(start && cause == CauseRecentre) && level == 0) flush = 1'b0;
@@ -289,11 +293,11 @@ package band_if_model_pkg;
       bit own_seen;
       bit any_not_behind;
       bit first_gap;
-      own_seen = head_valid && head.tag == expected;
+      own_seen = head_valid && head.tag[15:0] == expected[15:0];
       any_not_behind = head_valid && !behind(head.tag, expected);
       first_gap = head.gap;
       for (int k = 0; k < shown; k++) begin
-        if (fifo[k].tag == expected) own_seen = 1'b1;
+        if (fifo[k].tag[15:0] == expected[15:0]) own_seen = 1'b1;
         if (!any_not_behind && !behind(fifo[k].tag, expected)) begin
           any_not_behind = 1'b1;
           first_gap = fifo[k].gap;

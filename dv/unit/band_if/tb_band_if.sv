@@ -213,7 +213,7 @@ module tb_band_if;
   end
 
   always @(posedge band_clk) begin
-    if (model_on) model.band_edge(n_next, 16'(n_next), model_cycle, band_valid);
+    if (model_on) model.band_edge(n_next, 48'(n_next), model_cycle, band_valid);
     drops_seen += dut.u_fifo.wr_drop_o;
     if (watch_release && band_rst_n && rst_n) begin
       release_edge = n_next;
@@ -355,6 +355,7 @@ module tb_band_if;
   longint      shift_total;
   longint      last_shift;
   int          slip_model;
+  bit          slip_saturated_model;
   int unsigned pulse_runs[$];
 
   // entries the read side sees at each round start, for the recentring limit (the model checks
@@ -482,6 +483,8 @@ module tb_band_if;
               last_shift = found - n;
               shift_events++;
               shift_total += last_shift;
+              if (longint'(slip_model) + last_shift != saturate16(longint'(slip_model) + last_shift))
+                slip_saturated_model = 1'b1;
               slip_model = saturate16(longint'(slip_model) + last_shift);
               $display("round %0d: band moved by %0d samples", r, last_shift);
               if (!shifts_allowed) begin
@@ -618,6 +621,8 @@ module tb_band_if;
                                            fault_pulses));
     check(slip_of(slip) == slip_model, $sformatf("%s: SLIP %0d, moves seen add up to %0d", what,
                                                  slip_of(slip), slip_model));
+    check(slip[16] == slip_saturated_model && slip[23:17] == '0, $sformatf(
+          "%s: SLIP.SATURATED %0b, expected %0b", what, slip[16], slip_saturated_model));
     $display("%s: %0d fault(s), causes underflow %0d overflow %0d missing %0d reset %0d recentre %0d, %0d invalid rounds, last invalid run %0d rounds, %0d dropped in all, SLIP %0d",
              what, total - base_faults, grown[0], grown[1], grown[2], grown[3], grown[4],
              invalid_rounds - base_invalid, last_invalid_run, drops_seen, slip_of(slip));
@@ -802,6 +807,7 @@ module tb_band_if;
     shift_events = 0;
     shift_total = 0;
     slip_model = 0;
+    slip_saturated_model = 1'b0;
     restart_pending = 1'b0;
     data_errors = 0;
     skip_data_checks = 0;
@@ -979,20 +985,24 @@ module tb_band_if;
     write_reg(Recentre, LimitDefault);
 
     // SLIP saturates: the reads are held for 20,000 band clocks twice, which moves the band by
-    // about 20,000 samples each time, then the band clock stops for 20,000 rounds
-    for (int k = 0; k < 3; k++) begin
+    // about 20,000 samples each time, then the band clock stops for 20,000 rounds. Then moves
+    // of either sign at and beyond 32,768 samples, where a 16-bit shift would wrap, each
+    // checked on START_INDEX against the band edges and on SLIP against the saturated sum
+    for (int k = 0; k < 7; k++) begin
+      int unsigned hold;
+      hold = k < 3 ? 20000 : k == 3 ? 32765 : k == 4 ? 32768 : k == 5 ? 40000 : 36000;
       snapshot_faults();
       shifts_allowed = 1'b1;
       edges = n_next;
-      if (k < 2) begin
+      if (k < 2 || k == 6) begin
         while (round.slot != 7) @(negedge clk);
         freeze_rounds = 1'b1;
-        wait (n_next - edges >= 20000);
+        wait (n_next - edges >= hold);
         @(negedge clk);
         freeze_rounds = 1'b0;
       end else begin
         band_stopped = 1'b1;
-        wait_rounds(20000);
+        wait_rounds(hold);
         band_stopped = 1'b0;
       end
       wait_rounds(LimitDefault + 60 + PadRounds);
@@ -1003,8 +1013,12 @@ module tb_band_if;
       expect_running("after a long move");
       if (k == 1) begin
         // expect_faults compared SLIP with the saturated sum; make sure the sum did saturate
-        check(slip_model == 32767 && shift_total > 32767, $sformatf(
+        check(slip_model == 32767 && shift_total > 32767 && slip_saturated_model, $sformatf(
               "SLIP model %0d for moves adding up to %0d", slip_model, shift_total));
+      end
+      if (k >= 3) begin
+        check(k == 6 ? last_shift > 32767 : last_shift <= -longint'(hold), $sformatf(
+              "long move %0d: shift %0d for a move of %0d", k, last_shift, hold));
       end
     end
 
@@ -1097,6 +1111,7 @@ module tb_band_if;
     check(!sample.valid && !fault, "outputs idle during core reset");
     fault_pulses = 0;
     slip_model = 0;
+    slip_saturated_model = 1'b0;
     release_core_reset(1'b1);
     expect_reg(FaultCount, 32'h0, "FAULT_COUNT after core reset");
     expect_reg(Slip, 32'h0, "SLIP after core reset");
@@ -1211,6 +1226,8 @@ module tb_band_if;
             model.causes[CauseRecentre]));
       check(slip_of(slip) == model.slip, $sformatf("sweep: SLIP %0d, model %0d", slip_of(slip),
                                                    model.slip));
+      check(slip[16] == model.slip_saturated, $sformatf("sweep: SLIP.SATURATED %0b, model %0b",
+                                                        slip[16], model.slip_saturated));
       check(drops == model.drop_total, $sformatf("sweep: DROP_COUNT %0d, model %0d", drops,
                                                  model.drop_total));
       $display("sweep: causes underflow %0d overflow %0d missing %0d recentre %0d, SLIP %0d, DROP_COUNT %0d",

@@ -180,8 +180,9 @@ assumptions allow traffic (`make formal`, `doc/formal.rst`).
 - Single 2,000-update jitter runs range from -1.92 to +1.36 dB around the
   formula, so several single runs miss the 1 dB target, while the pooled
   figure of six runs meets it (`make test-loop_accuracy`).
-- A band that runs off by more than 32,767 samples leaves `SLIP` and
-  `START_INDEX` wrong by a multiple of 65,536.
+- `SLIP` holds 16 bits and saturates. Its `SATURATED` bit then tells that it
+  no longer holds the sum of the shifts, and `START_INDEX` stays exact
+  modulo 2^48.
 - Loss of synchronization is found only by the sign checks of dumps that do
   not start at position 0 of the bit or secondary code. With `PERIODS` equal
   to the code's length in periods (the 20 ms setting for 50 bit/s data) every
