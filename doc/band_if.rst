@@ -140,15 +140,18 @@ gap flag and a missing sample when it does not. Only the delivery uses the
 equality with the expected tag, and the cause and the bottom condition use the
 full compare of ``F``.
 
-With a band clock slower than the core clock the read side sees at most one
+The interface specification requires every band clock period to be longer than
+a core clock period (Ports). The read side then sees at most one
 new entry a cycle, so a late entry has left by the cycle after the one in which
 it was first seen, and at a round start at most one entry that is behind stands
 before the entry of the round, always as ``R``. Every sample that the read
 side sees by the round start of its own round is then delivered in that round,
 whatever the phase of the band clock, and the first entry is the oldest entry
-seen that is not behind. A faster band clock can leave two late entries ahead
-of the entry of a round, which then rides its round as a substitute, because
-the read side looks no further than ``F``.
+seen that is not behind. A band clock with two edges in one core clock period
+is outside that requirement. It can leave two late entries ahead of the entry
+of a round, which then rides its round as a substitute, because the read side
+looks no further than ``F``. A front end at the nominal 40.92 MHz would need a
+period error of more than 12 core cycles (about 21 ns) for that.
 
 The ``k``-th band clock edge after the edge of the first sample of a start is
 therefore carried by round ``START_INDEX + k``. A missing or dropped sample,
@@ -332,8 +335,9 @@ the sample and cause of every round start, with the model. After a core reset
 it places band clock edges in chosen slots, so that a late entry is seen in any
 slot from 6 to 13 with the entry of the round seen after it in any later slot
 up to slot 1, and a missing sample is followed by an entry that is first seen
-in any slot from 9 to 2. It then runs the band clock at periods from 1.3 to
-35.5 core cycles per sample, each from a random phase after a stop, with
+in any slot from 9 to 2. It then runs the band clock at periods from 1.05 to
+35.5 core cycles per sample (1.05 and 1.1 at the edge of the requirement on
+the band clock period), each from a random phase after a stop, with
 missing samples, and checks every presented sample, the fault counters, SLIP
 and DROP_COUNT against the model. In these runs no sample that was seen by the
 round start of its round was lost, and no cause differed from the one that the

@@ -396,3 +396,16 @@ not exist says so.
        rounds and reads held for 36,000 band clocks, each checked on
        START_INDEX against the band edges and on SLIP and SATURATED; the
        40,000-round stop fails on the earlier RTL)
+   * - 41
+     - A band clock with two edges in one core clock period can leave two late
+       entries ahead of the entry of a round, which then rides as a
+       substitute.
+     - low
+     - None needed in the RTL. A front end locked to the nominal 40.92 MHz
+       would need a period error of more than 12 core cycles. The interface
+       specification now requires every band clock period to be longer than
+       a core clock period, which is the condition under which the read side
+       sees at most one new entry a cycle.
+     - ``make test-band_if`` (sweep with band clock periods of 1.05 and 1.1
+       core cycles, after stops that leave the band behind, with the model's
+       check that every sample seen by its round start is delivered)

@@ -60,7 +60,9 @@ all ones. ``s_axil_awprot_i`` and ``s_axil_arprot_i`` are ignored.
 
 The core clock and every band clock must be derived from one reference, so they
 are frequency-locked with an unknown phase. The sample FIFOs absorb phase and
-jitter. A band that gains or loses samples against the core by more than its
+jitter. Jitter must never bring two rising edges of a band clock closer than
+one core clock period (1.746 ns), so every band clock period is longer than a
+core clock period. A band that gains or loses samples against the core by more than its
 FIFO can hold is re-centred, which moves it against the time base by a counted
 number of samples (see Time base and rounds).
 
