@@ -382,6 +382,22 @@ not exist says so.
        due test uses the same compare as every other index compare.
      - ``make test-corr_lane`` (scenario ``index_boundary``: apply indices with
        low 16 and low 32 bits of 0 and at the wrap, each on an epoch)
+   * - 37
+     - A lane kept one generation, of the newest record, for the loop part of
+       a waiting slew sum. A loop slew of the reseed generation and a current
+       one, both taken before the write-back of a plain commit's pass that
+       moves the reseed generation by one step, were applied together when the
+       old one came first, and both discarded when the current one came
+       first.
+     - medium
+     - The loop part is split into a base part (records of the reseed
+       generation they were compared with) and an ahead part that keeps the
+       generation of its oldest record, and the write-back drops each part
+       that the new reseed generation has passed. The interface rule judges
+       every loop slew by its own generation.
+     - ``make test-corr_lane`` (scenario ``generation``: both orders, taken
+       before the head read of the commit pass and between its head read and
+       write-back; all four fail on the lane before the change)
    * - 40
      - A band that ran off by more than 32,767 samples, for example a band
        clock stopped for 40,000 rounds, was recentred with a 16-bit shift, so

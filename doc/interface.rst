@@ -512,9 +512,12 @@ it (modulo 2^32), the sum applies at the pass where the waiting one would have
 applied, and the slew count increments once for every record in the sum. No
 commanded slew is lost. A record with ``host`` low that is of an old
 generation when it arrives is discarded and counted, and never joins a sum.
-When the reseed generation moves past the loop records of a waiting sum, those
-records are discarded and counted, and the host slews of the sum still apply
-at the pass where the sum would have applied, counted once each.
+Each loop record of a waiting sum is judged by its own generation. When the
+reseed generation moves past some of them, those alone are discarded and
+counted, whatever the order in which the records arrived, and the other
+records of the sum (its host slews and the loop slews that are not old) still
+apply at the pass where the sum would have applied, counted once each. The
+correlator lane chapter gives the passes (Updates).
 
 The reseed generation never trails the generation by more than 64. An applied
 commit that would leave it 65 behind moves it up by one, so records of the

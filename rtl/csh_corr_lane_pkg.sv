@@ -191,13 +191,16 @@ package csh_corr_lane_pkg;
     logic [SLEW_CNT_W-1:0] count;
   } slew_part_t;
 
-  // a waiting slew, host and loop records summed apart, the loop part with the generation of its
-  // newest record
+  // a waiting slew, host and loop records summed apart. Loop records of the reseed generation
+  // they were judged against form the base part, newer ones the ahead part, which keeps the
+  // generation of its oldest record
   typedef struct packed {
     index_t     apply_index;
-    gen_t       loop_gen;
+    gen_t       base_gen;
+    gen_t       ahead_gen;
     slew_part_t host;
-    slew_part_t loop;
+    slew_part_t base;
+    slew_part_t ahead;
   } slew_wait_t;
 
   typedef struct packed {

@@ -60,14 +60,15 @@ module csh_lane_update
   // Loop slews of an old generation are dropped as they arrive, so that they never join a sum,
   // against the reseed generation of the slot's last write-back. Each slot compares by itself,
   // and the port only selects. The next pass of the slot counts the discard.
-  gen_t [    SLOTS-1:0]                   reseed_q;
-  logic [    SLOTS-1:0][            G-1:0] slot_write;
-  logic [    SLOTS-1:0]                   slot_dropped;
-  logic [SlewKinds-1:0][        SLOTS-1:0] wb_drop;
-  logic [SlewKinds-1:0][        SLOTS-1:0] wb_empty;
-  logic [    SLOTS-1:0]                   dropped_q;
-  logic [    SLOTS-1:0]                   dropped_d;
-  logic [SlotCodes-1:0]                   dropped_read;
+  gen_t [    SLOTS-1:0]            reseed_q;
+  logic [    SLOTS-1:0][    G-1:0] slot_write;
+  logic [    SLOTS-1:0]            slot_base;
+  logic [    SLOTS-1:0]            slot_dropped;
+  logic [SlewKinds-1:0][SLOTS-1:0] wb_drop;
+  logic [SlewKinds-1:0][SLOTS-1:0] wb_empty;
+  logic [    SLOTS-1:0]            dropped_q;
+  logic [    SLOTS-1:0]            dropped_d;
+  logic [SlotCodes-1:0]            dropped_read;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -88,6 +89,7 @@ module csh_lane_update
     assign reseed = wb_valid_i && wb_slot_i == slot_t'(s) ? wb_reseed_gen_i : reseed_q[s];
     assign gen_diff = upd_i.gen - reseed;
     assign old = !upd_i.host && gen_diff[GEN_W-1];
+    assign slot_base[s] = !upd_i.host && gen_diff == '0;
 
     for (genvar g = 0; g < G; g++) begin : g_group
       if (g == GrpCodeSl || g == GrpCarrSl) begin : g_slew_write
@@ -263,8 +265,14 @@ module csh_lane_update
     return add3(step.partial, step.carry, d, 1'b0);
   endfunction
 
+  function automatic logic gen_older(gen_t a, gen_t b);
+    gen_t diff;
+    diff = a - b;
+    return diff[GEN_W-1];
+  endfunction
+
   // a sum with one more record, which starts it when start is set
-  function automatic slew_wait_t wait_add(slew_wait_t sum, logic start, upd_meta_t rec,
+  function automatic slew_wait_t wait_add(slew_wait_t sum, logic start, upd_meta_t rec, logic base,
                                           logic [SLEW_W-1:0] value);
     slew_wait_t next;
     next = sum;
@@ -273,9 +281,14 @@ module csh_lane_update
     end
     if (rec.host) begin
       next.host = part_add(sum.host, value);
+    end else if (base) begin
+      next.base = part_add(sum.base, value);
+      next.base_gen = rec.gen;
     end else begin
-      next.loop = part_add(sum.loop, value);
-      next.loop_gen = rec.gen;
+      next.ahead = part_add(sum.ahead, value);
+      if (sum.ahead.count == '0 || gen_older(rec.gen, sum.ahead_gen)) begin
+        next.ahead_gen = rec.gen;
+      end
     end
     return next;
   endfunction
@@ -307,54 +320,79 @@ module csh_lane_update
 
     // first records since the head read
     // A take hands the apply index of the first record taken after its head read to what it
-    // leaves, so the slots in stages 1 and 2 keep it. Every slot also keeps the index of its first
-    // host record until its next head read: a sum that no pass has kept yet takes it when its
-    // write-back drops the loop part, because the host slews would have started the sum.
-    index_t               first_s1_q;
-    index_t               first_s2_q;
-    index_t [SLOTS-1:0]   host_first_q;
-    index_t [SLOTS-1:0]   host_first_d;
-    logic   [SLOTS-1:0]   host_seen_q;
-    logic   [SLOTS-1:0]   host_seen_d;
-    logic   [SLOTS-1:0]   held_q;
-    logic   [SLOTS-1:0]   held_d;
+    // leaves, so the slots in stages 1 and 2 keep it, and the oldest generation of the ahead
+    // records among them. Every slot also keeps the index of its first host record and of its
+    // first host or ahead record until its next head read: a sum that no pass has kept yet takes
+    // one of them when its write-back drops loop parts, because those records would have started
+    // the sum.
+    index_t             first_s1_q;
+    index_t             first_s2_q;
+    logic               ahead_s1_q;
+    logic               ahead_s2_q;
+    gen_t               ahead_gen_s1_q;
+    gen_t               ahead_gen_s2_q;
+    logic   [SLOTS-1:0] ahead_write;
+    index_t [SLOTS-1:0] host_first_q;
+    index_t [SLOTS-1:0] host_first_d;
+    logic   [SLOTS-1:0] host_seen_q;
+    logic   [SLOTS-1:0] host_seen_d;
+    index_t [SLOTS-1:0] kept_first_q;
+    index_t [SLOTS-1:0] kept_first_d;
+    logic   [SLOTS-1:0] kept_seen_q;
+    logic   [SLOTS-1:0] kept_seen_d;
+    logic   [SLOTS-1:0] held_q;
+    logic   [SLOTS-1:0] held_d;
+
+    always_comb begin
+      for (int s = 0; s < SLOTS; s++) begin
+        ahead_write[s] = slot_write[s][Group] && !upd_i.host && !slot_base[s];
+      end
+    end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         first_s1_q <= '0;
         first_s2_q <= '0;
+        ahead_s1_q <= 1'b0;
+        ahead_s2_q <= 1'b0;
+        ahead_gen_s1_q <= '0;
+        ahead_gen_s2_q <= '0;
       end else begin
         first_s1_q <= upd_meta.apply_index;
         first_s2_q <= tag_read[s1_q.slot][Group] == s1_q.tag[Group] ? upd_meta.apply_index
             : first_s1_q;
+        ahead_s1_q <= ahead_write[head_slot_i];
+        ahead_gen_s1_q <= upd_i.gen;
+        ahead_s2_q <= ahead_s1_q || ahead_write[s1_q.slot];
+        ahead_gen_s2_q <= ahead_s1_q && (!ahead_write[s1_q.slot] || gen_older(
+            ahead_gen_s1_q, upd_i.gen
+        )) ? ahead_gen_s1_q : upd_i.gen;
       end
     end
 
     // The take subtracts what the pass read at its head, leaving the records written since.
     tag_t       rest_writes;
-    slew_part_t now_host;
-    slew_part_t now_loop;
-    gen_t       now_gen;
     slew_part_t rest_host;
-    slew_part_t rest_loop;
+    slew_part_t rest_base;
+    slew_part_t rest_ahead;
     slew_wait_t rest;
     slew_wait_t rest_added;
 
     assign take = s2_clear[Group];
     assign take_rest = tag_read[s2_q.slot][Group] != s2_q.tag[Group];
     assign rest_writes = tag_read[s2_q.slot][Group] - s2_q.tag[Group];
-    assign now_host = wait_read[s2_q.slot].host;
-    assign now_loop = wait_read[s2_q.slot].loop;
-    assign now_gen = wait_read[s2_q.slot].loop_gen;
-    assign rest_host = part_rest(now_host, s2_slew_q[k].host);
-    assign rest_loop = part_rest(now_loop, s2_slew_q[k].loop);
+    assign rest_host = part_rest(wait_read[s2_q.slot].host, s2_slew_q[k].host);
+    assign rest_base = part_rest(wait_read[s2_q.slot].base, s2_slew_q[k].base);
+    assign rest_ahead = part_rest(wait_read[s2_q.slot].ahead, s2_slew_q[k].ahead);
     assign rest = '{
             apply_index: first_s2_q,
-            loop_gen: rest_loop.count == '0 ? '0 : now_gen,
+            base_gen: rest_base.count == '0 ? '0 : wait_read[s2_q.slot].base_gen,
+            ahead_gen: rest_ahead.count == '0 ? '0 : ahead_gen_s2_q,
             host: rest_host,
-            loop: rest_loop
+            base: rest_base,
+            ahead: rest_ahead
         };
-    assign rest_added = wait_add(rest, !take_rest, upd_meta, wr_slew);
+    assign rest_added = wait_add(rest, !take_rest, upd_meta, slot_base[s2_q.slot], wr_slew);
 
     // Every slot adds a write to what it holds by itself, so the update port only selects the
     // slot. The sums are formed before the take decision, which arrives late and only selects.
@@ -362,36 +400,48 @@ module csh_lane_update
       logic       write;
       logic       head;
       logic       wb_here;
-      gen_t       wb_gen_diff;
+      logic       drop_base;
+      logic       drop_ahead;
       slew_wait_t kept;
       slew_wait_t added;
 
       assign write = slot_write[s][Group];
-      assign head  = head_slot_i == slot_t'(s);
+      assign head = head_slot_i == slot_t'(s);
 
-      // The write-back that moves the reseed generation past the loop part drops it. Loop slews
-      // taken since the head read were judged against the generation before that pass, and
-      // records of one channel arrive in generation order, so the newest one decides.
+      // The write-back that moves the reseed generation past a loop part drops it. Loop slews
+      // taken since the head read were judged against the generation before that pass. A move by
+      // one step passes the base part only, and a reseed passes both.
       assign wb_here = wb_valid_i && wb_slot_i == slot_t'(s);
-      assign wb_gen_diff = wait_q[s].loop_gen - wb_reseed_gen_i;
-      assign wb_drop[k][s] = wb_here && wait_q[s].loop.count != '0 && wb_gen_diff[GEN_W-1];
-      assign wb_empty[k][s] = wb_drop[k][s] && wait_q[s].host.count == '0;
+      assign drop_base = wb_here && wait_q[s].base.count != '0 && gen_older(
+          wait_q[s].base_gen, wb_reseed_gen_i
+      );
+      assign drop_ahead = wb_here && wait_q[s].ahead.count != '0 && gen_older(
+          wait_q[s].ahead_gen, wb_reseed_gen_i
+      );
+      assign wb_drop[k][s] = drop_base || drop_ahead;
+      assign wb_empty[k][s] = wb_drop[k][s] && wait_q[s].host.count == '0
+          && (drop_base || wait_q[s].base.count == '0)
+          && (drop_ahead || wait_q[s].ahead.count == '0);
 
       always_comb begin
         kept = wait_q[s];
-        if (wb_drop[k][s]) begin
-          kept.loop = '0;
-          kept.loop_gen = '0;
-          if (!held_q[s]) begin
-            kept.apply_index = host_first_q[s];
-          end
-          if (wb_empty[k][s]) begin
-            kept = '0;
-          end
+        if (drop_base) begin
+          kept.base = '0;
+          kept.base_gen = '0;
+        end
+        if (drop_ahead) begin
+          kept.ahead = '0;
+          kept.ahead_gen = '0;
+        end
+        if (wb_drop[k][s] && !held_q[s]) begin
+          kept.apply_index = drop_ahead ? host_first_q[s] : kept_first_q[s];
+        end
+        if (wb_empty[k][s]) begin
+          kept = '0;
         end
       end
 
-      assign added = wait_add(kept, !pending[s] || wb_empty[k][s], upd_meta, wr_slew);
+      assign added = wait_add(kept, !pending[s] || wb_empty[k][s], upd_meta, slot_base[s], wr_slew);
 
       // only the take selects late
       always_comb begin
@@ -408,13 +458,19 @@ module csh_lane_update
         host_seen_d[s] = (write && upd_i.host) || (host_seen_q[s] && !head);
         host_first_d[s] = write && upd_i.host && (head || !host_seen_q[s]) ?
             upd_meta.apply_index : host_first_q[s];
+        kept_seen_d[s] = (write && !slot_base[s]) || (kept_seen_q[s] && !head);
+        kept_first_d[s] = write && !slot_base[s] && (head || !kept_seen_q[s]) ?
+            upd_meta.apply_index : kept_first_q[s];
       end
 
       `CSH_ASSERT(EmptyWhenNotWaiting, !pending[s] |-> wait_q[s] == '0, clk_i, rst_ni)
       `CSH_ASSERT(PartCountNoWrap,
-                  write |-> (upd_i.host ? wait_q[s].host.count : wait_q[s].loop.count) != '1,
+                  write |-> (upd_i.host ? wait_q[s].host.count
+                      : slot_base[s] ? wait_q[s].base.count : wait_q[s].ahead.count) != '1,
                   clk_i, rst_ni)
-      `CSH_ASSERT(HostFirstSeen, wb_drop[k][s] && !wb_empty[k][s] && !held_q[s] |-> host_seen_q[s],
+      `CSH_ASSERT(HostFirstSeen,
+                  wb_drop[k][s] && !wb_empty[k][s] && !held_q[s] |->
+                      (drop_ahead ? host_seen_q[s] : kept_seen_q[s]),
                   clk_i, rst_ni)
     end
 
@@ -423,19 +479,26 @@ module csh_lane_update
         wait_q <= '0;
         host_first_q <= '0;
         host_seen_q <= '0;
+        kept_first_q <= '0;
+        kept_seen_q <= '0;
         held_q <= '0;
       end else begin
         wait_q <= wait_d;
         host_first_q <= host_first_d;
         host_seen_q <= host_seen_d;
+        kept_first_q <= kept_first_d;
+        kept_seen_q <= kept_seen_d;
         held_q <= held_d;
       end
     end
 
     `CSH_ASSERT(TakeOnlyWaiting, take |-> pending[s2_q.slot], clk_i, rst_ni)
     `CSH_ASSERT(RestOfTwoCycles, take && take_rest |-> 32'(rest_writes) <= 2, clk_i, rst_ni)
-    `CSH_ASSERT(RestCountsWrites, 32'(rest_host.count) + 32'(rest_loop.count) == 32'(rest_writes),
-                clk_i, rst_ni)
+    `CSH_ASSERT(
+        RestCountsWrites,
+        32'(rest_host.count) + 32'(rest_base.count) + 32'(rest_ahead.count) == 32'(rest_writes),
+        clk_i, rst_ni)
+    `CSH_ASSERT(RestAheadSeen, take && rest_ahead.count != '0 |-> ahead_s2_q, clk_i, rst_ni)
     `CSH_ASSERT(TakeAllWhenNoneAdded, take && !take_rest |-> wait_q[s2_q.slot] == s2_slew_q[k],
                 clk_i, rst_ni)
     `CSH_COVER(SlewAdded, upd_write[Group] && pending[upd_slot], clk_i, rst_ni)
@@ -490,21 +553,26 @@ module csh_lane_update
 
   logic [SlewKinds-1:0][SlewHalf:0] s1_both_lo;
 
+  carry_save_t [SlewKinds-1:0] s1_loop;
+
   for (genvar k = 0; k < SlewKinds; k++) begin : g_slew_s1
     carry_save_t both;
-    gen_t        gen_diff;
 
+    assign s1_loop[k] = add4(
+        s1_slew_q[k].base.partial,
+        s1_slew_q[k].base.carry,
+        s1_slew_q[k].ahead.partial,
+        s1_slew_q[k].ahead.carry
+    );
     assign both = add4(
-        s1_slew_q[k].host.partial,
-        s1_slew_q[k].host.carry,
-        s1_slew_q[k].loop.partial,
-        s1_slew_q[k].loop.carry
+        s1_slew_q[k].host.partial, s1_slew_q[k].host.carry, s1_loop[k].partial, s1_loop[k].carry
     );
     assign s1_both_lo[k] = {1'b0, both.partial[SlewHalf-1:0]} + {1'b0, both.carry[SlewHalf-1:0]};
 
-    assign gen_diff = s1_slew_q[k].loop_gen - reseed_gen_i;
-    `CSH_ASSERT(LoopCurrentAtPass, s1_slew_q[k].loop.count != '0 |-> !gen_diff[GEN_W-1], clk_i,
-                rst_ni)
+    `CSH_ASSERT(LoopCurrentAtPass, (s1_slew_q[k].base.count == '0 || !gen_older(
+                s1_slew_q[k].base_gen, reseed_gen_i
+                )) && (s1_slew_q[k].ahead.count == '0 || !gen_older(
+                s1_slew_q[k].ahead_gen, reseed_gen_i)), clk_i, rst_ni)
   end
 
   // apply index and generation against the pass, decided in stage 1 for stage 2
@@ -541,7 +609,7 @@ module csh_lane_update
     end else begin : g_pass_due
       logic early;
       assign early = index_before(s1_index_q, s1_apply[g]);
-      assign s1_due[g]  = !early;
+      assign s1_due[g] = !early;
       assign s1_past[g] = !early && s1_index_q != s1_apply[g];
     end
   end
@@ -608,20 +676,24 @@ module csh_lane_update
   upd_slew_t [SlewKinds-1:0] s2_slew;
 
   for (genvar k = 0; k < SlewKinds; k++) begin : g_slew_hi
+    carry_save_t                loop;
     carry_save_t                both;
     logic        [SlewHalf-1:0] both_high;
 
+    assign loop = add4(
+        s2_slew_q[k].base.partial,
+        s2_slew_q[k].base.carry,
+        s2_slew_q[k].ahead.partial,
+        s2_slew_q[k].ahead.carry
+    );
     assign both = add4(
-        s2_slew_q[k].host.partial,
-        s2_slew_q[k].host.carry,
-        s2_slew_q[k].loop.partial,
-        s2_slew_q[k].loop.carry
+        s2_slew_q[k].host.partial, s2_slew_q[k].host.carry, loop.partial, loop.carry
     );
     assign both_high = both.partial[SLEW_W-1:SlewHalf] + both.carry[SLEW_W-1:SlewHalf]
                      + SlewHalf'(s2_both_lo_q[k][SlewHalf]);
     assign s2_slew[k] = '{
             slew: {both_high, s2_both_lo_q[k][SlewHalf-1:0]},
-            count: s2_slew_q[k].host.count + s2_slew_q[k].loop.count
+            count: s2_slew_q[k].host.count + s2_slew_q[k].base.count + s2_slew_q[k].ahead.count
         };
   end
 

@@ -40,17 +40,16 @@ package corr_lane_model_pkg;
     update_t     rec;
   } pending_t;
 
-  // a waiting slew of one kind: host and loop records summed apart, the loop part with the
-  // generation of its newest record, the apply index of the record that started the sum
+  // a waiting slew of one kind: host records summed, loop records summed per generation, each
+  // judged by its own generation, the apply index of the record that started the sum
   typedef struct {
     bit              valid;
     bit              unseen;
     longint unsigned apply_index;
     bit [31:0]       host_value;
     int unsigned     host_count;
-    bit [31:0]       loop_value;
-    int unsigned     loop_count;
-    bit [7:0]        loop_gen;
+    bit [31:0]       loop_value[bit [7:0]];
+    int unsigned     loop_count[bit [7:0]];
   } slew_sum_t;
 
   localparam int SLEW_CODE = 0;
@@ -158,8 +157,13 @@ package corr_lane_model_pkg;
         pend[g].rec = '0;
       end
       for (int k = 0; k < 2; k++) begin
-        slews[k] = '{valid: 0, unseen: 0, apply_index: 0, host_value: 0, host_count: 0,
-                     loop_value: 0, loop_count: 0, loop_gen: 0};
+        slews[k].valid = 0;
+        slews[k].unseen = 0;
+        slews[k].apply_index = 0;
+        slews[k].host_value = 0;
+        slews[k].host_count = 0;
+        slews[k].loop_value.delete();
+        slews[k].loop_count.delete();
       end
       arrived_old = 0;
     endfunction
@@ -280,17 +284,19 @@ package corr_lane_model_pkg;
         w.apply_index = rec.apply_index;
         w.host_value = 0;
         w.host_count = 0;
-        w.loop_value = 0;
-        w.loop_count = 0;
-        w.loop_gen = 0;
+        w.loop_value.delete();
+        w.loop_count.delete();
       end
       if (rec.host) begin
         w.host_value += value;
         w.host_count++;
       end else begin
-        w.loop_value += value;
-        w.loop_count++;
-        w.loop_gen = rec.gen;
+        if (!w.loop_count.exists(rec.gen)) begin
+          w.loop_value[rec.gen] = 0;
+          w.loop_count[rec.gen] = 0;
+        end
+        w.loop_value[rec.gen] += value;
+        w.loop_count[rec.gen]++;
       end
     endfunction
 
@@ -494,9 +500,9 @@ package corr_lane_model_pkg;
       finish_pass(s, ev, blank, meas_latch);
     endfunction
 
-    // A pass of a running channel drops the loop part of a waiting slew once the reseed
-    // generation has passed it, and the host part still applies at the sum's index. Any other pass
-    // drops the whole sum.
+    // A pass of a running channel drops the loop records of a waiting slew that the reseed
+    // generation has passed, and the rest still applies at the sum's index. Any other pass drops
+    // the whole sum.
     function void pass_slew(slot_model s, ref slew_sum_t w, input longint unsigned r,
                             input bit running, ref events_t ev, output bit apply,
                             output bit [31:0] value, output int unsigned records);
@@ -508,19 +514,29 @@ package corr_lane_model_pkg;
         ev.discarded = 1;
         w.valid = 0;
       end
-      if (w.valid && w.loop_count > 0 && $signed(8'(w.loop_gen - s.reseed_gen)) < 0) begin
-        ev.discarded = 1;
-        w.loop_value = 0;
-        w.loop_count = 0;
-        w.valid = w.host_count > 0;
+      if (w.valid) begin
+        bit [7:0] old_gens[$];
+        foreach (w.loop_count[g]) begin
+          if ($signed(8'(g - s.reseed_gen)) < 0) old_gens.push_back(g);
+        end
+        foreach (old_gens[i]) begin
+          ev.discarded = 1;
+          w.loop_value.delete(old_gens[i]);
+          w.loop_count.delete(old_gens[i]);
+        end
+        w.valid = w.host_count > 0 || w.loop_count.size() > 0;
       end
       if (w.valid) begin
         d = diff48(r, w.apply_index);
         if (w.unseen && d > 0) ev.late_update = 1;
         if (d >= 0) begin
           apply = 1;
-          value = w.host_value + w.loop_value;
-          records = w.host_count + w.loop_count;
+          value = w.host_value;
+          records = w.host_count;
+          foreach (w.loop_count[g]) begin
+            value += w.loop_value[g];
+            records += w.loop_count[g];
+          end
           w.valid = 0;
         end
       end

@@ -519,7 +519,68 @@ task automatic scenario_generation();
   check(dut_discarded == discarded + 1, "generation: a record 65 behind is discarded");
   next_dut_entry(0, entry);
   check(entry.cn0 == 16'h1234, $sformatf("generation: cn0 %h after the discarded record", entry.cn0));
+
+  // the one-step move of the reseed generation with an old and a current loop slew waiting
+  for (int unsigned order = 0; order < 4; order++) step_slew_case(0, order);
   end_scenario();
+endtask
+
+// A plain commit 64 generations ahead of the reseed generation moves it by one. A loop carrier
+// slew of the old reseed generation and one of the current generation wait across that pass,
+// taken in either order before its head read or between its head read and its write-back. Only
+// the current one applies, and the old one is discarded.
+task automatic step_slew_case(int unsigned k, int unsigned order);
+  update_t         recs[$];
+  int              after[$];
+  meas_entry_t     earlier;
+  meas_entry_t     later;
+  int unsigned     m;
+  int unsigned     discarded;
+  bit [7:0]        gen;
+  bit              armed;
+  bit [31:0]       current_value;
+  longint unsigned e;
+  longint unsigned head_round;
+  chan_cfg_t       c;
+  update_t         old_rec;
+  update_t         current_rec;
+  string           what;
+  what = $sformatf("reseed step: %s loop slew first, taken %s the head read of the commit pass",
+                   order % 2 == 0 ? "old" : "current", order < 2 ? "before" : "after");
+  check(8'(model.slots[k].gen - model.slots[k].reseed_gen) == 8'(64),
+        {what, ": reseed generation not 64 behind"});
+  c = active_cfg(k);
+  c.load_freq = 1'b0;
+  c.loop_reset = 1'b0;
+  current_value = $urandom;
+  do begin
+    wait_epoch(m);
+    e = rounds_to_epoch(k);
+  end while (e < 4 || e > 20);
+  discarded = dut_discarded;
+  old_rec = carrier_slew(k, 0, $urandom);
+  old_rec.gen = model.slots[k].reseed_gen;
+  current_rec = carrier_slew(k, 0, current_value);
+  current_rec.gen = model.slots[k].gen;
+  recs = order % 2 == 0 ? '{old_rec, current_rec} : '{current_rec, old_rec};
+  if (order < 2) begin
+    after = '{int'(e) + 25, int'(e) + 25};
+    send_burst_at(recs, after, round_index + 1, k + 1);
+  end
+  commit_at_epoch(k, 2, CmdCommit, c, gen, armed);
+  check(!armed && gen == current_rec.gen, {what, ": commit not taken as planned"});
+  if (order >= 2) begin
+    do @(negedge clk); while (round_slot != slot_t'(k));
+    head_round = round_index;
+    after = '{20, 20};
+    send_burst_at(recs, after, head_round, k + 3);
+  end
+  epoch_pair(m, k, earlier, later);
+  check_carrier_slews(what, earlier, later, sext(current_value), 1);
+  check(dut_discarded == discarded + 1, {what, ": discarded records"});
+  check(later.gen == gen + 8'd1, {what, ": commit applied"});
+  check(8'(model.slots[k].gen - model.slots[k].reseed_gen) == 8'(64),
+        {what, ": reseed generation moved by one"});
 endtask
 
 // two frequency records taken in the head cycle of the pass that applies a waiting one and in

@@ -188,11 +188,12 @@ assumptions allow traffic (`make formal`, `doc/formal.rst`).
   to the code's length in periods (the 20 ms setting for 50 bit/s data) every
   checked dump starts there, so sync is then given up only by a commit or a
   disable.
-- A lane still applies an old loop slew together with a current one when both
-  arrive before the write-back of the pass that moves the reseed generation
-  past the old one. This needs a record 64 generations stale and no test
-  drives it (`doc/corr_lane.rst`). A slew sum counts its records in 8 bits and
-  an assertion fires if a part would wrap past 255 records.
+- A lane keeps the newer loop slews of a waiting slew sum in one part with the
+  generation of its oldest record. A sum that waits across two one-step moves
+  of the reseed generation, holding a slew 63 generations behind with newer
+  ones, loses the newer ones with it (`doc/corr_lane.rst`). No test drives
+  it. A slew sum counts its records in 8 bits and an assertion fires if a
+  part would wrap past 255 records.
 - The commit check uses the committed `code_freq`. Loop words or code slews
   that later shorten a code period below 255 samples are not refused, and
   records can then be replaced before they apply and the loop engine's input
