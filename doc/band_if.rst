@@ -496,8 +496,14 @@ estimate of the laid-out path.
 ==============  =============  ========  ======  =========  ========
 Top             Netlist slack  Estimate  Cells   Registers  Area um2
 ==============  =============  ========  ======  =========  ========
-csh_band_if     58.1 ps        140 ps    9,238   2,293      1,481.2
+csh_band_if     43.8 ps        152 ps    11,884  2,965      1,878.4
 ==============  =============  ========  ======  =========  ========
+
+The 48-bit tag adds 32 bits to each of the 16 FIFO entries, the band
+domain's counter and the expected tag, which accounts for most of the
+registers added since the 16-bit tag (2,293 registers and 58.1 ps of slack).
+The shift of a recentring is one 48-bit subtract from registers in slot 0, and
+its saturated sum into SLIP one 49-bit add in slot 1.
 
 The STAT_WINDOW write and the STAT_SEQ read are decoded from the incoming
 request and registered beside it, because they enable wide registers of the
