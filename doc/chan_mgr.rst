@@ -120,7 +120,7 @@ halves over two cycles. The record is offered on ``upd_valid_o`` two cycles
 after the request and the write is answered in the cycle after the arbiter
 takes it, so the record reaches the lanes well inside the two rounds.
 
-The four counters add the events of all lanes in each cycle, so events of
+The five counters add the events of all lanes in each cycle, so events of
 several lanes in one cycle are all counted. The sums are registered before
 they are added, so a counter shows an event two cycles after it. Each interrupt output is high in
 the cycle after any lane reported its event. A counter adds in two 16-bit

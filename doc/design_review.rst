@@ -398,6 +398,38 @@ not exist says so.
      - ``make test-corr_lane`` (scenario ``generation``: both orders, taken
        before the head read of the commit pass and between its head read and
        write-back; all four fail on the lane before the change)
+   * - 38
+     - The commit check held only the committed code word to the 255-sample
+       bound. Loop code words and code slews that later shortened a period
+       below it were applied, after which loop and lock records could be
+       replaced before they applied and the loop engine's input queue could
+       fill.
+     - high
+     - The lane refuses a code word whose period is below 255 samples, or
+       below it at the largest slew step while a positive slew drains or
+       applies, and a code slew sum that is not negative whose period at the
+       word in force plus that step is below it.
+       The record's carrier word still applies, and each refusing pass counts
+       in the new ``REFUSED`` register.
+     - ``make test-corr_lane_period`` (the largest word of a 25-chip code and
+       one above it, a bump-jump slew on it, a word while a 50-chip slew
+       drains, and slews at the largest slewing word of a 100-chip code and
+       one above, every dump compared with the model; the cases fail on the
+       earlier lane, which applies both words and every slew) and
+       ``make test-chan_mgr`` (the ``REFUSED`` counter)
+   * - 39
+     - The bound of 72 waiting dumps in the loop engine's input queue was a
+       count by hand that rested on code periods of 255 samples, which loop
+       words and slews could break.
+     - medium
+     - The loop engine chapter derives the bound from the three rates the
+       interface specification states (shortest period, ``COMMIT`` rate and
+       the arbiter's least service): at most ``A(T) - I(T - 1)`` dumps wait,
+       largest at 72 from cycle 98 to 106, and the engine is empty again by
+       cycle 762. The lane's refusals (row 38) make the period rate hold.
+     - ``make test-loop_engine`` (84 epoch dumps and 14 disable-now dumps in
+       98 cycles with the update port granted one cycle in four, queue peak
+       at most 72, and ``ForwardNeverHeld`` on every case)
    * - 40
      - A band that ran off by more than 32,767 samples, for example a band
        clock stopped for 40,000 rounds, was recentred with a 16-bit shift, so

@@ -222,8 +222,23 @@ with one-period integrations, and its loop and lock records apply 256 rounds
 after their dump. With a shorter period the records of the next dump would
 reach the lane first and replace them, so the channel's loops would never
 update (see Delivery of update records). The check uses the committed
-``code_freq``. Later loop words and code slews are not checked, and a period
-that they shorten below 255 samples can lose records while it lasts.
+``code_freq``, and the lane applies the same bound to every later code word
+and code slew. At a pass, with ``len`` the code length of the bank active at
+the head of the pass and ``short(x)`` meaning ``len * 2^32 < 255 * x``, the
+lane refuses the code word ``w`` of a due frequency record when ``short(w)``
+holds, or when ``short(w + 2^30)`` holds and the slew remainder is above zero
+at the head of the pass or a code slew sum that is not negative applies at
+it. It refuses a due code slew sum that is not negative when
+``short(f + 2^30)`` holds, ``f`` being the code word in force after that
+decision, and always applies a negative one. A refused word or sum is taken as if applied and changes
+nothing else (the record's carrier word still applies, and a refused slew
+adds nothing to the slew count), and each pass that refuses anything counts
+once in the channel manager's ``REFUSED`` register. The code step is never
+above ``code_freq + 2^30`` while a slew is applied, so every code period lasts
+255 samples or more. A commit that loads a code word ``f`` with
+``short(f + 2^30)`` must not apply while a code slew of the channel is still
+being applied, because the commit is not refused for it (correlator lane
+chapter, Updates).
 
 The pass that first sees a commit is fixed in cycles. Let ``t0`` be the core
 cycle of the later of the AW and W handshakes of the ``COMMIT`` write. The

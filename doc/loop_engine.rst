@@ -73,32 +73,47 @@ dump's issue can still reach that dump.
 Input queue
 ~~~~~~~~~~~
 
-The queue is sized so that it never fills while every code period lasts at
-least 255 samples, which the channel manager checks at every commit. The
-dump manager is then never held by the engine, and the interface
-specification counts no such stall in its bounds (Delivery of update
-records, rule 3). The queue then holds at most 72 dumps, by the following
-count from a cycle in which the engine is empty.
+The queue never fills, so the dump manager is never held by the engine, and
+the interface specification counts no such stall in its bounds (Delivery of
+update records, rule 3). The bound of 72 waiting dumps follows from three
+rates, each stated in the interface specification.
 
+* Code periods. Every code period lasts at least 255 samples, 3,570 cycles.
+  The commit check holds the committed word to it and the lane refuses every
+  later code word and code slew that would shorten a period below it
+  (Configuration banks and commits).
+* Commits. The register slave launches at most one ``COMMIT`` write every 7
+  cycles, and each gives at most one truncated dump (a disable now).
 * Service. The update arbiter grants the engine at least once in every four
-  cycles in which it offers a record. The first 16 dumps are issued in cycles
-  4 to 34 after the first forward, the first record is granted by cycle 56,
-  and from then on a credit is freed and a dump issued at least every 4
-  cycles, the ``(17 + k)``-th by cycle ``58 + 4 * k``.
-* Arrivals. Code epochs of one channel are at least 3,570 cycles apart, so
-  each of the 84 channels forwards at most one epoch dump until the engine is
-  empty again. A disable now adds one truncated dump, and the host can launch
-  a ``COMMIT`` write at most every 7 cycles, so the first ``T`` cycles bring at
-  most ``min(T, 84 + ceil(T / 7))`` dumps.
+  cycles in which it offers a record.
 
-The difference is largest at ``T = 98``, with 98 dumps forwarded and 26
-issued, and the engine is empty again by cycle 763, well before any channel's
-next epoch. The ``ForwardNeverHeld`` assertion fails whenever a dump is offered
-while ``dump_ready_o`` is low. The bound needs the 255-sample limit, which
-the commit check sets for the loop and lock records (interface specification,
-Configuration banks and commits). With 32-sample codes, epochs 448 cycles
-apart and a disable now every 7 cycles would bring dumps faster than the
-engine's least service, and no queue size would do.
+Count cycles from the first forward after a cycle in which the engine is
+empty. Let ``A(T)`` be the dumps forwarded in cycles 1 to ``T`` and ``I(T)``
+the dumps issued in them. Each channel forwards at most one epoch dump until
+the engine is empty again, because that happens long before 3,570 cycles
+(below), so
+
+* ``A(T) <= min(T, 84 + ceil(T / 7))``, one dump a cycle at most.
+* ``I(T) >= 0`` for ``T < 4``, ``min(16, floor((T - 4) / 2) + 1)`` up to
+  cycle 57, and ``17 + floor((T - 58) / 4)`` from cycle 58 on. The first 16
+  dumps take the 16 credits in the issue phases of cycles 4 to 34, the first
+  record is offered 49 cycles after its issue and granted by cycle 56, and
+  from then on every grant frees a credit for the next issue phase.
+
+A dump forwarded in cycle ``T`` waits at the end of that cycle unless it was
+issued before, so the queue holds at most ``Q(T) = A(T) - I(T - 1)``. Up to
+``T = 98`` the first term of ``A`` is the smaller one, and ``A`` grows by one
+a cycle while ``I`` grows by at most one in two cycles, so ``Q`` grows to
+``Q(98) = 98 - I(97) = 98 - 26 = 72``. From ``T = 98`` on ``A`` grows by one
+in seven cycles and ``I`` by one in four, so ``Q`` stays at 72 up to
+``T = 106`` and never exceeds it again, and ``A(T) <= I(T)`` from
+``T = 762`` on, when the engine is empty again, far inside the 3,570 cycles
+of the shortest period. The queue holds 96 dumps, so with the two
+normalization stages a forward is never held, which the ``ForwardNeverHeld``
+assertion checks in every cycle. The unit test runs the
+largest ``A(T)`` against the smallest ``I(T)`` (Verification). With 32-sample
+codes, epochs 448 cycles apart and a disable now every 7 cycles would bring
+dumps faster than the engine's least service, and no queue size would do.
 
 Pipeline
 ~~~~~~~~

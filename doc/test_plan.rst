@@ -47,6 +47,8 @@ code_gen             Gold, two-segment and C/A codes against galois, secondary c
                      BOC(1,1), re-seeds, Berlekamp-Massey recovery of the polynomials
 corr_lane            All 14 slots against a lane model, commits, slews, updates, dumps
                      and measurement entries, resets
+corr_lane_period     The lane at the code period bound of 255 samples: code words and
+                     code slews taken and refused at the bound
 corr_lane_mutants    Commit window of the lane control block
 dump_mgr             Collection of 84 dumps, prompt path, integration control, isolation
 lock_cn0             Bit-exact C/N0 and lock flags, C/N0 accuracy from 30 to 50 dB-Hz

@@ -6,26 +6,26 @@ module csh_chan_mgr
     parameter int unsigned NumLanes = 6,
     localparam int unsigned NumChannels = NumLanes * SLOTS
 ) (
-    input  logic                                   clk_i,
-    input  logic                                   rst_ni,
-    input  round_t                                 round_i,
-    input  reg_req_t                               reg_req_i,
-    output reg_rsp_t                               reg_rsp_o,
-    output logic         [NumLanes-1:0]            commit_valid_o,
-    output commit_req_t                            commit_o,
-    input  logic         [NumLanes-1:0]            commit_ready_i,
-    input  slot_status_t [NumLanes-1:0][SLOTS-1:0] slot_status_i,
-    input  lane_event_t  [NumLanes-1:0]            lane_event_i,
-    output logic                                   upd_valid_o,
-    output update_t                                upd_o,
-    input  logic                                   upd_ready_i,
-    output logic                                   irq_commit_error_o,
-    output logic                                   irq_loop_late_o,
-    output logic                                   irq_dump_overflow_o,
-    input  logic                                   handoff_valid_i,
-    input  handoff_req_t                           handoff_i,
-    output logic                                   handoff_ready_o,
-    output handoff_status_e                        handoff_status_o
+    input  logic                                      clk_i,
+    input  logic                                      rst_ni,
+    input  round_t                                    round_i,
+    input  reg_req_t                                  reg_req_i,
+    output reg_rsp_t                                  reg_rsp_o,
+    output logic            [NumLanes-1:0]            commit_valid_o,
+    output commit_req_t                               commit_o,
+    input  logic            [NumLanes-1:0]            commit_ready_i,
+    input  slot_status_t    [NumLanes-1:0][SLOTS-1:0] slot_status_i,
+    input  lane_event_t     [NumLanes-1:0]            lane_event_i,
+    output logic                                      upd_valid_o,
+    output update_t                                   upd_o,
+    input  logic                                      upd_ready_i,
+    output logic                                      irq_commit_error_o,
+    output logic                                      irq_loop_late_o,
+    output logic                                      irq_dump_overflow_o,
+    input  logic                                      handoff_valid_i,
+    input  handoff_req_t                              handoff_i,
+    output logic                                      handoff_ready_o,
+    output handoff_status_e                           handoff_status_o
 );
 
   localparam int unsigned ChanIdxW = $clog2(NumChannels);
@@ -45,6 +45,8 @@ module csh_chan_mgr
   localparam logic [11:0] OffDumpOverflow = 12'h014;
   localparam logic [11:0] OffDiscarded = 12'h018;
   localparam logic [11:0] OffLateUpdate = 12'h01C;
+  localparam logic [11:0] OffRefused = 12'h020;
+  localparam int unsigned Counters = 5;
   localparam logic [1:0] StatusPage = 2'b01;
   localparam logic [1:0] SlewPage = 2'b10;
   localparam int unsigned CommitCmdBit = 8;
@@ -139,59 +141,59 @@ module csh_chan_mgr
 
   assign reg_chan_ok = 32'(reg_chan) < NumChannels;
 
-  logic        [            3:0][   31:0] count_q;
-  logic        [            3:0][LaneW:0] event_sum;
-  logic        [            3:0][LaneW:0] event_sum_q;
-  logic                                   irq_commit_error_q;
-  logic                                   irq_loop_late_q;
-  logic                                   irq_dump_overflow_q;
+  logic            [   Counters-1:0][   31:0] count_q;
+  logic            [   Counters-1:0][LaneW:0] event_sum;
+  logic            [   Counters-1:0][LaneW:0] event_sum_q;
+  logic                                       irq_commit_error_q;
+  logic                                       irq_loop_late_q;
+  logic                                       irq_dump_overflow_q;
 
   // state
-  state_e                                 state_d;
-  state_e                                 state_q;
-  logic                                   idle_q;
-  logic                                   fetch_q;
-  logic                                   index_q;
-  logic                                   slew_start;
-  op_e                                    op_q;
-  chan_t                                  chan_q;
-  lane_t                                  lane_q;
-  slot_t                                  slot_q;
-  logic        [      WordW-1:0]          word_q;
-  logic        [           31:0]          wdata_q;
-  logic        [            3:0]          wstrb_q;
-  commit_cmd_e                            cmd_q;
-  chan_cfg_t                              row_q;
-  logic        [NumChannels-1:0]          row_written_q;
-  logic                                   respond;
-  logic                                   respond_err;
-  logic        [           31:0]          respond_data;
-  logic                                   rsp_ready_q;
-  logic                                   rsp_err_q;
-  logic        [           31:0]          rsp_rdata_q;
+  state_e                                     state_d;
+  state_e                                     state_q;
+  logic                                       idle_q;
+  logic                                       fetch_q;
+  logic                                       index_q;
+  logic                                       slew_start;
+  op_e                                        op_q;
+  chan_t                                      chan_q;
+  lane_t                                      lane_q;
+  slot_t                                      slot_q;
+  logic            [      WordW-1:0]          word_q;
+  logic            [           31:0]          wdata_q;
+  logic            [            3:0]          wstrb_q;
+  commit_cmd_e                                cmd_q;
+  chan_cfg_t                                  row_q;
+  logic            [NumChannels-1:0]          row_written_q;
+  logic                                       respond;
+  logic                                       respond_err;
+  logic            [           31:0]          respond_data;
+  logic                                       rsp_ready_q;
+  logic                                       rsp_err_q;
+  logic            [           31:0]          rsp_rdata_q;
 
   // shadow ram, one row per channel
-  logic                                   ram_en;
-  logic                                   ram_we;
-  chan_t                                  ram_addr;
-  chan_cfg_t                              ram_wdata;
-  chan_cfg_t                              ram_rdata;
-  logic        [       PadW-1:0]          row_pad;
-  logic        [       PadW-1:0]          merged_pad;
-  logic        [           31:0]          row_word;
-  logic        [  2**CHAN_W-1:0]          row_written_pad;
-  logic                                   commit_taken;
-  logic                                   row_illegal;
+  logic                                       ram_en;
+  logic                                       ram_we;
+  chan_t                                      ram_addr;
+  chan_cfg_t                                  ram_wdata;
+  chan_cfg_t                                  ram_rdata;
+  logic            [       PadW-1:0]          row_pad;
+  logic            [       PadW-1:0]          merged_pad;
+  logic            [           31:0]          row_word;
+  logic            [  2**CHAN_W-1:0]          row_written_pad;
+  logic                                       commit_taken;
+  logic                                       row_illegal;
 
   // acquisition handoff
-  logic            handoff_take;
-  handoff_req_t    handoff_q;
-  chan_cfg_t       fetched_row;
-  slot_status_t    handoff_slot;
-  logic            handoff_free;
-  logic            handoff_ok;
-  logic            handoff_answer;
-  handoff_status_e handoff_status;
+  logic                                       handoff_take;
+  handoff_req_t                               handoff_q;
+  chan_cfg_t                                  fetched_row;
+  slot_status_t                               handoff_slot;
+  logic                                       handoff_free;
+  logic                                       handoff_ok;
+  logic                                       handoff_answer;
+  handoff_status_e                            handoff_status;
 
   csh_ram_sp #(
       .Depth(NumChannels),
@@ -322,6 +324,7 @@ module csh_chan_mgr
                 OffDumpOverflow: respond_data = count_q[1];
                 OffDiscarded:    respond_data = count_q[2];
                 OffLateUpdate:   respond_data = count_q[3];
+                OffRefused:      respond_data = count_q[4];
                 default: begin
                   if (off[11:10] == StatusPage && !off[9] && reg_chan_ok) begin
                     respond_data = {
@@ -611,6 +614,7 @@ module csh_chan_mgr
       event_sum[1] += (LaneW + 1)'(lane_event_i[l].dump_overflow);
       event_sum[2] += (LaneW + 1)'(lane_event_i[l].discarded);
       event_sum[3] += (LaneW + 1)'(lane_event_i[l].late_update);
+      event_sum[4] += (LaneW + 1)'(lane_event_i[l].refused);
     end
   end
 
@@ -618,11 +622,11 @@ module csh_chan_mgr
   // upper half's next two values kept ready, so no carry runs through all 32 bits in one cycle
   localparam int unsigned CountHalfW = 16;
 
-  logic [3:0][CountHalfW-1:0] count_high_inc_q;
-  logic [3:0][CountHalfW-1:0] count_high_inc2_q;
-  logic [3:0][  CountHalfW:0] count_low;
+  logic [Counters-1:0][CountHalfW-1:0] count_high_inc_q;
+  logic [Counters-1:0][CountHalfW-1:0] count_high_inc2_q;
+  logic [Counters-1:0][  CountHalfW:0] count_low;
 
-  for (genvar k = 0; k < 4; k++) begin : g_count
+  for (genvar k = 0; k < Counters; k++) begin : g_count
     assign count_low[k] = {1'b0, count_q[k][CountHalfW-1:0]} + CountHalfW'(event_sum_q[k]);
 
     `CSH_ASSERT(CountHighIncrement,
@@ -647,7 +651,7 @@ module csh_chan_mgr
       irq_dump_overflow_q <= 1'b0;
     end else begin
       event_sum_q <= event_sum;
-      for (int k = 0; k < 4; k++) begin
+      for (int k = 0; k < Counters; k++) begin
         count_q[k] <= {
           count_low[k][CountHalfW] ? count_high_inc_q[k] : count_q[k][31:CountHalfW],
           count_low[k][CountHalfW-1:0]

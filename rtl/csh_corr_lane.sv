@@ -5,7 +5,9 @@ module csh_corr_lane
   import csh_corr_lane_pkg::*;
 #(
     parameter int unsigned LaneIndex = 0,
-    parameter int unsigned NumBands  = 3
+    parameter int unsigned NumBands  = 3,
+    // the unit test lowers the period bound to run short codes
+    parameter int unsigned MinPeriod = MIN_CODE_PERIOD
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -206,7 +208,8 @@ module csh_corr_lane
 
   csh_lane_update #(
       .LaneIndex(LaneIndex),
-      .TakeStage(DecideStage)
+      .TakeStage(DecideStage),
+      .MinPeriod(MinPeriod)
   ) u_update (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -216,6 +219,9 @@ module csh_corr_lane
       .head_index_i   (round_i.index),
       .running_i      (pipe_d[2].running),
       .reseed_gen_i   (pipe_q[1].misc.reseed_gen),
+      .len_m1_i       (pipe_q[1].active_len_m1),
+      .code_freq_i    (pipe_q[1].carr.code_freq),
+      .slewing_i      (!pipe_q[1].code.slew_rem[SLEW_REM_W-1] && pipe_q[1].code.slew_rem != '0),
       .outcome_o      (upd_outcome),
       .intctl_take_i  (intctl_take),
       .wb_valid_i     (pipe_q[LANE_WB].valid),
@@ -582,7 +588,8 @@ module csh_corr_lane
           late_start: pipe_q[LANE_WB].valid && pipe_q[LANE_WB].events.late_start,
           dump_overflow: dump_overflow,
           discarded: pipe_q[LANE_WB].valid && pipe_q[LANE_WB].events.discarded,
-          late_update: pipe_q[LANE_WB].valid && pipe_q[LANE_WB].events.late_update
+          late_update: pipe_q[LANE_WB].valid && pipe_q[LANE_WB].events.late_update,
+          refused: pipe_q[LANE_WB].valid && pipe_q[LANE_WB].upd.refused
       };
     end
   end

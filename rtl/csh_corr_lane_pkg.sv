@@ -33,6 +33,9 @@ package csh_corr_lane_pkg;
   localparam int unsigned SLEW_REM_W = 40;
   localparam int unsigned SLEW_EXTRA_MAX_LOG2 = 30;
 
+  // shortest code period in samples that code words and code slews may give, the commit bound
+  localparam int unsigned MIN_CODE_PERIOD = 255;
+
   // carrier table entries are signed values in -15..15
   localparam int unsigned TRIG_W = 5;
   localparam int unsigned TRIG_ADDR_W = 6;
@@ -233,6 +236,7 @@ package csh_corr_lane_pkg;
     upd_intctl_t intctl;
     logic        discarded;
     logic        late;
+    logic        refused;
   } upd_outcome_t;
 
   // values of the dump record the pass decides on, the sums join at write-back

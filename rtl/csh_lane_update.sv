@@ -6,7 +6,8 @@ module csh_lane_update
 #(
     parameter int unsigned LaneIndex = 0,
     // stage in which the pass reports whether it took the integration-control record
-    parameter int unsigned TakeStage = 9
+    parameter int unsigned TakeStage = 9,
+    parameter int unsigned MinPeriod = MIN_CODE_PERIOD
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -20,8 +21,11 @@ module csh_lane_update
     input index_t head_index_i,
 
     // stages 1 and 2 of the pass
-    input gen_t reseed_gen_i,
-    input logic running_i,
+    input gen_t              reseed_gen_i,
+    input logic [CHIP_W-1:0] len_m1_i,
+    input logic [ NCO_W-1:0] code_freq_i,
+    input logic              slewing_i,
+    input logic              running_i,
 
     // stage 3 of the pass
     output upd_outcome_t outcome_o,
@@ -69,6 +73,7 @@ module csh_lane_update
   logic [    SLOTS-1:0]            dropped_q;
   logic [    SLOTS-1:0]            dropped_d;
   logic [SlotCodes-1:0]            dropped_read;
+  logic [SlotCodes-1:0]            slot_base_read;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -78,15 +83,37 @@ module csh_lane_update
     end
   end
 
+  // The waiting sums see a write-back a cycle late, from registers: a slot whose reseed
+  // generation moved and the new generation. A loop slew taken in the write-back cycle is
+  // therefore judged against the old generation and dropped with the others, and the slot's next
+  // head read comes two cycles after that.
+  gen_t [SlotCodes-1:0] reseed_read;
+  logic [    SLOTS-1:0] moved_q;
+  gen_t                 moved_gen_q;
+
+  assign reseed_read = (SlotCodes * GEN_W)'(reseed_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      moved_q <= '0;
+      moved_gen_q <= '0;
+    end else begin
+      for (int s = 0; s < SLOTS; s++) begin
+        moved_q[s] <= wb_valid_i && wb_slot_i == slot_t'(s)
+            && wb_reseed_gen_i != reseed_read[wb_slot_i];
+      end
+      moved_gen_q <= wb_reseed_gen_i;
+    end
+  end
+
   for (genvar s = 0; s < SLOTS; s++) begin : g_arrive
     logic here;
     logic old;
     gen_t reseed;
     gen_t gen_diff;
 
-    // in the slot's write-back cycle, against the generation being written
     assign here = upd_slot == slot_t'(s);
-    assign reseed = wb_valid_i && wb_slot_i == slot_t'(s) ? wb_reseed_gen_i : reseed_q[s];
+    assign reseed = reseed_q[s];
     assign gen_diff = upd_i.gen - reseed;
     assign old = !upd_i.host && gen_diff[GEN_W-1];
     assign slot_base[s] = !upd_i.host && gen_diff == '0;
@@ -104,7 +131,8 @@ module csh_lane_update
         || (dropped_q[s] && head_slot_i != slot_t'(s));
   end
 
-  assign dropped_read = SlotCodes'(dropped_q);
+  assign dropped_read   = SlotCodes'(dropped_q);
+  assign slot_base_read = SlotCodes'(slot_base);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -272,8 +300,10 @@ module csh_lane_update
   endfunction
 
   // a sum with one more record, which starts it when start is set
+  // ahead_older tells that the record is older than every ahead record the sum keeps, or that it
+  // keeps none; the caller forms it apart from any drop of the sum, to keep it off that path
   function automatic slew_wait_t wait_add(slew_wait_t sum, logic start, upd_meta_t rec, logic base,
-                                          logic [SLEW_W-1:0] value);
+                                          logic ahead_older, logic [SLEW_W-1:0] value);
     slew_wait_t next;
     next = sum;
     if (start) begin
@@ -286,7 +316,7 @@ module csh_lane_update
       next.base_gen = rec.gen;
     end else begin
       next.ahead = part_add(sum.ahead, value);
-      if (sum.ahead.count == '0 || gen_older(rec.gen, sum.ahead_gen)) begin
+      if (ahead_older) begin
         next.ahead_gen = rec.gen;
       end
     end
@@ -325,29 +355,32 @@ module csh_lane_update
     // first host or ahead record until its next head read: a sum that no pass has kept yet takes
     // one of them when its write-back drops loop parts, because those records would have started
     // the sum.
-    index_t             first_s1_q;
-    index_t             first_s2_q;
-    logic               ahead_s1_q;
-    logic               ahead_s2_q;
-    gen_t               ahead_gen_s1_q;
-    gen_t               ahead_gen_s2_q;
-    logic   [SLOTS-1:0] ahead_write;
-    index_t [SLOTS-1:0] host_first_q;
-    index_t [SLOTS-1:0] host_first_d;
-    logic   [SLOTS-1:0] host_seen_q;
-    logic   [SLOTS-1:0] host_seen_d;
-    index_t [SLOTS-1:0] kept_first_q;
-    index_t [SLOTS-1:0] kept_first_d;
-    logic   [SLOTS-1:0] kept_seen_q;
-    logic   [SLOTS-1:0] kept_seen_d;
-    logic   [SLOTS-1:0] held_q;
-    logic   [SLOTS-1:0] held_d;
+    index_t                 first_s1_q;
+    index_t                 first_s2_q;
+    logic                   ahead_s1_q;
+    logic                   ahead_s2_q;
+    gen_t                   ahead_gen_s1_q;
+    gen_t                   ahead_gen_s2_q;
+    logic   [    SLOTS-1:0] ahead_write;
+    logic   [SlotCodes-1:0] ahead_read;
+    index_t [    SLOTS-1:0] host_first_q;
+    index_t [    SLOTS-1:0] host_first_d;
+    logic   [    SLOTS-1:0] host_seen_q;
+    logic   [    SLOTS-1:0] host_seen_d;
+    index_t [    SLOTS-1:0] kept_first_q;
+    index_t [    SLOTS-1:0] kept_first_d;
+    logic   [    SLOTS-1:0] kept_seen_q;
+    logic   [    SLOTS-1:0] kept_seen_d;
+    logic   [    SLOTS-1:0] held_q;
+    logic   [    SLOTS-1:0] held_d;
 
     always_comb begin
       for (int s = 0; s < SLOTS; s++) begin
         ahead_write[s] = slot_write[s][Group] && !upd_i.host && !slot_base[s];
       end
     end
+
+    assign ahead_read = SlotCodes'(ahead_write);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -361,10 +394,10 @@ module csh_lane_update
         first_s1_q <= upd_meta.apply_index;
         first_s2_q <= tag_read[s1_q.slot][Group] == s1_q.tag[Group] ? upd_meta.apply_index
             : first_s1_q;
-        ahead_s1_q <= ahead_write[head_slot_i];
+        ahead_s1_q <= ahead_read[head_slot_i];
         ahead_gen_s1_q <= upd_i.gen;
-        ahead_s2_q <= ahead_s1_q || ahead_write[s1_q.slot];
-        ahead_gen_s2_q <= ahead_s1_q && (!ahead_write[s1_q.slot] || gen_older(
+        ahead_s2_q <= ahead_s1_q || ahead_read[s1_q.slot];
+        ahead_gen_s2_q <= ahead_s1_q && (!ahead_read[s1_q.slot] || gen_older(
             ahead_gen_s1_q, upd_i.gen
         )) ? ahead_gen_s1_q : upd_i.gen;
       end
@@ -392,31 +425,38 @@ module csh_lane_update
             base: rest_base,
             ahead: rest_ahead
         };
-    assign rest_added = wait_add(rest, !take_rest, upd_meta, slot_base[s2_q.slot], wr_slew);
+    assign rest_added = wait_add(
+        rest,
+        !take_rest,
+        upd_meta,
+        slot_base_read[s2_q.slot],
+        rest_ahead.count == '0 || gen_older(
+            upd_i.gen, ahead_gen_s2_q
+        ),
+        wr_slew
+    );
 
     // Every slot adds a write to what it holds by itself, so the update port only selects the
     // slot. The sums are formed before the take decision, which arrives late and only selects.
     for (genvar s = 0; s < SLOTS; s++) begin : g_slot
       logic       write;
       logic       head;
-      logic       wb_here;
       logic       drop_base;
       logic       drop_ahead;
+      logic       ahead_older;
       slew_wait_t kept;
       slew_wait_t added;
 
       assign write = slot_write[s][Group];
       assign head = head_slot_i == slot_t'(s);
 
-      // The write-back that moves the reseed generation past a loop part drops it. Loop slews
-      // taken since the head read were judged against the generation before that pass. A move by
-      // one step passes the base part only, and a reseed passes both.
-      assign wb_here = wb_valid_i && wb_slot_i == slot_t'(s);
-      assign drop_base = wb_here && wait_q[s].base.count != '0 && gen_older(
-          wait_q[s].base_gen, wb_reseed_gen_i
-      );
-      assign drop_ahead = wb_here && wait_q[s].ahead.count != '0 && gen_older(
-          wait_q[s].ahead_gen, wb_reseed_gen_i
+      // A write-back that moves the reseed generation drops the loop parts it passes, in the
+      // next cycle. Loop slews taken since the head read were judged against the generation
+      // before that pass, so the base part holds that generation alone and every move passes
+      // it. A move by one step passes no ahead record, and a reseed passes all of them.
+      assign drop_base = moved_q[s] && wait_q[s].base.count != '0;
+      assign drop_ahead = moved_q[s] && wait_q[s].ahead.count != '0 && gen_older(
+          wait_q[s].ahead_gen, moved_gen_q
       );
       assign wb_drop[k][s] = drop_base || drop_ahead;
       assign wb_empty[k][s] = wb_drop[k][s] && wait_q[s].host.count == '0
@@ -441,7 +481,12 @@ module csh_lane_update
         end
       end
 
-      assign added = wait_add(kept, !pending[s] || wb_empty[k][s], upd_meta, slot_base[s], wr_slew);
+      assign ahead_older = drop_ahead || wait_q[s].ahead.count == '0 || gen_older(
+          upd_i.gen, wait_q[s].ahead_gen
+      );
+      assign added = wait_add(
+          kept, !pending[s] || wb_empty[k][s], upd_meta, slot_base[s], ahead_older, wr_slew
+      );
 
       // only the take selects late
       always_comb begin
@@ -464,6 +509,9 @@ module csh_lane_update
       end
 
       `CSH_ASSERT(EmptyWhenNotWaiting, !pending[s] |-> wait_q[s] == '0, clk_i, rst_ni)
+      `CSH_ASSERT(BaseOfReseed,
+                  wait_q[s].base.count != '0 |-> wait_q[s].base_gen == reseed_q[s] || moved_q[s],
+                  clk_i, rst_ni)
       `CSH_ASSERT(PartCountNoWrap,
                   write |-> (upd_i.host ? wait_q[s].host.count
                       : slot_base[s] ? wait_q[s].base.count : wait_q[s].ahead.count) != '1,
@@ -511,6 +559,8 @@ module csh_lane_update
 
   // the take and the write-back drop never meet in one slot
   `CSH_ASSERT(WriteBackApartFromTake, wb_valid_i |-> wb_slot_i != s2_q.slot, clk_i, rst_ni)
+  `CSH_ASSERT(DropApartFromTake, moved_q[s2_q.slot] |-> 1'b0, clk_i, rst_ni)
+  `CSH_ASSERT(DropBeforeHead, moved_q[head_slot_i] |-> 1'b0, clk_i, rst_ni)
 
   // stage 1
   index_t s1_index_q;
@@ -614,7 +664,34 @@ module csh_lane_update
     end
   end
 
+  // Code periods of the active bank shorter than MinPeriod samples, at a record's code word and,
+  // for a pass that slews, at that word or the running one plus the largest slew step. As at the
+  // commit check, chips * 2^32 + (256 - MinPeriod) * rate < 256 * rate, which for 255 needs no
+  // adder beyond the carry of the slew step.
+  localparam int unsigned MinPeriodLog2 = 8;
+  localparam int unsigned Spare = (1 << MinPeriodLog2) - MinPeriod;
+  localparam int unsigned ScaledW = CHIP_W + 2 + NCO_W + MinPeriodLog2;
+  localparam logic [NCO_W:0] SlewStep = (NCO_W + 1)'(1) << SLEW_EXTRA_MAX_LOG2;
+
+  function automatic logic period_short(logic [CHIP_W-1:0] len_m1, logic [NCO_W:0] rate);
+    logic [ScaledW-1:0] chips;
+    chips = ScaledW'({1'b0, len_m1} + (CHIP_W + 1)'(1));
+    return (chips << NCO_W) + ScaledW'(Spare) * ScaledW'(rate) < ScaledW'(rate) << MinPeriodLog2;
+  endfunction
+
+  logic s1_word_short;
+  logic s1_word_slew_short;
+  logic s1_run_slew_short;
+
+  assign s1_word_short = period_short(len_m1_i, {1'b0, s1_freq_q.code_freq});
+  assign s1_word_slew_short = period_short(len_m1_i, {1'b0, s1_freq_q.code_freq} + SlewStep);
+  assign s1_run_slew_short = period_short(len_m1_i, {1'b0, code_freq_i} + SlewStep);
+
   // stage 2
+  logic                                    s2_word_short_q;
+  logic                                    s2_word_slew_short_q;
+  logic                                    s2_run_slew_short_q;
+  logic                                    s2_slewing_q;
   upd_freq_t                               s2_freq_q;
   upd_status_t                             s2_status_q;
   upd_intctl_t                             s2_intctl_q;
@@ -636,7 +713,15 @@ module csh_lane_update
       s2_due_q <= '0;
       s2_past_q <= '0;
       s2_older_q <= '0;
+      s2_word_short_q <= 1'b0;
+      s2_word_slew_short_q <= 1'b0;
+      s2_run_slew_short_q <= 1'b0;
+      s2_slewing_q <= 1'b0;
     end else begin
+      s2_word_short_q <= s1_word_short;
+      s2_word_slew_short_q <= s1_word_slew_short;
+      s2_run_slew_short_q <= s1_run_slew_short;
+      s2_slewing_q <= slewing_i;
       s2_q <= s1_q;
       s2_freq_q <= s1_freq_q;
       s2_slew_q <= s1_slew_q;
@@ -672,8 +757,33 @@ module csh_lane_update
 
   assign s2_intctl_ready = s2_apply[GrpIntCtl];
 
-  // high halves of the slew sums
+  // refusals
+  // A code word is refused when its period is short, or when it is short at the largest slew
+  // step while a positive remainder drains or a code slew sum that is not negative applies here.
+  // Such a sum is refused when the period at the word in force after that, plus the largest slew
+  // step, is short. A refused record is taken as if applied.
   upd_slew_t [SlewKinds-1:0] s2_slew;
+  logic                      s2_code_ahead;
+  logic                      s2_word_due;
+  logic                      s2_word_refused;
+  logic                      s2_slew_refused;
+  upd_freq_t                 s2_freq_used;
+
+  assign s2_code_ahead = s2_apply[GrpCodeSl] && !s2_slew[SlewCode].slew[SLEW_W-1];
+  assign s2_word_due = s2_apply[GrpFreq] && s2_freq_q.code_freq_vld;
+  assign s2_word_refused = s2_word_due && (s2_word_short_q
+      || ((s2_slewing_q || s2_code_ahead) && s2_word_slew_short_q));
+  assign s2_slew_refused = s2_code_ahead
+      && (s2_word_due && !s2_word_refused ? s2_word_slew_short_q : s2_run_slew_short_q);
+
+  always_comb begin
+    s2_freq_used = s2_freq_q;
+    if (s2_word_refused) begin
+      s2_freq_used.code_freq_vld = 1'b0;
+    end
+  end
+
+  // high halves of the slew sums
 
   for (genvar k = 0; k < SlewKinds; k++) begin : g_slew_hi
     carry_save_t                loop;
@@ -704,8 +814,8 @@ module csh_lane_update
     end else begin
       outcome_o <= '{
           freq_apply: s2_apply[GrpFreq],
-          freq: s2_freq_q,
-          code_slew_apply: s2_apply[GrpCodeSl],
+          freq: s2_freq_used,
+          code_slew_apply: s2_apply[GrpCodeSl] && !s2_slew_refused,
           code_slew: s2_slew[SlewCode],
           carr_slew_apply: s2_apply[GrpCarrSl],
           carr_slew: s2_slew[SlewCarr],
@@ -714,7 +824,8 @@ module csh_lane_update
           intctl_ready: s2_intctl_ready,
           intctl: s2_intctl_q,
           discarded: |s2_drop || s2_dropped_q,
-          late: |s2_late
+          late: |s2_late,
+          refused: s2_word_refused || s2_slew_refused
       };
     end
   end
@@ -804,6 +915,7 @@ module csh_lane_update
       intctl_take_i && tag_q[take_slot][GrpIntCtl] == take_tag |-> pending_q[take_slot][GrpIntCtl],
       clk_i, rst_ni)
   `CSH_ASSERT_STATIC(TakeAfterDecision, TakeStage > 3)
+  `CSH_ASSERT_STATIC(MinPeriodInRange, MinPeriod >= 1 && MinPeriod <= (1 << MinPeriodLog2))
   `CSH_ASSERT_STATIC(TagOutlastsTake, 2 ** UPD_TAG_W > TakeStage)
 
 endmodule

@@ -158,6 +158,7 @@ package csh_pkg;
     logic dump_overflow;
     logic discarded;
     logic late_update;
+    logic refused;
   } lane_event_t;
 
   // code generator response follows its request by exactly this many cycles

@@ -356,6 +356,7 @@
 #define CSH_DUMP_OVERFLOW        (CSH_WIN_CHAN + 0x014u)
 #define CSH_DISCARDED            (CSH_WIN_CHAN + 0x018u)
 #define CSH_LATE_UPDATE          (CSH_WIN_CHAN + 0x01Cu)
+#define CSH_REFUSED              (CSH_WIN_CHAN + 0x020u)
 #define CSH_CHAN_STATUS(c)       (CSH_WIN_CHAN + 0x400u + 4u * (c))
 #define CSH_CODE_SLEW(c)         (CSH_WIN_CHAN + 0x800u + 8u * (c))
 #define CSH_CARR_SLEW(c)         (CSH_WIN_CHAN + 0x804u + 8u * (c))

@@ -18,6 +18,9 @@ LATE_START         0x010     31:0   0      ``late_start`` events of all lanes, r
 DUMP_OVERFLOW      0x014     31:0   0      ``dump_overflow`` events, read only, wraps
 DISCARDED          0x018     31:0   0      ``discarded`` events, read only, wraps
 LATE_UPDATE        0x01C     31:0   0      ``late_update`` events, read only, wraps
+REFUSED            0x020     31:0   0      ``refused`` events, passes that refused a code word or
+                                           a code slew for a code period below 255 samples, read
+                                           only, wraps
 CHAN_STATUS[c]     0x400     1:0    0      State of channel ``c``, read only
 \                  + 4*c     15:8   0      Generation of channel ``c``
 \                            16     0      A commit is pending for channel ``c``
@@ -30,8 +33,8 @@ CARR_SLEW[c]       0x804     31:0   \-     Carrier slew of channel ``c``, signed
 Bytes of COMMIT, CODE_SLEW and CARR_SLEW that a write does not strobe count as
 0. A COMMIT write with a channel at or above the channel count returns SLVERR
 and sends nothing. So does a commit (CMD 0) whose row has ``start_chip`` above
-``code.len_m1``, bit 31 of ``code_freq`` set, or a code period below 32
-samples (``(code.len_m1 + 1) * 2^32 < 32 * code_freq``), after the row has
+``code.len_m1``, bit 31 of ``code_freq`` set, or a code period below 255
+samples (``(code.len_m1 + 1) * 2^32 < 255 * code_freq``), after the row has
 been read. A COMMIT write is answered once the lane has taken the
 commit, and a slew write once the update arbiter has taken the update record.
 CHAN_STATUS shows the lane's slot status in the cycle in which the channel

@@ -420,6 +420,7 @@ package csh_tb_regs_pkg;
   localparam logic [31:0] CSH_DUMP_OVERFLOW = 32'((CSH_WIN_CHAN + 32'h014));
   localparam logic [31:0] CSH_DISCARDED = 32'((CSH_WIN_CHAN + 32'h018));
   localparam logic [31:0] CSH_LATE_UPDATE = 32'((CSH_WIN_CHAN + 32'h01C));
+  localparam logic [31:0] CSH_REFUSED = 32'((CSH_WIN_CHAN + 32'h020));
   function automatic logic [31:0] CSH_CHAN_STATUS(int unsigned c);
     return 32'((CSH_WIN_CHAN + 32'h400 + 32'd4 * (c)));
   endfunction

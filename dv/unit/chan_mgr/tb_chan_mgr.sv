@@ -17,6 +17,7 @@ module tb_chan_mgr;
   localparam logic [19:0] DumpOverflow = 20'h08014;
   localparam logic [19:0] Discarded = 20'h08018;
   localparam logic [19:0] LateUpdate = 20'h0801C;
+  localparam logic [19:0] Refused = 20'h08020;
   localparam logic [19:0] StatusBase = 20'h08400;
   localparam logic [19:0] SlewBase = 20'h08800;
   localparam logic [19:0] ShadowBase = 20'h10000;
@@ -197,7 +198,7 @@ module tb_chan_mgr;
   end
 
   // lane events and the interrupts they raise
-  int unsigned event_counts[4];
+  int unsigned event_counts[5];
   int unsigned irq_expected[3];
   int unsigned irq_seen[3];
   bit          events_on;
@@ -206,7 +207,7 @@ module tb_chan_mgr;
   always @(negedge clk) begin
     if (events_on && rst_n) begin
       for (int l = 0; l < NumLanes; l++) begin
-        lane_event[l] = lane_event_t'($urandom_range(15) & $urandom_range(15));
+        lane_event[l] = lane_event_t'($urandom_range(31) & $urandom_range(31));
       end
     end else begin
       lane_event = '0;
@@ -222,6 +223,7 @@ module tb_chan_mgr;
         event_counts[1] += lane_event[l].dump_overflow;
         event_counts[2] += lane_event[l].discarded;
         event_counts[3] += lane_event[l].late_update;
+        event_counts[4] += lane_event[l].refused;
         any[0] |= lane_event[l].late_start;
         any[1] |= lane_event[l].dump_overflow;
         any[3] |= lane_event[l].late_update;
@@ -417,7 +419,7 @@ module tb_chan_mgr;
     commits_refused = 0;
     longest_commit = 0;
     events_on = 1'b0;
-    event_counts = '{0, 0, 0, 0};
+    event_counts = '{0, 0, 0, 0, 0};
     irq_expected = '{0, 0, 0};
     irq_seen = '{0, 0, 0};
     req = '0;
@@ -453,7 +455,8 @@ module tb_chan_mgr;
     check(value == 0, "last reserved shadow word reads zero");
     read_reg(shadow_addr(5, 0) + 1, value, 1'b1);
     write_reg(LateStart, 32'h1, 1'b1);
-    read_reg(20'h08020, value, 1'b1);
+    read_reg(20'h08024, value, 1'b1);
+    write_reg(Refused, 32'h1, 1'b1);
     read_reg(SlewBase, value, 1'b1);
     read_reg(StatusBase + 20'(4 * NumChannels), value, 1'b1);
     write_reg(StatusBase, 32'h0, 1'b1);
@@ -570,7 +573,10 @@ module tb_chan_mgr;
     read_reg(LateUpdate, value);
     check(value == event_counts[3], $sformatf("LATE_UPDATE %0d, expected %0d", value,
                                               event_counts[3]));
-    for (int k = 0; k < 4; k++) begin
+    read_reg(Refused, value);
+    check(value == event_counts[4], $sformatf("REFUSED %0d, expected %0d", value,
+                                              event_counts[4]));
+    for (int k = 0; k < 5; k++) begin
       check(event_counts[k] > 65536, $sformatf("counter %0d reached only %0d", k, event_counts[k]));
     end
     check(irq_seen[0] == irq_expected[0] && irq_seen[1] == irq_expected[1] &&
@@ -596,7 +602,7 @@ module tb_chan_mgr;
     @(negedge clk);
     rst_n = 1'b1;
     clear_shadow_ref();
-    event_counts = '{0, 0, 0, 0};
+    event_counts = '{0, 0, 0, 0, 0};
     commits_taken.delete();
     read_reg(LateStart, value);
     check(value == 0, "counter after reset");

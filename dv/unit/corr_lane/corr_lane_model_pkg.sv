@@ -52,6 +52,7 @@ package corr_lane_model_pkg;
     int unsigned     loop_count[bit [7:0]];
   } slew_sum_t;
 
+  localparam longint unsigned SlewStep = 64'd1 << 30;
   localparam int SLEW_CODE = 0;
   localparam int SLEW_CARR = 1;
 
@@ -86,6 +87,8 @@ package corr_lane_model_pkg;
     int unsigned     carr_freq;
     int unsigned     code_freq;
     longint          rem;
+    // code length of the bank active at the head of the pass, for the period bound
+    int unsigned     head_len_m1;
 
     int unsigned     period_j;
     int unsigned     prev_j;
@@ -189,6 +192,9 @@ package corr_lane_model_pkg;
     int unsigned count_late_start;
     pass_start_t start_trace[$];
     int unsigned count_discarded;
+    int unsigned count_refused;
+    // code period bound of the lane in samples
+    int unsigned min_period;
     int unsigned count_late_update;
     int unsigned count_dumps;
     int          cos_table[64];
@@ -208,6 +214,8 @@ package corr_lane_model_pkg;
       end
       count_late_start = 0;
       count_discarded = 0;
+      count_refused = 0;
+      min_period = 255;
       count_late_update = 0;
       count_dumps = 0;
       for (int p = 0; p < 64; p++) begin
@@ -420,6 +428,7 @@ package corr_lane_model_pkg;
       int unsigned slew_records[2];
       s = slots[k];
       s.next_index = r + 1;
+      s.head_len_m1 = s.cfg[s.bank].code.len_m1;
       ev = '0;
       blank = 0;
 
@@ -543,10 +552,17 @@ package corr_lane_model_pkg;
       w.unseen = 0;
     endfunction
 
+    // code period below the bound at a rate in 2^-32 chip per sample
+    function bit period_short(int unsigned len_m1, longint unsigned rate);
+      return ((longint'(len_m1) + 1) << 32) < longint'(min_period) * rate;
+    endfunction
+
     function void run_sample(slot_model s, longint unsigned r, sample3_t band_samples[],
                              bit apply[GROUPS], bit [31:0] slew_value[2],
                              int unsigned slew_records[2], bit int_ready, ref events_t ev,
                              ref bit blank);
+      bit word_refused;
+      bit slew_refused;
       chan_cfg_t   c;
       sample3_t    smp;
       bit          tracking;
@@ -585,12 +601,33 @@ package corr_lane_model_pkg;
 
       // updates
       carr_slew = 0;
+      // a code word that makes the period short, alone or at the largest slew step while a
+      // positive remainder drains or a slew sum that is not negative applies, is refused, and so
+      // is such a sum when the period at the word in force plus that step is short
+      word_refused = 0;
+      slew_refused = 0;
+      if (apply[G_FREQ] || apply[G_CODE_SLEW]) begin
+        bit word_due;
+        bit code_ahead;
+        longint unsigned w;
+        w = longint'(s.pend[G_FREQ].rec.code_freq);
+        word_due = apply[G_FREQ] && s.pend[G_FREQ].rec.code_freq_vld;
+        code_ahead = apply[G_CODE_SLEW] && !slew_value[SLEW_CODE][31];
+        word_refused = word_due && (period_short(s.head_len_m1, w)
+            || ((s.rem > 0 || code_ahead) && period_short(s.head_len_m1, w + SlewStep)));
+        slew_refused = code_ahead && (word_due && !word_refused
+            ? period_short(s.head_len_m1, w + SlewStep)
+            : period_short(s.head_len_m1, longint'(s.code_freq) + SlewStep));
+        if (word_refused || slew_refused) count_refused++;
+      end
       if (apply[G_FREQ]) begin
         s.freq_applied++;
         if (s.pend[G_FREQ].rec.carr_freq_vld) s.carr_freq = s.pend[G_FREQ].rec.carr_freq;
-        if (s.pend[G_FREQ].rec.code_freq_vld) s.code_freq = s.pend[G_FREQ].rec.code_freq;
+        if (s.pend[G_FREQ].rec.code_freq_vld && !word_refused) begin
+          s.code_freq = s.pend[G_FREQ].rec.code_freq;
+        end
       end
-      if (apply[G_CODE_SLEW]) begin
+      if (apply[G_CODE_SLEW] && !slew_refused) begin
         s.rem = wrap40(s.rem + longint'($signed(slew_value[SLEW_CODE])) * 256);
         s.slew_count += 8'(slew_records[SLEW_CODE]);
       end

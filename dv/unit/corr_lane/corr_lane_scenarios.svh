@@ -1651,3 +1651,106 @@ task automatic run_scenarios();
   scenario_sec_index();
   scenario_late_starts();
 endtask
+
+// Code words and code slews against the period bound of the design (tb_corr_lane_period). Slot 0
+// runs a 25-chip code just below the largest word whose period is 255 samples, slot 1 a 100-chip
+// code whose slew remainder drains while a new word comes, and slots 2 and 3 100-chip codes at
+// the largest running word that still takes a slew and one word above it.
+function automatic bit [31:0] largest_word(int unsigned chips, longint unsigned step);
+  return 32'(((longint'(chips) << 32) / 255) - step);
+endfunction
+
+task automatic expect_refused(int unsigned refused, string what);
+  wait_rounds(8);
+  check(dut_refused == refused && model.count_refused == refused,
+        $sformatf("%s: %0d refused, model %0d, expected %0d", what, dut_refused,
+                  model.count_refused, refused));
+endtask
+
+task automatic scenario_period_bound();
+  chan_cfg_t   c;
+  update_t     u;
+  bit   [31:0] bound;
+  bit   [31:0] slew_bound;
+  int unsigned refused;
+  start_scenario("period_bound", 5000);
+  epoch_period = 700;
+  bound = largest_word(25, 0);
+  slew_bound = largest_word(100, 64'd1 << 30);
+  for (int k = 0; k < 4; k++) begin
+    c = random_cfg(k, k == 0 ? 25 : 100, 0.05, 5000 + 20 + 10 * k);
+    c.code.seg_en = 1'b0;
+    c.code_freq = k == 0 ? bound - 1000 : k == 1 ? 32'(longint'(0.1 * 4294967296.0))
+        : k == 2 ? slew_bound : slew_bound + 1;
+    send_commit(k, CmdCommit, c);
+  end
+  for (int k = 0; k < 4; k++) wait_state(k, ChTracking);
+  refused = 0;
+
+  // the largest word of the 25-chip code applies, and one above it is refused while the
+  // carrier word of the same record applies
+  u = blank_update(0, round_index + 3);
+  u.code_freq_vld = 1'b1;
+  u.code_freq = bound;
+  send_update(u);
+  expect_refused(refused, "period bound: word with a period of 255 samples");
+  check(model.slots[0].code_freq == bound, "period bound: word at the bound applied");
+  u = blank_update(0, round_index + 3);
+  u.code_freq_vld = 1'b1;
+  u.code_freq = bound + 1;
+  u.carr_freq_vld = 1'b1;
+  u.carr_freq = 32'h0123_4567;
+  send_update(u);
+  refused++;
+  expect_refused(refused, "period bound: word one above the bound");
+  check(model.slots[0].code_freq == bound && model.slots[0].carr_freq == 32'h0123_4567,
+        "period bound: code word refused, carrier word applied");
+
+  // a bump-jump slew of half a chip would shorten a 255-sample period of 25 chips
+  u = code_slew(0, 0, 32'd1 << 23);
+  u.apply_index = round_index + 3;
+  send_update(u);
+  refused++;
+  expect_refused(refused, "period bound: half-chip slew on the 25-chip code");
+  // a negative slew lengthens the period and applies, and the word at the bound still applies
+  // while its remainder drains
+  u = code_slew(0, 1, -(32'd1 << 23));
+  u.apply_index = round_index + 3;
+  send_update(u);
+  u = blank_update(0, round_index + 4);
+  u.code_freq_vld = 1'b1;
+  u.code_freq = bound;
+  send_update(u);
+  expect_refused(refused, "period bound: negative half-chip slew and the word at the bound");
+
+  // a slew of 50 chips drains over 200 samples at a quarter chip a sample, and a word that is
+  // legal alone but short at the slewing rate is refused until it has drained
+  u = code_slew(1, 1, 32'd50 << 24);
+  u.apply_index = round_index + 3;
+  send_update(u);
+  expect_refused(refused, "period bound: 50-chip slew on the 100-chip code");
+  u = blank_update(1, round_index + 3);
+  u.code_freq_vld = 1'b1;
+  u.code_freq = 32'(longint'(0.2 * 4294967296.0));
+  send_update(u);
+  refused++;
+  expect_refused(refused, "period bound: word while the slew drains");
+  wait_rounds(250);
+  check(model.slots[1].rem == 0, "period bound: slew drained");
+  u.apply_index = round_index + 3;
+  send_update(u);
+  expect_refused(refused, "period bound: the same word after the slew");
+  check(model.slots[1].code_freq == u.code_freq, "period bound: word applied after the slew");
+
+  // the largest running word that takes a slew, and one word above it
+  u = code_slew(2, 1, 32'd1 << 23);
+  u.apply_index = round_index + 3;
+  send_update(u);
+  expect_refused(refused, "period bound: slew at the largest word");
+  u = code_slew(3, 1, 32'd1 << 23);
+  u.apply_index = round_index + 3;
+  send_update(u);
+  refused++;
+  expect_refused(refused, "period bound: slew one word above");
+  end_scenario();
+endtask

@@ -1,6 +1,11 @@
 `timescale 1ns / 1ps
 
-module tb_corr_lane;
+// The scenarios run short codes, so the lane and its model take a period bound of one sample
+// here, and the period scenario sets the bound of the design.
+module tb_corr_lane #(
+    parameter int unsigned MinPeriod = 1,
+    parameter bit PeriodScenario = 1'b0
+);
 
   import csh_pkg::*;
   import corr_lane_code_pkg::*;
@@ -79,7 +84,8 @@ module tb_corr_lane;
 
   csh_corr_lane #(
     .LaneIndex (Lane),
-    .NumBands  (Bands)
+    .NumBands  (Bands),
+    .MinPeriod (MinPeriod)
   ) u_dut (
     .clk_i          (clk),
     .rst_ni         (rst_n),
@@ -123,6 +129,7 @@ module tb_corr_lane;
   bit              meas_round;
   int unsigned     dut_late_start;
   int unsigned     dut_discarded;
+  int unsigned     dut_refused;
   int unsigned     dut_late_update;
   int unsigned     dut_dumps;
   longint unsigned cycles = 0;
@@ -233,6 +240,7 @@ module tb_corr_lane;
       dut_late_start += lane_event.late_start;
       dut_discarded += lane_event.discarded;
       dut_late_update += lane_event.late_update;
+      dut_refused += lane_event.refused;
       check(!lane_event.dump_overflow, "dump buffer overflow");
     end
   end
@@ -507,10 +515,12 @@ module tb_corr_lane;
     rst_n = 1'b0;
     index_base = base;
     model = new(Lane, Bands);
+    model.min_period = MinPeriod;
     meas_round = 1'b0;
     dut_late_start = 0;
     dut_discarded = 0;
     dut_late_update = 0;
+    dut_refused = 0;
     dut_dumps = 0;
     loop_on = '0;
     intctl_permille = 0;
@@ -552,6 +562,8 @@ module tb_corr_lane;
           $sformatf("discarded events %0d, model %0d", dut_discarded, model.count_discarded));
     check(dut_late_update == model.count_late_update,
           $sformatf("late_update events %0d, model %0d", dut_late_update, model.count_late_update));
+    check(dut_refused == model.count_refused,
+          $sformatf("refused events %0d, model %0d", dut_refused, model.count_refused));
     $display("scenario %s: %0d dumps, %0d epochs read, events %0d/%0d/%0d", scenario, dut_dumps,
              epochs_read, dut_late_start, dut_discarded, dut_late_update);
   endtask
@@ -594,7 +606,8 @@ module tb_corr_lane;
   `include "corr_lane_scenarios.svh"
 
   initial begin
-    run_scenarios();
+    if (PeriodScenario) scenario_period_bound();
+    else run_scenarios();
     if (failed == 0) begin
       $display("%0d passed, %0d failed", passed, failed);
       $display("TEST PASSED");

@@ -194,12 +194,16 @@ assumptions allow traffic (`make formal`, `doc/formal.rst`).
   ones, loses the newer ones with it (`doc/corr_lane.rst`). No test drives
   it. A slew sum counts its records in 8 bits and an assertion fires if a
   part would wrap past 255 records.
-- The commit check uses the committed `code_freq`. Loop words or code slews
-  that later shorten a code period below 255 samples are not refused, and
-  records can then be replaced before they apply and the loop engine's input
-  queue can fill (its assertion `ForwardNeverHeld` fires). The bound of 72
-  waiting dumps is a count by hand, confirmed by the worst burst of the unit
-  test.
+- The lane refuses code words and code slews that would shorten a code
+  period below 255 samples, but a commit is checked at its own word only. A
+  commit that loads a word whose period at the largest slew step is below 255
+  samples must not apply while a code slew of the channel is still being
+  applied (interface specification, Configuration banks and commits). The
+  lane's unit test runs its short codes with the bound lowered to one sample,
+  and `corr_lane_period` tests the design's bound. The top-level model
+  does not follow the refusal yet, so `slew_stale`, whose 25-chip channels
+  run at the bound and take positive code slews, fails and is listed in
+  `dv/known_failures.txt`.
 - A backward preset of the round index while a slew waits holds every later
   slew of that kind for as many rounds as the jump, so the specification
   allows a backward preset only while no slew waits (Preset of the round
