@@ -227,15 +227,15 @@ and code slew. At a pass, with ``len`` the code length of the bank active at
 the head of the pass and ``short(x)`` meaning ``len * 2^32 < 255 * x``, the
 lane refuses the code word ``w`` of a due frequency record when ``short(w)``
 holds, or when ``short(w + 2^30)`` holds and the slew remainder is above zero
-at the head of the pass or a code slew sum that is not negative applies at
-it. It refuses a due code slew sum that is not negative when
-``short(f + 2^30)`` holds, ``f`` being the code word in force after that
-decision, and always applies a negative one. A refused word or sum is taken as if applied and changes
-nothing else (the record's carrier word still applies, and a refused slew
-adds nothing to the slew count), and each pass that refuses anything counts
-once in the channel manager's ``REFUSED`` register. The code step is never
-above ``code_freq + 2^30`` while a slew is applied, so every code period lasts
-255 samples or more. A commit that loads a code word ``f`` with
+at the head of the pass or a code slew sum that is not negative applies at it.
+It refuses a due code slew sum that is not negative when ``short(f + 2^30)``
+holds, ``f`` being the code word in force after that decision, and always
+applies a negative one. A refused word or sum is taken as if applied and
+changes nothing else (the record's carrier word still applies, and a refused
+slew adds nothing to the slew count), and each pass that refuses anything
+counts once in the channel manager's ``REFUSED`` register. The code step is
+never above ``code_freq + 2^30`` while a slew is applied, so every code period
+lasts 255 samples or more. A commit that loads a code word ``f`` with
 ``short(f + 2^30)`` must not apply while a code slew of the channel is still
 being applied, because the commit is not refused for it (correlator lane
 chapter, Updates).
