@@ -382,6 +382,81 @@ not exist says so.
        due test uses the same compare as every other index compare.
      - ``make test-corr_lane`` (scenario ``index_boundary``: apply indices with
        low 16 and low 32 bits of 0 and at the wrap, each on an epoch)
+   * - 37
+     - A lane kept one generation, of the newest record, for the loop part of
+       a waiting slew sum. A loop slew of the reseed generation and a current
+       one, both taken before the write-back of a plain commit's pass that
+       moves the reseed generation by one step, were applied together when the
+       old one came first, and both discarded when the current one came
+       first.
+     - medium
+     - The loop part is split into a base part (records of the reseed
+       generation they were compared with) and an ahead part that keeps the
+       generation of its oldest record, and the write-back drops each part
+       that the new reseed generation has passed. The interface rule judges
+       every loop slew by its own generation.
+     - ``make test-corr_lane`` (scenario ``generation``: both orders, taken
+       before the head read of the commit pass and between its head read and
+       write-back; all four fail on the lane before the change)
+   * - 38
+     - The commit check held only the committed code word to the 255-sample
+       bound. Loop code words and code slews that later shortened a period
+       below it were applied, after which loop and lock records could be
+       replaced before they applied and the loop engine's input queue could
+       fill.
+     - high
+     - The lane refuses a code word whose period is below 255 samples, or
+       below it at the largest slew step while a positive slew drains or
+       applies, and a code slew sum that is not negative whose period at the
+       word in force plus that step is below it.
+       The record's carrier word still applies, and each refusing pass counts
+       in the new ``REFUSED`` register.
+     - ``make test-corr_lane_period`` (the largest word of a 25-chip code and
+       one above it, a bump-jump slew on it, a word while a 50-chip slew
+       drains, and slews at the largest slewing word of a 100-chip code and
+       one above, every dump compared with the model; the cases fail on the
+       earlier lane, which applies both words and every slew) and
+       ``make test-chan_mgr`` (the ``REFUSED`` counter)
+   * - 39
+     - The bound of 72 waiting dumps in the loop engine's input queue was a
+       count by hand that rested on code periods of 255 samples, which loop
+       words and slews could break.
+     - medium
+     - The loop engine chapter derives the bound from the three rates the
+       interface specification states (shortest period, ``COMMIT`` rate and
+       the arbiter's least service): at most ``A(T) - I(T - 1)`` dumps wait,
+       largest at 72 from cycle 98 to 106, and the engine is empty again by
+       cycle 762. The lane's refusals (row 38) make the period rate hold.
+     - ``make test-loop_engine`` (84 epoch dumps and 14 disable-now dumps in
+       98 cycles with the update port granted one cycle in four, queue peak
+       at most 72, and ``ForwardNeverHeld`` on every case)
+   * - 40
+     - A band that ran off by more than 32,767 samples, for example a band
+       clock stopped for 40,000 rounds, was recentred with a 16-bit shift, so
+       ``SLIP`` and ``START_INDEX`` were wrong by a multiple of 65,536 and
+       nothing showed it.
+     - high
+     - The band tag has 48 bits. Placement still compares its low 16 bits, and
+       the shift of a recentring is the 48-bit difference, so ``START_INDEX``
+       is exact modulo 2^48. SLIP keeps 16 bits and saturates, and its new
+       bit SATURATED tells software that it no longer holds the sum.
+     - ``make test-band_if`` (band clock stopped for 32,765, 32,768 and 40,000
+       rounds and reads held for 36,000 band clocks, each checked on
+       START_INDEX against the band edges and on SLIP and SATURATED; the
+       40,000-round stop fails on the earlier RTL)
+   * - 41
+     - A band clock with two edges in one core clock period can leave two late
+       entries ahead of the entry of a round, which then rides as a
+       substitute.
+     - low
+     - None needed in the RTL. A front end locked to the nominal 40.92 MHz
+       would need a period error of more than 12 core cycles. The interface
+       specification now requires every band clock period to be longer than
+       a core clock period, which is the condition under which the read side
+       sees at most one new entry a cycle.
+     - ``make test-band_if`` (sweep with band clock periods of 1.05 and 1.1
+       core cycles, after stops that leave the band behind, with the model's
+       check that every sample seen by its round start is delivered)
    * - 42
      - With ``PERIODS`` equal to the cycle length ``K`` in bit mode or in
        secondary mode with ``DATA`` (20 ms integrations on 50 bit/s data),

@@ -60,7 +60,9 @@ all ones. ``s_axil_awprot_i`` and ``s_axil_arprot_i`` are ignored.
 
 The core clock and every band clock must be derived from one reference, so they
 are frequency-locked with an unknown phase. The sample FIFOs absorb phase and
-jitter. A band that gains or loses samples against the core by more than its
+jitter. Jitter must never bring two rising edges of a band clock closer than
+one core clock period (1.746 ns), so every band clock period is longer than a
+core clock period. A band that gains or loses samples against the core by more than its
 FIFO can hold is re-centred, which moves it against the time base by a counted
 number of samples (see Time base and rounds).
 
@@ -125,10 +127,12 @@ bottom (no entry seen that is not late) at more than ``LIMIT`` consecutive round
 conditions are counted apart, and the band interface chapter gives both in
 cycles (Read side and Recentring). One round gets an invalid sample, the FIFO
 is emptied, and the band waits until the FIFO holds 8 entries at a round start.
-The shift in samples, positive when the band had run ahead, is added to the
-band's read-only ``SLIP`` register (16-bit two's complement, saturating at
--32768 and +32767). It is also subtracted from ``START_INDEX`` and counted as a
-fault. The round of a re-centring and its shift follow the synchronizers'
+The shift in samples, positive when the band had run ahead, is exact for any
+run-off of less than 2^47 samples. It is added to the band's read-only ``SLIP``
+register (16-bit two's complement, saturating at -32768 and +32767), whose
+``SATURATED`` bit is set when a sum saturates and stays set until a core reset.
+It is also subtracted from ``START_INDEX`` (48 bits, modulo 2^48 like every
+round index) and counted as a fault. The round of a re-centring and its shift follow the synchronizers'
 timing, which on silicon can differ by a core or band clock edge from a
 simulation of the same inputs, so software takes the shift from ``SLIP`` and
 ``START_INDEX`` and never from the round.
@@ -218,8 +222,23 @@ with one-period integrations, and its loop and lock records apply 256 rounds
 after their dump. With a shorter period the records of the next dump would
 reach the lane first and replace them, so the channel's loops would never
 update (see Delivery of update records). The check uses the committed
-``code_freq``. Later loop words and code slews are not checked, and a period
-that they shorten below 255 samples can lose records while it lasts.
+``code_freq``, and the lane applies the same bound to every later code word
+and code slew. At a pass, with ``len`` the code length of the bank active at
+the head of the pass and ``short(x)`` meaning ``len * 2^32 < 255 * x``, the
+lane refuses the code word ``w`` of a due frequency record when ``short(w)``
+holds, or when ``short(w + 2^30)`` holds and the slew remainder is above zero
+at the head of the pass or a code slew sum that is not negative applies at it.
+It refuses a due code slew sum that is not negative when ``short(f + 2^30)``
+holds, ``f`` being the code word in force after that decision, and always
+applies a negative one. A refused word or sum is taken as if applied and
+changes nothing else (the record's carrier word still applies, and a refused
+slew adds nothing to the slew count), and each pass that refuses anything
+counts once in the channel manager's ``REFUSED`` register. The code step is
+never above ``code_freq + 2^30`` while a slew is applied, so every code period
+lasts 255 samples or more. A commit that loads a code word ``f`` with
+``short(f + 2^30)`` must not apply while a code slew of the channel is still
+being applied, because the commit is not refused for it (correlator lane
+chapter, Updates).
 
 The pass that first sees a commit is fixed in cycles. Let ``t0`` be the core
 cycle of the later of the AW and W handshakes of the ``COMMIT`` write. The
@@ -508,9 +527,12 @@ it (modulo 2^32), the sum applies at the pass where the waiting one would have
 applied, and the slew count increments once for every record in the sum. No
 commanded slew is lost. A record with ``host`` low that is of an old
 generation when it arrives is discarded and counted, and never joins a sum.
-When the reseed generation moves past the loop records of a waiting sum, those
-records are discarded and counted, and the host slews of the sum still apply
-at the pass where the sum would have applied, counted once each.
+Each loop record of a waiting sum is judged by its own generation. When the
+reseed generation moves past some of them, those alone are discarded and
+counted, whatever the order in which the records arrived, and the other
+records of the sum (its host slews and the loop slews that are not old) still
+apply at the pass where the sum would have applied, counted once each. The
+correlator lane chapter gives the passes (Updates).
 
 The reseed generation never trails the generation by more than 64. An applied
 commit that would leave it 65 behind moves it up by one, so records of the

@@ -33,6 +33,9 @@ package csh_corr_lane_pkg;
   localparam int unsigned SLEW_REM_W = 40;
   localparam int unsigned SLEW_EXTRA_MAX_LOG2 = 30;
 
+  // shortest code period in samples that code words and code slews may give, the commit bound
+  localparam int unsigned MIN_CODE_PERIOD = 255;
+
   // carrier table entries are signed values in -15..15
   localparam int unsigned TRIG_W = 5;
   localparam int unsigned TRIG_ADDR_W = 6;
@@ -191,13 +194,16 @@ package csh_corr_lane_pkg;
     logic [SLEW_CNT_W-1:0] count;
   } slew_part_t;
 
-  // a waiting slew, host and loop records summed apart, the loop part with the generation of its
-  // newest record
+  // a waiting slew, host and loop records summed apart. Loop records of the reseed generation
+  // they were judged against form the base part, newer ones the ahead part, which keeps the
+  // generation of its oldest record
   typedef struct packed {
     index_t     apply_index;
-    gen_t       loop_gen;
+    gen_t       base_gen;
+    gen_t       ahead_gen;
     slew_part_t host;
-    slew_part_t loop;
+    slew_part_t base;
+    slew_part_t ahead;
   } slew_wait_t;
 
   typedef struct packed {
@@ -230,6 +236,7 @@ package csh_corr_lane_pkg;
     upd_intctl_t intctl;
     logic        discarded;
     logic        late;
+    logic        refused;
   } upd_outcome_t;
 
   // values of the dump record the pass decides on, the sums join at write-back

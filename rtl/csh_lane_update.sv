@@ -6,7 +6,8 @@ module csh_lane_update
 #(
     parameter int unsigned LaneIndex = 0,
     // stage in which the pass reports whether it took the integration-control record
-    parameter int unsigned TakeStage = 9
+    parameter int unsigned TakeStage = 9,
+    parameter int unsigned MinPeriod = MIN_CODE_PERIOD
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -20,8 +21,11 @@ module csh_lane_update
     input index_t head_index_i,
 
     // stages 1 and 2 of the pass
-    input gen_t reseed_gen_i,
-    input logic running_i,
+    input gen_t              reseed_gen_i,
+    input logic [CHIP_W-1:0] len_m1_i,
+    input logic [ NCO_W-1:0] code_freq_i,
+    input logic              slewing_i,
+    input logic              running_i,
 
     // stage 3 of the pass
     output upd_outcome_t outcome_o,
@@ -60,14 +64,16 @@ module csh_lane_update
   // Loop slews of an old generation are dropped as they arrive, so that they never join a sum,
   // against the reseed generation of the slot's last write-back. Each slot compares by itself,
   // and the port only selects. The next pass of the slot counts the discard.
-  gen_t [    SLOTS-1:0]                   reseed_q;
-  logic [    SLOTS-1:0][            G-1:0] slot_write;
-  logic [    SLOTS-1:0]                   slot_dropped;
-  logic [SlewKinds-1:0][        SLOTS-1:0] wb_drop;
-  logic [SlewKinds-1:0][        SLOTS-1:0] wb_empty;
-  logic [    SLOTS-1:0]                   dropped_q;
-  logic [    SLOTS-1:0]                   dropped_d;
-  logic [SlotCodes-1:0]                   dropped_read;
+  gen_t [    SLOTS-1:0]            reseed_q;
+  logic [    SLOTS-1:0][    G-1:0] slot_write;
+  logic [    SLOTS-1:0]            slot_base;
+  logic [    SLOTS-1:0]            slot_dropped;
+  logic [SlewKinds-1:0][SLOTS-1:0] wb_drop;
+  logic [SlewKinds-1:0][SLOTS-1:0] wb_empty;
+  logic [    SLOTS-1:0]            dropped_q;
+  logic [    SLOTS-1:0]            dropped_d;
+  logic [SlotCodes-1:0]            dropped_read;
+  logic [SlotCodes-1:0]            slot_base_read;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -77,17 +83,40 @@ module csh_lane_update
     end
   end
 
+  // The waiting sums see a write-back a cycle late, from registers: a slot whose reseed
+  // generation moved and the new generation. A loop slew taken in the write-back cycle is
+  // therefore judged against the old generation and dropped with the others, and the slot's next
+  // head read comes two cycles after that.
+  gen_t [SlotCodes-1:0] reseed_read;
+  logic [    SLOTS-1:0] moved_q;
+  gen_t                 moved_gen_q;
+
+  assign reseed_read = (SlotCodes * GEN_W)'(reseed_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      moved_q <= '0;
+      moved_gen_q <= '0;
+    end else begin
+      for (int s = 0; s < SLOTS; s++) begin
+        moved_q[s] <= wb_valid_i && wb_slot_i == slot_t'(s)
+            && wb_reseed_gen_i != reseed_read[wb_slot_i];
+      end
+      moved_gen_q <= wb_reseed_gen_i;
+    end
+  end
+
   for (genvar s = 0; s < SLOTS; s++) begin : g_arrive
     logic here;
     logic old;
     gen_t reseed;
     gen_t gen_diff;
 
-    // in the slot's write-back cycle, against the generation being written
     assign here = upd_slot == slot_t'(s);
-    assign reseed = wb_valid_i && wb_slot_i == slot_t'(s) ? wb_reseed_gen_i : reseed_q[s];
+    assign reseed = reseed_q[s];
     assign gen_diff = upd_i.gen - reseed;
     assign old = !upd_i.host && gen_diff[GEN_W-1];
+    assign slot_base[s] = !upd_i.host && gen_diff == '0;
 
     for (genvar g = 0; g < G; g++) begin : g_group
       if (g == GrpCodeSl || g == GrpCarrSl) begin : g_slew_write
@@ -102,7 +131,8 @@ module csh_lane_update
         || (dropped_q[s] && head_slot_i != slot_t'(s));
   end
 
-  assign dropped_read = SlotCodes'(dropped_q);
+  assign dropped_read   = SlotCodes'(dropped_q);
+  assign slot_base_read = SlotCodes'(slot_base);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -263,9 +293,17 @@ module csh_lane_update
     return add3(step.partial, step.carry, d, 1'b0);
   endfunction
 
+  function automatic logic gen_older(gen_t a, gen_t b);
+    gen_t diff;
+    diff = a - b;
+    return diff[GEN_W-1];
+  endfunction
+
   // a sum with one more record, which starts it when start is set
-  function automatic slew_wait_t wait_add(slew_wait_t sum, logic start, upd_meta_t rec,
-                                          logic [SLEW_W-1:0] value);
+  // ahead_older tells that the record is older than every ahead record the sum keeps, or that it
+  // keeps none; the caller forms it apart from any drop of the sum, to keep it off that path
+  function automatic slew_wait_t wait_add(slew_wait_t sum, logic start, upd_meta_t rec, logic base,
+                                          logic ahead_older, logic [SLEW_W-1:0] value);
     slew_wait_t next;
     next = sum;
     if (start) begin
@@ -273,9 +311,14 @@ module csh_lane_update
     end
     if (rec.host) begin
       next.host = part_add(sum.host, value);
+    end else if (base) begin
+      next.base = part_add(sum.base, value);
+      next.base_gen = rec.gen;
     end else begin
-      next.loop = part_add(sum.loop, value);
-      next.loop_gen = rec.gen;
+      next.ahead = part_add(sum.ahead, value);
+      if (ahead_older) begin
+        next.ahead_gen = rec.gen;
+      end
     end
     return next;
   endfunction
@@ -307,91 +350,143 @@ module csh_lane_update
 
     // first records since the head read
     // A take hands the apply index of the first record taken after its head read to what it
-    // leaves, so the slots in stages 1 and 2 keep it. Every slot also keeps the index of its first
-    // host record until its next head read: a sum that no pass has kept yet takes it when its
-    // write-back drops the loop part, because the host slews would have started the sum.
-    index_t               first_s1_q;
-    index_t               first_s2_q;
-    index_t [SLOTS-1:0]   host_first_q;
-    index_t [SLOTS-1:0]   host_first_d;
-    logic   [SLOTS-1:0]   host_seen_q;
-    logic   [SLOTS-1:0]   host_seen_d;
-    logic   [SLOTS-1:0]   held_q;
-    logic   [SLOTS-1:0]   held_d;
+    // leaves, so the slots in stages 1 and 2 keep it, and the oldest generation of the ahead
+    // records among them. Every slot also keeps the index of its first host record and of its
+    // first host or ahead record until its next head read: a sum that no pass has kept yet takes
+    // one of them when its write-back drops loop parts, because those records would have started
+    // the sum.
+    index_t                 first_s1_q;
+    index_t                 first_s2_q;
+    logic                   ahead_s1_q;
+    logic                   ahead_s2_q;
+    gen_t                   ahead_gen_s1_q;
+    gen_t                   ahead_gen_s2_q;
+    logic   [    SLOTS-1:0] ahead_write;
+    logic   [SlotCodes-1:0] ahead_read;
+    index_t [    SLOTS-1:0] host_first_q;
+    index_t [    SLOTS-1:0] host_first_d;
+    logic   [    SLOTS-1:0] host_seen_q;
+    logic   [    SLOTS-1:0] host_seen_d;
+    index_t [    SLOTS-1:0] kept_first_q;
+    index_t [    SLOTS-1:0] kept_first_d;
+    logic   [    SLOTS-1:0] kept_seen_q;
+    logic   [    SLOTS-1:0] kept_seen_d;
+    logic   [    SLOTS-1:0] held_q;
+    logic   [    SLOTS-1:0] held_d;
+
+    always_comb begin
+      for (int s = 0; s < SLOTS; s++) begin
+        ahead_write[s] = slot_write[s][Group] && !upd_i.host && !slot_base[s];
+      end
+    end
+
+    assign ahead_read = SlotCodes'(ahead_write);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         first_s1_q <= '0;
         first_s2_q <= '0;
+        ahead_s1_q <= 1'b0;
+        ahead_s2_q <= 1'b0;
+        ahead_gen_s1_q <= '0;
+        ahead_gen_s2_q <= '0;
       end else begin
         first_s1_q <= upd_meta.apply_index;
         first_s2_q <= tag_read[s1_q.slot][Group] == s1_q.tag[Group] ? upd_meta.apply_index
             : first_s1_q;
+        ahead_s1_q <= ahead_read[head_slot_i];
+        ahead_gen_s1_q <= upd_i.gen;
+        ahead_s2_q <= ahead_s1_q || ahead_read[s1_q.slot];
+        ahead_gen_s2_q <= ahead_s1_q && (!ahead_read[s1_q.slot] || gen_older(
+            ahead_gen_s1_q, upd_i.gen
+        )) ? ahead_gen_s1_q : upd_i.gen;
       end
     end
 
     // The take subtracts what the pass read at its head, leaving the records written since.
     tag_t       rest_writes;
-    slew_part_t now_host;
-    slew_part_t now_loop;
-    gen_t       now_gen;
     slew_part_t rest_host;
-    slew_part_t rest_loop;
+    slew_part_t rest_base;
+    slew_part_t rest_ahead;
     slew_wait_t rest;
     slew_wait_t rest_added;
 
     assign take = s2_clear[Group];
     assign take_rest = tag_read[s2_q.slot][Group] != s2_q.tag[Group];
     assign rest_writes = tag_read[s2_q.slot][Group] - s2_q.tag[Group];
-    assign now_host = wait_read[s2_q.slot].host;
-    assign now_loop = wait_read[s2_q.slot].loop;
-    assign now_gen = wait_read[s2_q.slot].loop_gen;
-    assign rest_host = part_rest(now_host, s2_slew_q[k].host);
-    assign rest_loop = part_rest(now_loop, s2_slew_q[k].loop);
+    assign rest_host = part_rest(wait_read[s2_q.slot].host, s2_slew_q[k].host);
+    assign rest_base = part_rest(wait_read[s2_q.slot].base, s2_slew_q[k].base);
+    assign rest_ahead = part_rest(wait_read[s2_q.slot].ahead, s2_slew_q[k].ahead);
     assign rest = '{
             apply_index: first_s2_q,
-            loop_gen: rest_loop.count == '0 ? '0 : now_gen,
+            base_gen: rest_base.count == '0 ? '0 : wait_read[s2_q.slot].base_gen,
+            ahead_gen: rest_ahead.count == '0 ? '0 : ahead_gen_s2_q,
             host: rest_host,
-            loop: rest_loop
+            base: rest_base,
+            ahead: rest_ahead
         };
-    assign rest_added = wait_add(rest, !take_rest, upd_meta, wr_slew);
+    assign rest_added = wait_add(
+        rest,
+        !take_rest,
+        upd_meta,
+        slot_base_read[s2_q.slot],
+        rest_ahead.count == '0 || gen_older(
+            upd_i.gen, ahead_gen_s2_q
+        ),
+        wr_slew
+    );
 
     // Every slot adds a write to what it holds by itself, so the update port only selects the
     // slot. The sums are formed before the take decision, which arrives late and only selects.
     for (genvar s = 0; s < SLOTS; s++) begin : g_slot
       logic       write;
       logic       head;
-      logic       wb_here;
-      gen_t       wb_gen_diff;
+      logic       drop_base;
+      logic       drop_ahead;
+      logic       ahead_older;
       slew_wait_t kept;
       slew_wait_t added;
 
       assign write = slot_write[s][Group];
-      assign head  = head_slot_i == slot_t'(s);
+      assign head = head_slot_i == slot_t'(s);
 
-      // The write-back that moves the reseed generation past the loop part drops it. Loop slews
-      // taken since the head read were judged against the generation before that pass, and
-      // records of one channel arrive in generation order, so the newest one decides.
-      assign wb_here = wb_valid_i && wb_slot_i == slot_t'(s);
-      assign wb_gen_diff = wait_q[s].loop_gen - wb_reseed_gen_i;
-      assign wb_drop[k][s] = wb_here && wait_q[s].loop.count != '0 && wb_gen_diff[GEN_W-1];
-      assign wb_empty[k][s] = wb_drop[k][s] && wait_q[s].host.count == '0;
+      // A write-back that moves the reseed generation drops the loop parts it passes, in the
+      // next cycle. Loop slews taken since the head read were judged against the generation
+      // before that pass, so the base part holds that generation alone and every move passes
+      // it. A move by one step passes no ahead record, and a reseed passes all of them.
+      assign drop_base = moved_q[s] && wait_q[s].base.count != '0;
+      assign drop_ahead = moved_q[s] && wait_q[s].ahead.count != '0 && gen_older(
+          wait_q[s].ahead_gen, moved_gen_q
+      );
+      assign wb_drop[k][s] = drop_base || drop_ahead;
+      assign wb_empty[k][s] = wb_drop[k][s] && wait_q[s].host.count == '0
+          && (drop_base || wait_q[s].base.count == '0)
+          && (drop_ahead || wait_q[s].ahead.count == '0);
 
       always_comb begin
         kept = wait_q[s];
-        if (wb_drop[k][s]) begin
-          kept.loop = '0;
-          kept.loop_gen = '0;
-          if (!held_q[s]) begin
-            kept.apply_index = host_first_q[s];
-          end
-          if (wb_empty[k][s]) begin
-            kept = '0;
-          end
+        if (drop_base) begin
+          kept.base = '0;
+          kept.base_gen = '0;
+        end
+        if (drop_ahead) begin
+          kept.ahead = '0;
+          kept.ahead_gen = '0;
+        end
+        if (wb_drop[k][s] && !held_q[s]) begin
+          kept.apply_index = drop_ahead ? host_first_q[s] : kept_first_q[s];
+        end
+        if (wb_empty[k][s]) begin
+          kept = '0;
         end
       end
 
-      assign added = wait_add(kept, !pending[s] || wb_empty[k][s], upd_meta, wr_slew);
+      assign ahead_older = drop_ahead || wait_q[s].ahead.count == '0 || gen_older(
+          upd_i.gen, wait_q[s].ahead_gen
+      );
+      assign added = wait_add(
+          kept, !pending[s] || wb_empty[k][s], upd_meta, slot_base[s], ahead_older, wr_slew
+      );
 
       // only the take selects late
       always_comb begin
@@ -408,13 +503,22 @@ module csh_lane_update
         host_seen_d[s] = (write && upd_i.host) || (host_seen_q[s] && !head);
         host_first_d[s] = write && upd_i.host && (head || !host_seen_q[s]) ?
             upd_meta.apply_index : host_first_q[s];
+        kept_seen_d[s] = (write && !slot_base[s]) || (kept_seen_q[s] && !head);
+        kept_first_d[s] = write && !slot_base[s] && (head || !kept_seen_q[s]) ?
+            upd_meta.apply_index : kept_first_q[s];
       end
 
       `CSH_ASSERT(EmptyWhenNotWaiting, !pending[s] |-> wait_q[s] == '0, clk_i, rst_ni)
-      `CSH_ASSERT(PartCountNoWrap,
-                  write |-> (upd_i.host ? wait_q[s].host.count : wait_q[s].loop.count) != '1,
+      `CSH_ASSERT(BaseOfReseed,
+                  wait_q[s].base.count != '0 |-> wait_q[s].base_gen == reseed_q[s] || moved_q[s],
                   clk_i, rst_ni)
-      `CSH_ASSERT(HostFirstSeen, wb_drop[k][s] && !wb_empty[k][s] && !held_q[s] |-> host_seen_q[s],
+      `CSH_ASSERT(PartCountNoWrap,
+                  write |-> (upd_i.host ? wait_q[s].host.count
+                      : slot_base[s] ? wait_q[s].base.count : wait_q[s].ahead.count) != '1,
+                  clk_i, rst_ni)
+      `CSH_ASSERT(HostFirstSeen,
+                  wb_drop[k][s] && !wb_empty[k][s] && !held_q[s] |->
+                      (drop_ahead ? host_seen_q[s] : kept_seen_q[s]),
                   clk_i, rst_ni)
     end
 
@@ -423,19 +527,26 @@ module csh_lane_update
         wait_q <= '0;
         host_first_q <= '0;
         host_seen_q <= '0;
+        kept_first_q <= '0;
+        kept_seen_q <= '0;
         held_q <= '0;
       end else begin
         wait_q <= wait_d;
         host_first_q <= host_first_d;
         host_seen_q <= host_seen_d;
+        kept_first_q <= kept_first_d;
+        kept_seen_q <= kept_seen_d;
         held_q <= held_d;
       end
     end
 
     `CSH_ASSERT(TakeOnlyWaiting, take |-> pending[s2_q.slot], clk_i, rst_ni)
     `CSH_ASSERT(RestOfTwoCycles, take && take_rest |-> 32'(rest_writes) <= 2, clk_i, rst_ni)
-    `CSH_ASSERT(RestCountsWrites, 32'(rest_host.count) + 32'(rest_loop.count) == 32'(rest_writes),
-                clk_i, rst_ni)
+    `CSH_ASSERT(
+        RestCountsWrites,
+        32'(rest_host.count) + 32'(rest_base.count) + 32'(rest_ahead.count) == 32'(rest_writes),
+        clk_i, rst_ni)
+    `CSH_ASSERT(RestAheadSeen, take && rest_ahead.count != '0 |-> ahead_s2_q, clk_i, rst_ni)
     `CSH_ASSERT(TakeAllWhenNoneAdded, take && !take_rest |-> wait_q[s2_q.slot] == s2_slew_q[k],
                 clk_i, rst_ni)
     `CSH_COVER(SlewAdded, upd_write[Group] && pending[upd_slot], clk_i, rst_ni)
@@ -448,6 +559,8 @@ module csh_lane_update
 
   // the take and the write-back drop never meet in one slot
   `CSH_ASSERT(WriteBackApartFromTake, wb_valid_i |-> wb_slot_i != s2_q.slot, clk_i, rst_ni)
+  `CSH_ASSERT(DropApartFromTake, moved_q[s2_q.slot] |-> 1'b0, clk_i, rst_ni)
+  `CSH_ASSERT(DropBeforeHead, moved_q[head_slot_i] |-> 1'b0, clk_i, rst_ni)
 
   // stage 1
   index_t s1_index_q;
@@ -490,21 +603,26 @@ module csh_lane_update
 
   logic [SlewKinds-1:0][SlewHalf:0] s1_both_lo;
 
+  carry_save_t [SlewKinds-1:0] s1_loop;
+
   for (genvar k = 0; k < SlewKinds; k++) begin : g_slew_s1
     carry_save_t both;
-    gen_t        gen_diff;
 
+    assign s1_loop[k] = add4(
+        s1_slew_q[k].base.partial,
+        s1_slew_q[k].base.carry,
+        s1_slew_q[k].ahead.partial,
+        s1_slew_q[k].ahead.carry
+    );
     assign both = add4(
-        s1_slew_q[k].host.partial,
-        s1_slew_q[k].host.carry,
-        s1_slew_q[k].loop.partial,
-        s1_slew_q[k].loop.carry
+        s1_slew_q[k].host.partial, s1_slew_q[k].host.carry, s1_loop[k].partial, s1_loop[k].carry
     );
     assign s1_both_lo[k] = {1'b0, both.partial[SlewHalf-1:0]} + {1'b0, both.carry[SlewHalf-1:0]};
 
-    assign gen_diff = s1_slew_q[k].loop_gen - reseed_gen_i;
-    `CSH_ASSERT(LoopCurrentAtPass, s1_slew_q[k].loop.count != '0 |-> !gen_diff[GEN_W-1], clk_i,
-                rst_ni)
+    `CSH_ASSERT(LoopCurrentAtPass, (s1_slew_q[k].base.count == '0 || !gen_older(
+                s1_slew_q[k].base_gen, reseed_gen_i
+                )) && (s1_slew_q[k].ahead.count == '0 || !gen_older(
+                s1_slew_q[k].ahead_gen, reseed_gen_i)), clk_i, rst_ni)
   end
 
   // apply index and generation against the pass, decided in stage 1 for stage 2
@@ -541,12 +659,39 @@ module csh_lane_update
     end else begin : g_pass_due
       logic early;
       assign early = index_before(s1_index_q, s1_apply[g]);
-      assign s1_due[g]  = !early;
+      assign s1_due[g] = !early;
       assign s1_past[g] = !early && s1_index_q != s1_apply[g];
     end
   end
 
+  // Code periods of the active bank shorter than MinPeriod samples, at a record's code word and,
+  // for a pass that slews, at that word or the running one plus the largest slew step. As at the
+  // commit check, chips * 2^32 + (256 - MinPeriod) * rate < 256 * rate, which for 255 needs no
+  // adder beyond the carry of the slew step.
+  localparam int unsigned MinPeriodLog2 = 8;
+  localparam int unsigned Spare = (1 << MinPeriodLog2) - MinPeriod;
+  localparam int unsigned ScaledW = CHIP_W + 2 + NCO_W + MinPeriodLog2;
+  localparam logic [NCO_W:0] SlewStep = (NCO_W + 1)'(1) << SLEW_EXTRA_MAX_LOG2;
+
+  function automatic logic period_short(logic [CHIP_W-1:0] len_m1, logic [NCO_W:0] rate);
+    logic [ScaledW-1:0] chips;
+    chips = ScaledW'({1'b0, len_m1} + (CHIP_W + 1)'(1));
+    return (chips << NCO_W) + ScaledW'(Spare) * ScaledW'(rate) < ScaledW'(rate) << MinPeriodLog2;
+  endfunction
+
+  logic s1_word_short;
+  logic s1_word_slew_short;
+  logic s1_run_slew_short;
+
+  assign s1_word_short = period_short(len_m1_i, {1'b0, s1_freq_q.code_freq});
+  assign s1_word_slew_short = period_short(len_m1_i, {1'b0, s1_freq_q.code_freq} + SlewStep);
+  assign s1_run_slew_short = period_short(len_m1_i, {1'b0, code_freq_i} + SlewStep);
+
   // stage 2
+  logic                                    s2_word_short_q;
+  logic                                    s2_word_slew_short_q;
+  logic                                    s2_run_slew_short_q;
+  logic                                    s2_slewing_q;
   upd_freq_t                               s2_freq_q;
   upd_status_t                             s2_status_q;
   upd_intctl_t                             s2_intctl_q;
@@ -568,7 +713,15 @@ module csh_lane_update
       s2_due_q <= '0;
       s2_past_q <= '0;
       s2_older_q <= '0;
+      s2_word_short_q <= 1'b0;
+      s2_word_slew_short_q <= 1'b0;
+      s2_run_slew_short_q <= 1'b0;
+      s2_slewing_q <= 1'b0;
     end else begin
+      s2_word_short_q <= s1_word_short;
+      s2_word_slew_short_q <= s1_word_slew_short;
+      s2_run_slew_short_q <= s1_run_slew_short;
+      s2_slewing_q <= slewing_i;
       s2_q <= s1_q;
       s2_freq_q <= s1_freq_q;
       s2_slew_q <= s1_slew_q;
@@ -604,24 +757,53 @@ module csh_lane_update
 
   assign s2_intctl_ready = s2_apply[GrpIntCtl];
 
-  // high halves of the slew sums
+  // refusals
+  // A code word is refused when its period is short, or when it is short at the largest slew
+  // step while a positive remainder drains or a code slew sum that is not negative applies here.
+  // Such a sum is refused when the period at the word in force after that, plus the largest slew
+  // step, is short. A refused record is taken as if applied.
   upd_slew_t [SlewKinds-1:0] s2_slew;
+  logic                      s2_code_ahead;
+  logic                      s2_word_due;
+  logic                      s2_word_refused;
+  logic                      s2_slew_refused;
+  upd_freq_t                 s2_freq_used;
+
+  assign s2_code_ahead = s2_apply[GrpCodeSl] && !s2_slew[SlewCode].slew[SLEW_W-1];
+  assign s2_word_due = s2_apply[GrpFreq] && s2_freq_q.code_freq_vld;
+  assign s2_word_refused = s2_word_due && (s2_word_short_q
+      || ((s2_slewing_q || s2_code_ahead) && s2_word_slew_short_q));
+  assign s2_slew_refused = s2_code_ahead
+      && (s2_word_due && !s2_word_refused ? s2_word_slew_short_q : s2_run_slew_short_q);
+
+  always_comb begin
+    s2_freq_used = s2_freq_q;
+    if (s2_word_refused) begin
+      s2_freq_used.code_freq_vld = 1'b0;
+    end
+  end
+
+  // high halves of the slew sums
 
   for (genvar k = 0; k < SlewKinds; k++) begin : g_slew_hi
+    carry_save_t                loop;
     carry_save_t                both;
     logic        [SlewHalf-1:0] both_high;
 
+    assign loop = add4(
+        s2_slew_q[k].base.partial,
+        s2_slew_q[k].base.carry,
+        s2_slew_q[k].ahead.partial,
+        s2_slew_q[k].ahead.carry
+    );
     assign both = add4(
-        s2_slew_q[k].host.partial,
-        s2_slew_q[k].host.carry,
-        s2_slew_q[k].loop.partial,
-        s2_slew_q[k].loop.carry
+        s2_slew_q[k].host.partial, s2_slew_q[k].host.carry, loop.partial, loop.carry
     );
     assign both_high = both.partial[SLEW_W-1:SlewHalf] + both.carry[SLEW_W-1:SlewHalf]
                      + SlewHalf'(s2_both_lo_q[k][SlewHalf]);
     assign s2_slew[k] = '{
             slew: {both_high, s2_both_lo_q[k][SlewHalf-1:0]},
-            count: s2_slew_q[k].host.count + s2_slew_q[k].loop.count
+            count: s2_slew_q[k].host.count + s2_slew_q[k].base.count + s2_slew_q[k].ahead.count
         };
   end
 
@@ -632,8 +814,8 @@ module csh_lane_update
     end else begin
       outcome_o <= '{
           freq_apply: s2_apply[GrpFreq],
-          freq: s2_freq_q,
-          code_slew_apply: s2_apply[GrpCodeSl],
+          freq: s2_freq_used,
+          code_slew_apply: s2_apply[GrpCodeSl] && !s2_slew_refused,
           code_slew: s2_slew[SlewCode],
           carr_slew_apply: s2_apply[GrpCarrSl],
           carr_slew: s2_slew[SlewCarr],
@@ -642,7 +824,8 @@ module csh_lane_update
           intctl_ready: s2_intctl_ready,
           intctl: s2_intctl_q,
           discarded: |s2_drop || s2_dropped_q,
-          late: |s2_late
+          late: |s2_late,
+          refused: s2_word_refused || s2_slew_refused
       };
     end
   end
@@ -732,6 +915,7 @@ module csh_lane_update
       intctl_take_i && tag_q[take_slot][GrpIntCtl] == take_tag |-> pending_q[take_slot][GrpIntCtl],
       clk_i, rst_ni)
   `CSH_ASSERT_STATIC(TakeAfterDecision, TakeStage > 3)
+  `CSH_ASSERT_STATIC(MinPeriodInRange, MinPeriod >= 1 && MinPeriod <= (1 << MinPeriodLog2))
   `CSH_ASSERT_STATIC(TagOutlastsTake, 2 ** UPD_TAG_W > TakeStage)
 
 endmodule

@@ -40,19 +40,19 @@ package corr_lane_model_pkg;
     update_t     rec;
   } pending_t;
 
-  // a waiting slew of one kind: host and loop records summed apart, the loop part with the
-  // generation of its newest record, the apply index of the record that started the sum
+  // a waiting slew of one kind: host records summed, loop records summed per generation, each
+  // judged by its own generation, the apply index of the record that started the sum
   typedef struct {
     bit              valid;
     bit              unseen;
     longint unsigned apply_index;
     bit [31:0]       host_value;
     int unsigned     host_count;
-    bit [31:0]       loop_value;
-    int unsigned     loop_count;
-    bit [7:0]        loop_gen;
+    bit [31:0]       loop_value[bit [7:0]];
+    int unsigned     loop_count[bit [7:0]];
   } slew_sum_t;
 
+  localparam longint unsigned SlewStep = 64'd1 << 30;
   localparam int SLEW_CODE = 0;
   localparam int SLEW_CARR = 1;
 
@@ -87,6 +87,8 @@ package corr_lane_model_pkg;
     int unsigned     carr_freq;
     int unsigned     code_freq;
     longint          rem;
+    // code length of the bank active at the head of the pass, for the period bound
+    int unsigned     head_len_m1;
 
     int unsigned     period_j;
     int unsigned     prev_j;
@@ -158,8 +160,13 @@ package corr_lane_model_pkg;
         pend[g].rec = '0;
       end
       for (int k = 0; k < 2; k++) begin
-        slews[k] = '{valid: 0, unseen: 0, apply_index: 0, host_value: 0, host_count: 0,
-                     loop_value: 0, loop_count: 0, loop_gen: 0};
+        slews[k].valid = 0;
+        slews[k].unseen = 0;
+        slews[k].apply_index = 0;
+        slews[k].host_value = 0;
+        slews[k].host_count = 0;
+        slews[k].loop_value.delete();
+        slews[k].loop_count.delete();
       end
       arrived_old = 0;
     endfunction
@@ -185,6 +192,9 @@ package corr_lane_model_pkg;
     int unsigned count_late_start;
     pass_start_t start_trace[$];
     int unsigned count_discarded;
+    int unsigned count_refused;
+    // code period bound of the lane in samples
+    int unsigned min_period;
     int unsigned count_late_update;
     int unsigned count_dumps;
     int          cos_table[64];
@@ -204,6 +214,8 @@ package corr_lane_model_pkg;
       end
       count_late_start = 0;
       count_discarded = 0;
+      count_refused = 0;
+      min_period = 255;
       count_late_update = 0;
       count_dumps = 0;
       for (int p = 0; p < 64; p++) begin
@@ -280,17 +292,19 @@ package corr_lane_model_pkg;
         w.apply_index = rec.apply_index;
         w.host_value = 0;
         w.host_count = 0;
-        w.loop_value = 0;
-        w.loop_count = 0;
-        w.loop_gen = 0;
+        w.loop_value.delete();
+        w.loop_count.delete();
       end
       if (rec.host) begin
         w.host_value += value;
         w.host_count++;
       end else begin
-        w.loop_value += value;
-        w.loop_count++;
-        w.loop_gen = rec.gen;
+        if (!w.loop_count.exists(rec.gen)) begin
+          w.loop_value[rec.gen] = 0;
+          w.loop_count[rec.gen] = 0;
+        end
+        w.loop_value[rec.gen] += value;
+        w.loop_count[rec.gen]++;
       end
     endfunction
 
@@ -414,6 +428,7 @@ package corr_lane_model_pkg;
       int unsigned slew_records[2];
       s = slots[k];
       s.next_index = r + 1;
+      s.head_len_m1 = s.cfg[s.bank].code.len_m1;
       ev = '0;
       blank = 0;
 
@@ -494,9 +509,9 @@ package corr_lane_model_pkg;
       finish_pass(s, ev, blank, meas_latch);
     endfunction
 
-    // A pass of a running channel drops the loop part of a waiting slew once the reseed
-    // generation has passed it, and the host part still applies at the sum's index. Any other pass
-    // drops the whole sum.
+    // A pass of a running channel drops the loop records of a waiting slew that the reseed
+    // generation has passed, and the rest still applies at the sum's index. Any other pass drops
+    // the whole sum.
     function void pass_slew(slot_model s, ref slew_sum_t w, input longint unsigned r,
                             input bit running, ref events_t ev, output bit apply,
                             output bit [31:0] value, output int unsigned records);
@@ -508,29 +523,46 @@ package corr_lane_model_pkg;
         ev.discarded = 1;
         w.valid = 0;
       end
-      if (w.valid && w.loop_count > 0 && $signed(8'(w.loop_gen - s.reseed_gen)) < 0) begin
-        ev.discarded = 1;
-        w.loop_value = 0;
-        w.loop_count = 0;
-        w.valid = w.host_count > 0;
+      if (w.valid) begin
+        bit [7:0] old_gens[$];
+        foreach (w.loop_count[g]) begin
+          if ($signed(8'(g - s.reseed_gen)) < 0) old_gens.push_back(g);
+        end
+        foreach (old_gens[i]) begin
+          ev.discarded = 1;
+          w.loop_value.delete(old_gens[i]);
+          w.loop_count.delete(old_gens[i]);
+        end
+        w.valid = w.host_count > 0 || w.loop_count.size() > 0;
       end
       if (w.valid) begin
         d = diff48(r, w.apply_index);
         if (w.unseen && d > 0) ev.late_update = 1;
         if (d >= 0) begin
           apply = 1;
-          value = w.host_value + w.loop_value;
-          records = w.host_count + w.loop_count;
+          value = w.host_value;
+          records = w.host_count;
+          foreach (w.loop_count[g]) begin
+            value += w.loop_value[g];
+            records += w.loop_count[g];
+          end
           w.valid = 0;
         end
       end
       w.unseen = 0;
     endfunction
 
+    // code period below the bound at a rate in 2^-32 chip per sample
+    function bit period_short(int unsigned len_m1, longint unsigned rate);
+      return ((longint'(len_m1) + 1) << 32) < longint'(min_period) * rate;
+    endfunction
+
     function void run_sample(slot_model s, longint unsigned r, sample3_t band_samples[],
                              bit apply[GROUPS], bit [31:0] slew_value[2],
                              int unsigned slew_records[2], bit int_ready, ref events_t ev,
                              ref bit blank);
+      bit word_refused;
+      bit slew_refused;
       chan_cfg_t   c;
       sample3_t    smp;
       bit          tracking;
@@ -569,12 +601,33 @@ package corr_lane_model_pkg;
 
       // updates
       carr_slew = 0;
+      // a code word that makes the period short, alone or at the largest slew step while a
+      // positive remainder drains or a slew sum that is not negative applies, is refused, and so
+      // is such a sum when the period at the word in force plus that step is short
+      word_refused = 0;
+      slew_refused = 0;
+      if (apply[G_FREQ] || apply[G_CODE_SLEW]) begin
+        bit word_due;
+        bit code_ahead;
+        longint unsigned w;
+        w = longint'(s.pend[G_FREQ].rec.code_freq);
+        word_due = apply[G_FREQ] && s.pend[G_FREQ].rec.code_freq_vld;
+        code_ahead = apply[G_CODE_SLEW] && !slew_value[SLEW_CODE][31];
+        word_refused = word_due && (period_short(s.head_len_m1, w)
+            || ((s.rem > 0 || code_ahead) && period_short(s.head_len_m1, w + SlewStep)));
+        slew_refused = code_ahead && (word_due && !word_refused
+            ? period_short(s.head_len_m1, w + SlewStep)
+            : period_short(s.head_len_m1, longint'(s.code_freq) + SlewStep));
+        if (word_refused || slew_refused) count_refused++;
+      end
       if (apply[G_FREQ]) begin
         s.freq_applied++;
         if (s.pend[G_FREQ].rec.carr_freq_vld) s.carr_freq = s.pend[G_FREQ].rec.carr_freq;
-        if (s.pend[G_FREQ].rec.code_freq_vld) s.code_freq = s.pend[G_FREQ].rec.code_freq;
+        if (s.pend[G_FREQ].rec.code_freq_vld && !word_refused) begin
+          s.code_freq = s.pend[G_FREQ].rec.code_freq;
+        end
       end
-      if (apply[G_CODE_SLEW]) begin
+      if (apply[G_CODE_SLEW] && !slew_refused) begin
         s.rem = wrap40(s.rem + longint'($signed(slew_value[SLEW_CODE])) * 256);
         s.slew_count += 8'(slew_records[SLEW_CODE]);
       end

@@ -519,7 +519,68 @@ task automatic scenario_generation();
   check(dut_discarded == discarded + 1, "generation: a record 65 behind is discarded");
   next_dut_entry(0, entry);
   check(entry.cn0 == 16'h1234, $sformatf("generation: cn0 %h after the discarded record", entry.cn0));
+
+  // the one-step move of the reseed generation with an old and a current loop slew waiting
+  for (int unsigned order = 0; order < 4; order++) step_slew_case(0, order);
   end_scenario();
+endtask
+
+// A plain commit 64 generations ahead of the reseed generation moves it by one. A loop carrier
+// slew of the old reseed generation and one of the current generation wait across that pass,
+// taken in either order before its head read or between its head read and its write-back. Only
+// the current one applies, and the old one is discarded.
+task automatic step_slew_case(int unsigned k, int unsigned order);
+  update_t         recs[$];
+  int              after[$];
+  meas_entry_t     earlier;
+  meas_entry_t     later;
+  int unsigned     m;
+  int unsigned     discarded;
+  bit [7:0]        gen;
+  bit              armed;
+  bit [31:0]       current_value;
+  longint unsigned e;
+  longint unsigned head_round;
+  chan_cfg_t       c;
+  update_t         old_rec;
+  update_t         current_rec;
+  string           what;
+  what = $sformatf("reseed step: %s loop slew first, taken %s the head read of the commit pass",
+                   order % 2 == 0 ? "old" : "current", order < 2 ? "before" : "after");
+  check(8'(model.slots[k].gen - model.slots[k].reseed_gen) == 8'(64),
+        {what, ": reseed generation not 64 behind"});
+  c = active_cfg(k);
+  c.load_freq = 1'b0;
+  c.loop_reset = 1'b0;
+  current_value = $urandom;
+  do begin
+    wait_epoch(m);
+    e = rounds_to_epoch(k);
+  end while (e < 4 || e > 20);
+  discarded = dut_discarded;
+  old_rec = carrier_slew(k, 0, $urandom);
+  old_rec.gen = model.slots[k].reseed_gen;
+  current_rec = carrier_slew(k, 0, current_value);
+  current_rec.gen = model.slots[k].gen;
+  recs = order % 2 == 0 ? '{old_rec, current_rec} : '{current_rec, old_rec};
+  if (order < 2) begin
+    after = '{int'(e) + 25, int'(e) + 25};
+    send_burst_at(recs, after, round_index + 1, k + 1);
+  end
+  commit_at_epoch(k, 2, CmdCommit, c, gen, armed);
+  check(!armed && gen == current_rec.gen, {what, ": commit not taken as planned"});
+  if (order >= 2) begin
+    do @(negedge clk); while (round_slot != slot_t'(k));
+    head_round = round_index;
+    after = '{20, 20};
+    send_burst_at(recs, after, head_round, k + 3);
+  end
+  epoch_pair(m, k, earlier, later);
+  check_carrier_slews(what, earlier, later, sext(current_value), 1);
+  check(dut_discarded == discarded + 1, {what, ": discarded records"});
+  check(later.gen == gen + 8'd1, {what, ": commit applied"});
+  check(8'(model.slots[k].gen - model.slots[k].reseed_gen) == 8'(64),
+        {what, ": reseed generation moved by one"});
 endtask
 
 // two frequency records taken in the head cycle of the pass that applies a waiting one and in
@@ -1589,4 +1650,107 @@ task automatic run_scenarios();
   scenario_code_ram();
   scenario_sec_index();
   scenario_late_starts();
+endtask
+
+// Code words and code slews against the period bound of the design (tb_corr_lane_period). Slot 0
+// runs a 25-chip code just below the largest word whose period is 255 samples, slot 1 a 100-chip
+// code whose slew remainder drains while a new word comes, and slots 2 and 3 100-chip codes at
+// the largest running word that still takes a slew and one word above it.
+function automatic bit [31:0] largest_word(int unsigned chips, longint unsigned step);
+  return 32'(((longint'(chips) << 32) / 255) - step);
+endfunction
+
+task automatic expect_refused(int unsigned refused, string what);
+  wait_rounds(8);
+  check(dut_refused == refused && model.count_refused == refused,
+        $sformatf("%s: %0d refused, model %0d, expected %0d", what, dut_refused,
+                  model.count_refused, refused));
+endtask
+
+task automatic scenario_period_bound();
+  chan_cfg_t   c;
+  update_t     u;
+  bit   [31:0] bound;
+  bit   [31:0] slew_bound;
+  int unsigned refused;
+  start_scenario("period_bound", 5000);
+  epoch_period = 700;
+  bound = largest_word(25, 0);
+  slew_bound = largest_word(100, 64'd1 << 30);
+  for (int k = 0; k < 4; k++) begin
+    c = random_cfg(k, k == 0 ? 25 : 100, 0.05, 5000 + 20 + 10 * k);
+    c.code.seg_en = 1'b0;
+    c.code_freq = k == 0 ? bound - 1000 : k == 1 ? 32'(longint'(0.1 * 4294967296.0))
+        : k == 2 ? slew_bound : slew_bound + 1;
+    send_commit(k, CmdCommit, c);
+  end
+  for (int k = 0; k < 4; k++) wait_state(k, ChTracking);
+  refused = 0;
+
+  // the largest word of the 25-chip code applies, and one above it is refused while the
+  // carrier word of the same record applies
+  u = blank_update(0, round_index + 3);
+  u.code_freq_vld = 1'b1;
+  u.code_freq = bound;
+  send_update(u);
+  expect_refused(refused, "period bound: word with a period of 255 samples");
+  check(model.slots[0].code_freq == bound, "period bound: word at the bound applied");
+  u = blank_update(0, round_index + 3);
+  u.code_freq_vld = 1'b1;
+  u.code_freq = bound + 1;
+  u.carr_freq_vld = 1'b1;
+  u.carr_freq = 32'h0123_4567;
+  send_update(u);
+  refused++;
+  expect_refused(refused, "period bound: word one above the bound");
+  check(model.slots[0].code_freq == bound && model.slots[0].carr_freq == 32'h0123_4567,
+        "period bound: code word refused, carrier word applied");
+
+  // a bump-jump slew of half a chip would shorten a 255-sample period of 25 chips
+  u = code_slew(0, 0, 32'd1 << 23);
+  u.apply_index = round_index + 3;
+  send_update(u);
+  refused++;
+  expect_refused(refused, "period bound: half-chip slew on the 25-chip code");
+  // a negative slew lengthens the period and applies, and the word at the bound still applies
+  // while its remainder drains
+  u = code_slew(0, 1, -(32'd1 << 23));
+  u.apply_index = round_index + 3;
+  send_update(u);
+  u = blank_update(0, round_index + 4);
+  u.code_freq_vld = 1'b1;
+  u.code_freq = bound;
+  send_update(u);
+  expect_refused(refused, "period bound: negative half-chip slew and the word at the bound");
+
+  // a slew of 50 chips drains over 200 samples at a quarter chip a sample, and a word that is
+  // legal alone but short at the slewing rate is refused until it has drained
+  u = code_slew(1, 1, 32'd50 << 24);
+  u.apply_index = round_index + 3;
+  send_update(u);
+  expect_refused(refused, "period bound: 50-chip slew on the 100-chip code");
+  u = blank_update(1, round_index + 3);
+  u.code_freq_vld = 1'b1;
+  u.code_freq = 32'(longint'(0.2 * 4294967296.0));
+  send_update(u);
+  refused++;
+  expect_refused(refused, "period bound: word while the slew drains");
+  wait_rounds(250);
+  check(model.slots[1].rem == 0, "period bound: slew drained");
+  u.apply_index = round_index + 3;
+  send_update(u);
+  expect_refused(refused, "period bound: the same word after the slew");
+  check(model.slots[1].code_freq == u.code_freq, "period bound: word applied after the slew");
+
+  // the largest running word that takes a slew, and one word above it
+  u = code_slew(2, 1, 32'd1 << 23);
+  u.apply_index = round_index + 3;
+  send_update(u);
+  expect_refused(refused, "period bound: slew at the largest word");
+  u = code_slew(3, 1, 32'd1 << 23);
+  u.apply_index = round_index + 3;
+  send_update(u);
+  refused++;
+  expect_refused(refused, "period bound: slew one word above");
+  end_scenario();
 endtask

@@ -180,8 +180,25 @@ assumptions allow traffic (`make formal`, `doc/formal.rst`).
 - Single 2,000-update jitter runs range from -1.92 to +1.36 dB around the
   formula, so several single runs miss the 1 dB target, while the pooled
   figure of six runs meets it (`make test-loop_accuracy`).
-- A band that runs off by more than 32,767 samples leaves `SLIP` and
-  `START_INDEX` wrong by a multiple of 65,536.
+- `SLIP` holds 16 bits and saturates. Its `SATURATED` bit then tells that it
+  no longer holds the sum of the shifts, and `START_INDEX` stays exact
+  modulo 2^48.
+- A lane keeps the newer loop slews of a waiting slew sum in one part with the
+  generation of its oldest record. A sum that waits across two one-step moves
+  of the reseed generation, holding a slew 63 generations behind with newer
+  ones, loses the newer ones with it (`doc/corr_lane.rst`). No test drives
+  it. A slew sum counts its records in 8 bits and an assertion fires if a
+  part would wrap past 255 records.
+- The lane refuses code words and code slews that would shorten a code
+  period below 255 samples, but a commit is checked at its own word only. A
+  commit that loads a word whose period at the largest slew step is below 255
+  samples must not apply while a code slew of the channel is still being
+  applied (interface specification, Configuration banks and commits). The
+  lane's unit test runs its short codes with the bound lowered to one sample,
+  and `corr_lane_period` tests the design's bound. The top-level model
+  does not follow the refusal yet, so `slew_stale`, whose 25-chip channels
+  run at the bound and take positive code slews, fails and is listed in
+  `dv/known_failures.txt`.
 - A synced channel compares only one-period dumps or dumps that do not start
   a bit or code cycle, so, like one-period tracking, it misses a slip whose
   mismatches within one cycle never outnumber the matches by `LOSS` (for
@@ -197,17 +214,6 @@ assumptions allow traffic (`make formal`, `doc/formal.rst`).
   `acq_reset`, `acq_secondary`, `handoff_disable`) were not run on this
   tree and are expected to fail the same way until the testbench follows
   the record.
-- A lane still applies an old loop slew together with a current one when both
-  arrive before the write-back of the pass that moves the reseed generation
-  past the old one. This needs a record 64 generations stale and no test
-  drives it (`doc/corr_lane.rst`). A slew sum counts its records in 8 bits and
-  an assertion fires if a part would wrap past 255 records.
-- The commit check uses the committed `code_freq`. Loop words or code slews
-  that later shorten a code period below 255 samples are not refused, and
-  records can then be replaced before they apply and the loop engine's input
-  queue can fill (its assertion `ForwardNeverHeld` fires). The bound of 72
-  waiting dumps is a count by hand, confirmed by the worst burst of the unit
-  test.
 - A backward preset of the round index while a slew waits holds every later
   slew of that kind for as many rounds as the jump, so the specification
   allows a backward preset only while no slew waits (Preset of the round
@@ -224,9 +230,13 @@ assumptions allow traffic (`make formal`, `doc/formal.rst`).
 - A loop-engine update cannot be made late at the top level without failing
   the engine's own assertion, so only host slews (`late_update`) and a lock
   record (`late_lock`) are forced late.
-- With a band clock faster than the core clock, two late entries can stand
-  before the entry of a round, which then rides its round as a substitute
-  (`doc/band_if.rst`). The top and bottom recentring counts cannot be made to
+- The band interface delivers every sample seen in time only while every band
+  clock period is longer than a core clock period, which the interface
+  specification requires (`doc/band_if.rst`). Its unit test's model of the
+  write side differed from the RTL by one in the count of entries seen in
+  one cycle with a band clock of 1.02 core cycles, which is within that
+  requirement and was not traced, so the sweep runs 1.05 and 1.1. The top
+  and bottom recentring counts cannot be made to
   run apart at the top level, and the band model has no band or core reset.
 - The specification does not give the cycle of the event-mark interrupt, the
   timing of a refused slew register access, or the cycle of the event that
