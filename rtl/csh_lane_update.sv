@@ -559,8 +559,8 @@ module csh_lane_update
 
   // the take and the write-back drop never meet in one slot
   `CSH_ASSERT(WriteBackApartFromTake, wb_valid_i |-> wb_slot_i != s2_q.slot, clk_i, rst_ni)
-  `CSH_ASSERT(DropApartFromTake, moved_q[s2_q.slot] |-> 1'b0, clk_i, rst_ni)
-  `CSH_ASSERT(DropBeforeHead, moved_q[head_slot_i] |-> 1'b0, clk_i, rst_ni)
+  `CSH_ASSERT(DropApartFromTake, !moved_q[s2_q.slot], clk_i, rst_ni)
+  `CSH_ASSERT(DropBeforeHead, !moved_q[head_slot_i], clk_i, rst_ni)
 
   // stage 1
   index_t s1_index_q;
