@@ -8,9 +8,9 @@ The simulator's command comes from the environment (SIM_TEMPLATE and its parts, 
 by tools/tools.mk through make) and writes build/test/<name>/. Verilator builds the
 testbench with assertions and line and branch coverage in build/test/<name>/verilator/
 (through ccache where installed, with the extra options of VERILATOR_FLAGS) and writes
-its coverage data there, and the wall-clock and CPU seconds of build and run in times.
-Every run marks its start with the rtl/ folder it reads in started, and writes the
-wall-clock seconds of the whole job, generators included, to wall.
+its coverage data there. Every run marks its start with the rtl/ folder it reads in started,
+writes the wall-clock and CPU seconds of its generators, build and run to times, and those of
+the whole job to wall and cpu.
 Both start the design under test from a random state drawn from the test's seed
 (Verilator randomizes every variable that has no initial value, testbench included).
 TEST_OUT moves build/test and TEST_WALL_LIMIT sets the wall-clock limit. A test passes when the simulator exits 0,
@@ -128,17 +128,26 @@ def main():
     out.mkdir(parents=True, exist_ok=True)
     result = out / "result"
     log = out / "sim.log"
-    for stale in (result, log, out / "coverage.dat", out / "wall"):
+    for stale in (result, log, out / "coverage.dat", out / "wall", out / "cpu", out / "times"):
         if stale.exists():
             stale.unlink()
     # the mutant runs take a result as their baseline only if it was started after the last
     # change to rtl/ and dv/ and ran against rtl/ itself
-    job_start = time.time()
+    job_start, job_cpu = time.time(), child_cpu()
     (out / "started").write_text(f"{RTL_ROOT}\n")
+    stages = []
+
+    def timed(stage, *args, **kwargs):
+        wall, cpu = time.time(), child_cpu()
+        code = run(*args, **kwargs)
+        stages.append(f"{stage} {time.time() - wall:.1f} s wall, {child_cpu() - cpu:.1f} s cpu\n")
+        return code
 
     def finish(verdict, reason):
-        result.write_text(f"{verdict} {reason}\n")
+        (out / "times").write_text("".join(stages))
         (out / "wall").write_text(f"{time.time() - job_start:.1f}\n")
+        (out / "cpu").write_text(f"{child_cpu() - job_cpu:.1f}\n")
+        result.write_text(f"{verdict} {reason}\n")
         sys.exit(0)
 
     tb = test_dir / f"tb_{name}.sv"
@@ -159,11 +168,9 @@ def main():
     # test generators run first, in the build folder
     python = os.environ.get("PYTHON", sys.executable)
     for gen in sorted(test_dir.glob("gen*.py")):
-        done = subprocess.run([python, str(gen), str(ROOT), str(seed)], cwd=out,
-                              capture_output=True, text=True)
-        (out / f"{gen.stem}.log").write_text(done.stdout + done.stderr)
-        if done.returncode != 0:
-            finish("FAIL", f"generator {gen.name} exited {done.returncode}")
+        code = timed(gen.stem, [python, str(gen), str(ROOT), str(seed)], out, out / f"{gen.stem}.log")
+        if code != 0:
+            finish("FAIL", f"generator {gen.name} " + ("over the wall-clock limit" if code is None else f"exited {code}"))
 
     duts = dut_modules(test_dir, tb)
     top = f"tb_{name}"
@@ -180,7 +187,7 @@ def main():
                                                 seed=seed, random_init=random_init)
         (out / "command").write_text(cmd + "\n")
         limit = WALL_LIMIT_S
-        code = run(cmd, out, log, shell=True)
+        code = timed("simulator", cmd, out, log, shell=True)
         error_re, build_re = os.environ["SIM_ERROR_RE"], os.environ["SIM_BUILD_ERROR_RE"]
     else:
         abs_list.write_text("\n".join(files + [f"-v {m}" for m in models]) + "\n")
@@ -190,18 +197,16 @@ def main():
                "+verilator+error+limit+100", f"+verilator+coverage+file+{out / 'coverage.dat'}"]
         (out / "command").write_text(shlex.join(build) + "\n" + shlex.join(sim) + "\n")
         limit = TOP_VERILATOR_LIMIT_S if test_dir.parent.name == "top" else WALL_LIMIT_S
-        build_start, build_cpu = time.time(), child_cpu()
-        code = run(build, out, out / "build.log", env=compiler_cache(), limit=limit)
-        build_took, build_cpu = time.time() - build_start, child_cpu() - build_cpu
+        build_start = time.time()
+        code = timed("build", build, out, out / "build.log", env=compiler_cache(), limit=limit)
+        build_took = time.time() - build_start
         if code is None:
             finish("FAIL", f"Verilator build over the wall-clock limit of {limit} s")
         if code != 0:
             text = (out / "build.log").read_text(errors="replace")
             finish("FAIL", f"build error: {first_match(text, r'%Error') or f'exit {code}'}")
-        start, run_cpu = time.time(), child_cpu()
-        code = run(sim, out, log, limit=limit)
-        (out / "times").write_text(f"build {build_took:.1f} s wall, {build_cpu:.1f} s cpu\n"
-                                   f"run {time.time() - start:.1f} s wall, {child_cpu() - run_cpu:.1f} s cpu\n")
+        start = time.time()
+        code = timed("run", sim, out, log, limit=limit)
         error_re, build_re = VERILATOR_ERROR_RE, r"^%Error"
     if code is None:
         finish("FAIL", f"wall-clock limit of {limit} s")
