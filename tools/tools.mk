@@ -2,7 +2,8 @@
 
 # simulator: one run compiles and simulates; fields in braces are filled per test
 SIM := poppy
-SIM_TEMPLATE := $(SIM) sim --timescale 1ns/1ps -I {incdir} -f {files} --top {top} --seed {seed} {random_init}
+# one thread per run, because make runs one test per core and more threads only add CPU time
+SIM_TEMPLATE := $(SIM) sim --threads 1 --timescale 1ns/1ps -I {incdir} -f {files} --top {top} --seed {seed} {random_init}
 # random start state of the design under test, in two states
 SIM_RANDOM_INIT := --two-state=random:{seed}
 SIM_RANDOM_MODULE := --two-state-module {module}
