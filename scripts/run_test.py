@@ -10,12 +10,14 @@ testbench with assertions and line and branch coverage in build/test/<name>/veri
 (through ccache where installed, with the extra options of VERILATOR_FLAGS) and writes
 its coverage data there. Every run marks its start with the rtl/ folder it reads in started,
 writes the wall-clock and CPU seconds of its generators, build and run to times, and those of
-the whole job to wall and cpu.
+the whole job to wall and cpu. Generator files are kept in build/gen_cache/<name>/ under a digest
+of dv/, scripts/, doc/, sw/, the seed and the Python, and taken from there while those are unchanged.
 Both start the design under test from a random state drawn from the test's seed
 (Verilator randomizes every variable that has no initial value, testbench included).
 TEST_OUT moves build/test and TEST_WALL_LIMIT sets the wall-clock limit. A test passes when the simulator exits 0,
 the log holds "TEST PASSED" and no line reports an error.
 """
+import hashlib
 import os
 import re
 import resource
@@ -110,6 +112,16 @@ def run(cmd, cwd, log, shell=False, env=None, limit=WALL_LIMIT_S):
             return None
 
 
+def generator_key(python, seed):
+    """Digest of everything a generator may read (dv/, scripts/, doc/ and sw/), the seed and the Python."""
+    digest = hashlib.sha256(f"{python} {seed}".encode())
+    for folder in ("dv", "scripts", "doc", "sw"):
+        for path in sorted((ROOT / folder).rglob("*")):
+            if path.is_file() and "__pycache__" not in path.parts:
+                digest.update(str(path.relative_to(ROOT)).encode() + b"\0" + path.read_bytes())
+    return digest.hexdigest()[:20]
+
+
 def compiler_cache():
     """Environment of a Verilator build: ccache, where installed, compiles the C++ through a cache in build/."""
     env = dict(os.environ)
@@ -165,12 +177,27 @@ def main():
     seed_file = test_dir / "seed"
     seed = int(seed_file.read_text().split()[0]) if seed_file.is_file() else DEFAULT_SEED
 
-    # test generators run first, in the build folder
+    # test generators run first, in the build folder, unless the same sources and seed left their
+    # files in the cache, as the other simulator's run or a mutant run of the test does
     python = os.environ.get("PYTHON", sys.executable)
-    for gen in sorted(test_dir.glob("gen*.py")):
-        code = timed(gen.stem, [python, str(gen), str(ROOT), str(seed)], out, out / f"{gen.stem}.log")
-        if code != 0:
-            finish("FAIL", f"generator {gen.name} " + ("over the wall-clock limit" if code is None else f"exited {code}"))
+    gens = sorted(test_dir.glob("gen*.py"))
+    cache = ROOT / "build/gen_cache" / name / generator_key(python, seed) if gens else None
+    if cache and not cache.is_dir():
+        staging = cache.with_name(f"{cache.name}.{os.getpid()}")
+        shutil.rmtree(staging, ignore_errors=True)
+        staging.mkdir(parents=True)
+        for gen in gens:
+            code = timed(gen.stem, [python, str(gen), str(ROOT), str(seed)], staging, out / f"{gen.stem}.log")
+            if code != 0:
+                finish("FAIL", f"generator {gen.name} " + ("over the wall-clock limit" if code is None else f"exited {code}"))
+        try:
+            staging.rename(cache)
+        except OSError:
+            shutil.rmtree(staging, ignore_errors=True)
+    elif cache:
+        stages.append(f"generators taken from {cache.relative_to(ROOT)}\n")
+    if cache:
+        shutil.copytree(cache, out, dirs_exist_ok=True)
 
     duts = dut_modules(test_dir, tb)
     top = f"tb_{name}"
