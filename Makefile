@@ -15,6 +15,7 @@ TOP_TESTS := $(notdir $(filter dv/top/%,$(TEST_DIRS)))
 test_dir = $(filter %/$(1),$(TEST_DIRS))
 
 MUTANT_TABLE := dv/mutants.tsv
+CI_STEPS := lint elab test coverage formal mutants
 
 # synthesis and timing at the slow corner of ASAP7 (RVT cells), whole design and unit by unit
 SYN_PLATFORM_DIR ?= $(FLOW_HOME)/platforms/asap7
@@ -30,21 +31,9 @@ SYN_UNITS := csh_corr_lane csh_code_gen csh_loop_engine csh_lock_cn0 csh_dump_mg
   csh_acq csh_mitigation csh_host_if csh_band_if csh_timebase csh_chan_mgr csh_update_arb
 SYN_TOPS := csh_gnss $(SYN_UNITS)
 
-.PHONY: all ci lint test test-times elab synth mutants coverage venv clean list-tests $(addprefix test-,$(TESTS))
+.PHONY: all ci ci-runs $(addprefix ci-,$(CI_STEPS)) lint test test-times elab synth mutants coverage venv clean list-tests $(addprefix test-,$(TESTS))
 
 all: ci
-
-# every step runs even after a failure, and the test count closes the output
-ci:
-	@lint=passed; test=passed; elab=passed; mutants=passed; \
-	$(MAKE) --no-print-directory lint || lint=FAILED; \
-	$(MAKE) --no-print-directory test || test=FAILED; \
-	$(MAKE) --no-print-directory elab || elab=FAILED; \
-	if [ -f $(MUTANT_TABLE) ]; then $(MAKE) --no-print-directory mutants || mutants=FAILED; \
-	else mutants="not run, no $(MUTANT_TABLE) yet"; fi; \
-	echo "ci: lint $$lint, test $$test, elab $$elab, mutants $$mutants"; \
-	$(PYTHON) scripts/test_summary.py --closing-only --simulators "$(SIM)" --results $(TEST_RESULTS); \
-	[ $$lint$$test$$elab = passedpassedpassed ] && case "$$mutants" in FAILED) exit 1;; esac
 
 lint:
 	@$(PYTHON) scripts/rtl_check.py lint
@@ -62,18 +51,23 @@ TEST_RESULTS = $(if $(SIMULATOR),$(call result_files,$(TESTS),$(SIMULATOR)),\
   $(call result_files,$(TESTS),$(SIM)) $(call result_files,$(UNIT_TESTS),verilator))
 result_files = $(foreach s,$(2),$(addprefix build/test/,$(addsuffix $(if $(filter verilator,$(s)),/verilator)/result,$(1))))
 
-# results are rebuilt on every call, so a test always runs against the current tree
-build/test/%/result: FORCE
+# results are rebuilt on every call, so a test always runs against the current tree; make ci
+# sets REUSE_RESULTS for its steps, which judge the results that its single graph has just made
+RESULT_PREREQ := $(if $(REUSE_RESULTS),,FORCE)
+
+build/test/%/result: $(RESULT_PREREQ)
 	@$(PYTHON) scripts/run_test.py $(call test_dir,$*) $(SIM)
 
-build/test/%/verilator/result: FORCE
+build/test/%/verilator/result: $(RESULT_PREREQ)
 	@$(PYTHON) scripts/run_test.py $(call test_dir,$*) verilator
 
-# make starts the runs in the order of this list, so the longest runs go first by the expected
-# seconds in dv/test_times.txt and the cores finish together; a run the list lacks goes first of all
+# make starts the runs in the order of this list, so the runs of most CPU seconds in
+# dv/test_times.txt go first and the cores finish together; a run the list lacks goes first of all
 TEST_TIMES := dv/test_times.txt
+run_target = $(if $(filter formal/%,$(1)),$(FORMAL_OUT)/$(1:formal/%=%)/result,$(if $(filter mutant/%,$(1)),\
+  build/mutants/$(1:mutant/%=%)/outcome,build/test/$(1)/result))
 TIMED_RESULTS := $(foreach r,$(shell awk '!/^\#/ && NF == 2 {print $$2, $$1}' $(TEST_TIMES) | sort -g -r | cut -d' ' -f2),\
-  build/test/$(r)/result)
+  $(call run_target,$(r)))
 longest_first = $(filter-out $(TIMED_RESULTS),$(1)) $(filter $(1),$(TIMED_RESULTS))
 
 test: $(call longest_first,$(TEST_RESULTS))
@@ -90,12 +84,24 @@ $(addprefix test-,$(TESTS)): test-%: FORCE
 list-tests:
 	@for t in $(TESTS); do echo $$t; done
 
-mutants:
-	@$(PYTHON) scripts/mutants.py run --table $(MUTANT_TABLE) $(MUTANT_ARGS)
+# one target per row of the table, after the unchanged design's run of the row's test
+MUTANT_ROWS := $(shell awk -F'\t' '$$1 ~ /^M[0-9]+$$/ {print $$1 ":" $$8}' $(MUTANT_TABLE))
+MUTANT_OUTCOMES := $(foreach r,$(MUTANT_ROWS),build/mutants/$(firstword $(subst :, ,$(r)))/outcome)
+$(foreach r,$(MUTANT_ROWS),$(eval build/mutants/$(firstword $(subst :, ,$(r)))/outcome: \
+  $(call result_files,$(word 2,$(subst :, ,$(r))),$(SIM))))
 
-# every test run under Verilator, then their line and branch coverage merged, summary in build/coverage
-coverage: $(call result_files,$(TESTS),verilator)
-	@$(PYTHON) scripts/coverage.py $(TESTS)
+build/mutants/%/outcome: $(RESULT_PREREQ)
+	@$(PYTHON) scripts/mutants.py one --table $(MUTANT_TABLE) $*
+
+mutants: $(call longest_first,$(MUTANT_OUTCOMES))
+	@$(PYTHON) scripts/mutants.py summary --table $(MUTANT_TABLE)
+
+# the Verilator runs of every unit test and of the top-level tests named here, then their line and
+# branch coverage merged, summary in build/coverage
+COVERAGE_TOP_TESTS ?=
+
+coverage: $(call result_files,$(UNIT_TESTS) $(COVERAGE_TOP_TESTS),verilator)
+	@$(PYTHON) scripts/coverage.py $(UNIT_TESTS) $(COVERAGE_TOP_TESTS)
 
 # every top is built even after a failure; the summary fails on any failed run or missed clock
 synth:
@@ -115,5 +121,35 @@ build/venv/.done: scripts/requirements.txt
 
 clean:
 	rm -rf build/test build/lint build/elab build/mutants build/syn build/coverage
+
+# Every run of every step (the lint and elab steps, each test, each coverage run, proof task and
+# mutant) is one target of a single make graph, started longest first, so the cores stay busy to the
+# end. The steps then judge the results made once, and each runs even after another failed.
+
+ci:
+	@rm -f build/ci/*.status
+	@$(MAKE) --no-print-directory -k ci-runs || echo "ci: a run could not be made"
+	@failed=; \
+	for step in $(CI_STEPS); do \
+	  $(MAKE) --no-print-directory REUSE_RESULTS=1 ci-$$step || failed="$$failed $$step"; \
+	done; \
+	echo "ci: $(CI_STEPS) run,$${failed:+ failed:$$failed}$${failed:- every step passed}"; \
+	$(PYTHON) scripts/test_summary.py --closing-only --simulators "$(SIM)" --results $(TEST_RESULTS); \
+	[ -z "$$failed" ]
+
+ci-runs: $(call longest_first,build/ci/lint.status build/ci/elab.status $(TEST_RESULTS) \
+  $(call result_files,$(COVERAGE_TOP_TESTS),verilator) $(FORMAL_RESULTS) $(MUTANT_OUTCOMES))
+
+# lint and elab run as leaves of the graph, their output kept for the step that judges them
+build/ci/%.status: $(RESULT_PREREQ)
+	@mkdir -p build/ci
+	@$(MAKE) --no-print-directory $* > build/ci/$*.log 2>&1; echo $$? > $@
+
+$(addprefix ci-,lint elab): ci-%: build/ci/%.status
+	@cat build/ci/$*.log
+	@[ "$$(cat $<)" = 0 ]
+
+$(addprefix ci-,test coverage formal mutants): ci-%:
+	@$(MAKE) --no-print-directory $*
 
 FORCE:

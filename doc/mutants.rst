@@ -45,10 +45,14 @@ only adds rows.
 Running
 -------
 
-``make mutants`` runs ``scripts/mutants.py run``. Every test named in the
-table first runs on the unchanged design, and a row whose test fails there is
-not run and counts as failed. The rows then run as many at a time as the
-machine has cores, each in its own folder. A row is judged as follows.
+Each row is a make target of its own, ``build/mutants/<id>/outcome``, made by
+``scripts/mutants.py one`` after the run of the row's test on the unchanged
+design, which is the same target that ``make test`` makes. A row whose test
+fails on the design is not run and counts as failed. ``make -j8 mutants`` runs
+the rows as many at a time as make is allowed, each in its own folder, and
+``scripts/mutants.py summary`` then prints the outcomes. In ``make ci`` the rows
+are targets of the same graph as the tests, so each test runs once on the
+unchanged design for both steps. A row is judged as follows.
 
 ==================  ========================================================================
 Outcome             Meaning
@@ -78,7 +82,9 @@ eqy's SAT strategy takes an undefined value on the design side as a match and
 would otherwise pass faults in such registers. An undecided or failed proof
 leaves the row survived.
 
-A proof that has not ended after 300 s (``MUTANT_PROOF_LIMIT``) is undecided.
+A proof runs two eqy jobs at a time (``MUTANT_PROOF_JOBS``), and a proof that
+has not ended after 900 s (``MUTANT_PROOF_LIMIT``) is undecided. The limit
+guards against a hang and is sized for a CI run held to two cores.
 The proofs of M002 and M032 put every matched net into one partition and prove
 it with ABC's PDR engine, because their thousands of one-bit partitions each
 started a process of their own and together ran past that limit under the

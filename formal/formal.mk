@@ -3,7 +3,7 @@
 # result other than a pass, an undecided proof or a timeout included.
 
 SBY ?= sby
-FORMAL_JOBS ?= 8
+FORMAL_JOBS ?= $(shell nproc)
 FORMAL_OUT := $(ROOT)/build/formal
 FORMAL_SBY := $(sort $(wildcard $(ROOT)/formal/*.sby))
 FORMAL_NAMES := $(basename $(notdir $(FORMAL_SBY)))
@@ -11,7 +11,7 @@ FORMAL_NAMES := $(basename $(notdir $(FORMAL_SBY)))
 formal_tasks = $(shell cd $(ROOT)/formal && $(SBY) --dumptasks $(1).sby)
 
 define formal_rule
-$(FORMAL_OUT)/$(1)/$(2)/result: FORCE
+$(FORMAL_OUT)/$(1)/$(2)/result: $(if $(REUSE_RESULTS),,FORCE)
 	@rm -rf $(FORMAL_OUT)/$(1)/$(2) && mkdir -p $(FORMAL_OUT)/$(1)
 	@cd $(ROOT)/formal && $(SBY) -f -d $(FORMAL_OUT)/$(1)/$(2) $(1).sby $(2) > /dev/null 2>&1; \
 	  echo $$$$? > $(FORMAL_OUT)/$(1)/$(2)/sby_exit

@@ -4,27 +4,28 @@
 draw: picks lines with shuf from a fixed random source across the units' RTL,
       gives each one fault from a fixed list of operators, and appends rows to the
       table. Existing rows are never rewritten.
-run:  runs every named test on the unchanged design, or takes its result from make
-      test where that run started after the last change to rtl/ and dv/, then for each
-      row copies rtl/ to build/mutants/<id>/, applies the fault there and runs that test
-      against the copy, several rows at a time, rows with a proof and long tests first.
-      A failed check, an assertion or the testbench's watchdog kills the mutant; a
-      build error or a wall-clock time-out does not. A survivor passes only with a
-      proof, formal/mutants/<id>.eqy, that ends in PASS, or with a written waiver in
-      the table. A row whose line moved is run at its new line; a row whose line is
-      gone or that does not build fails until it leaves the table. The output closes
-      with "N passed, M failed", where killed, proved and waived rows pass.
+one:  judges one row. It takes the unchanged design's run of the row's test from
+      build/test/<test>/result, which make runs first, copies rtl/ to
+      build/mutants/<id>/, applies the fault there, runs that test against the copy
+      and writes the outcome to build/mutants/<id>/outcome. make runs the rows as
+      targets of their own, longest first with the tests. A failed check, an
+      assertion or the testbench's watchdog kills the mutant; a build error or a
+      wall-clock time-out does not. A survivor passes only with a proof,
+      formal/mutants/<id>.eqy, that ends in PASS, or with a written waiver in the
+      table. A row whose line moved is run at its new line; a row whose line is gone
+      or that does not build fails until it leaves the table.
+summary: prints the outcome of every row and closes with "N passed, M failed",
+      where killed, proved and waived rows pass.
 """
 import argparse
 import hashlib
 import os
 import re
+import resource
 import shutil
 import signal
 import subprocess
 import sys
-import time
-from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
@@ -190,39 +191,16 @@ def draw(args):
     print(f"mutants: {len(new_rows)} rows added to {args.table}" + (f", {short} short of the count" if short else ""))
 
 
-def test_results():
-    """Folder of make test's results, as scripts/run_test.py and scripts/test_summary.py place it."""
-    return Path(os.environ.get("TEST_OUT", ROOT / "build/test")).resolve()
-
-
-def reused_baseline(test):
-    """(verdict, reason) of make test's simulator run of this test, if that run started after every
-    file of rtl/ and dv/ and the test runner was last changed, and ran against rtl/ itself; else None."""
-    folder = test_results() / test
+def baseline_of(test):
+    """(verdict, reason) of the unchanged design's run of the test, which make runs before the row."""
+    folder = Path(os.environ.get("TEST_OUT", ROOT / "build/test")).resolve() / test
     started, result = folder / "started", folder / "result"
-    if not started.is_file() or not result.is_file():
-        return None
+    if not result.is_file() or not started.is_file():
+        return ("FAIL", "no result of the unchanged design")
     if started.read_text().strip() != str((ROOT / "rtl").resolve()):
-        return None
-    # the byte code that the generators' imports leave in dv/ during make test is no change
-    sources = [ROOT / "scripts/run_test.py"] + [f for d in ("rtl", "dv") for f in (ROOT / d).rglob("*")
-                                                 if f.is_file() and "__pycache__" not in f.parts]
-    newest = max(f.stat().st_mtime for f in sources)
-    if started.stat().st_mtime <= newest or result.stat().st_mtime < started.stat().st_mtime:
-        return None
+        return ("FAIL", "the result was not run against rtl/")
     verdict, _, reason = result.read_text().strip().partition(" ")
     return (verdict, reason)
-
-
-def expected_times():
-    """Expected wall-clock seconds of each test's simulator run, from the list that orders make test."""
-    times = {}
-    path = ROOT / "dv/test_times.txt"
-    for raw in path.read_text().splitlines() if path.is_file() else []:
-        fields = raw.split("#")[0].split()
-        if len(fields) == 2:
-            times[fields[0]] = float(fields[1])
-    return times
 
 
 def run_test(test, rtl, out):
@@ -231,7 +209,7 @@ def run_test(test, rtl, out):
     if test_dir is None:
         return ("FAIL", f"no test folder for {test}")
     env = dict(os.environ, RTL_ROOT=str(rtl), TEST_OUT=str(out),
-               TEST_WALL_LIMIT=os.environ.get("MUTANT_WALL_LIMIT", "180"))
+               TEST_WALL_LIMIT=os.environ.get("MUTANT_WALL_LIMIT", "600"))
     done = subprocess.run([sys.executable, str(ROOT / "scripts/run_test.py"), str(test_dir.relative_to(ROOT))],
                           cwd=ROOT, env=env, capture_output=True, text=True)
     result = out / test / "result"
@@ -255,8 +233,8 @@ def prove(row, folder, test):
         (folder / f"{side}.f").write_text("\n".join([f"-I{base}"] + [str(base / n) for n in models + names]) + "\n")
     work = folder / "eqy"
     shutil.rmtree(work, ignore_errors=True)
-    limit = int(os.environ.get("MUTANT_PROOF_LIMIT", "300"))
-    proc = subprocess.Popen(["eqy", "-j", "4", "-d", str(work.relative_to(ROOT)), str(script.relative_to(ROOT))],
+    limit = int(os.environ.get("MUTANT_PROOF_LIMIT", "900"))
+    proc = subprocess.Popen(["eqy", "-j", os.environ.get("MUTANT_PROOF_JOBS", "2"), "-d", str(work.relative_to(ROOT)), str(script.relative_to(ROOT))],
                             cwd=ROOT, env=dict(os.environ, TMPDIR="/tmp"), text=True, stdout=subprocess.PIPE,
                             stderr=subprocess.STDOUT, start_new_session=True)
     try:
@@ -272,7 +250,7 @@ def prove(row, folder, test):
     return (False, f"proof formal/mutants/{script.name} did not pass ({verdict or 'exit ' + str(proc.returncode)})")
 
 
-def judge(row, baseline):
+def judge(row):
     """Outcome of one row: (outcome, reason); only killed, proved equivalent and waived pass."""
     test = row["test"]
     old = row["old"].replace("\\t", "\t").replace("\\\\", "\\")
@@ -287,8 +265,9 @@ def judge(row, baseline):
         return ("line gone", "the line is no longer in the design; the row leaves the table")
     number = min(found, key=lambda n: (abs(n - int(row["line"])), n))
     moved = "" if number == int(row["line"]) else f" (line moved to {number})"
-    if baseline[test][0] != "PASS":
-        return ("not run", f"{test} does not pass on the unchanged design: {baseline[test][1]}")
+    baseline = baseline_of(test)
+    if baseline[0] != "PASS":
+        return ("not run", f"{test} does not pass on the unchanged design: {baseline[1]}")
     folder = ROOT / "build/mutants" / row["id"]
     shutil.rmtree(folder, ignore_errors=True)
     shutil.copytree(ROOT / "rtl", folder / "rtl")
@@ -311,41 +290,35 @@ def judge(row, baseline):
     return ("survived", f"{test} passed" + (f"; {why}" if why else "") + moved)
 
 
-def run(args):
+def one(args):
+    rows = [r for r in read_table(ROOT / args.table) if r["id"] == args.id]
+    if len(rows) != 1:
+        sys.exit(f"mutants: {args.id} is not one row of {args.table}")
+    outcome = ROOT / "build/mutants" / args.id / "outcome"
+    outcome.unlink(missing_ok=True)
+    verdict, reason = judge(rows[0])
+    outcome.parent.mkdir(parents=True, exist_ok=True)
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    (outcome.parent / "cpu").write_text(f"{usage.ru_utime + usage.ru_stime:.1f}\n")
+    outcome.write_text(f"{verdict}\t{reason}\n")
+
+
+def summary(args):
     table = ROOT / args.table
     if not table.is_file():
         sys.exit(f"mutants: no table {args.table}")
-    rows = [r for r in read_table(table) if not args.only or r["id"] in args.only]
-    out = ROOT / "build/mutants"
-    out.mkdir(parents=True, exist_ok=True)
-    jobs = args.jobs or os.cpu_count() or 1
-    start = time.time()
-    # every named test first runs on the unchanged design, unless make test has just run it
-    tests = sorted({r["test"] for r in rows if r["test"]})
-    baseline = {t: reused_baseline(t) for t in tests}
-    reused = [t for t in tests if baseline[t] is not None]
-    rerun = [t for t in tests if baseline[t] is None]
-    if reused:
-        print(f"mutants: baseline of {len(reused)} tests taken from make test's results in {test_results()}, "
-              f"run after the last change to rtl/ and dv/: {' '.join(reused)}")
-    times = expected_times()
-    # rows that may end in a proof start first, then the rows of the longest tests
-    order = sorted(range(len(rows)), key=lambda i: (not (ROOT / "formal/mutants" / f"{rows[i]['id']}.eqy").is_file(),
-                                                    -times.get(rows[i]["test"], 0.0), i))
-    outcomes = [None] * len(rows)
-    with ThreadPoolExecutor(max_workers=jobs) as pool:
-        rerun.sort(key=lambda t: -times.get(t, 0.0))
-        baseline.update(zip(rerun, pool.map(lambda t: run_test(t, ROOT / "rtl", out / "baseline"), rerun)))
-        for i, outcome in zip(order, pool.map(lambda i: judge(rows[i], baseline), order)):
-            outcomes[i] = outcome
-    counts = {}
-    for row, (outcome, reason) in zip(rows, outcomes):
+    rows = read_table(table)
+    counts, lines = {}, []
+    for row in rows:
+        path = ROOT / "build/mutants" / row["id"] / "outcome"
+        outcome, _, reason = path.read_text().strip().partition("\t") if path.is_file() else ("not run", "", "no outcome written")
         counts[outcome] = counts.get(outcome, 0) + 1
+        lines.append(f"{row['id']}\t{outcome}\t{reason}\n")
         print(f"{row['id']} {row['file']}:{row['line']} {row['operator']} ({row['test']}): {outcome}, {reason}")
-    (out / "results.tsv").write_text("".join(f"{r['id']}\t{o}\t{w}\n" for r, (o, w) in zip(rows, outcomes)))
+    (ROOT / "build/mutants").mkdir(parents=True, exist_ok=True)
+    (ROOT / "build/mutants/results.tsv").write_text("".join(lines))
     passed = sum(counts.get(k, 0) for k in ("killed", "proved equivalent", "waived"))
-    print("mutants: " + ", ".join(f"{v} {k}" for k, v in sorted(counts.items()))
-          + f", wall time {time.time() - start:.0f} s on {jobs} jobs")
+    print("mutants: " + ", ".join(f"{v} {k}" for k, v in sorted(counts.items())))
     print(f"{passed} passed, {len(rows) - passed} failed")
     sys.exit(1 if passed < len(rows) else 0)
 
@@ -360,12 +333,13 @@ def main():
     p_draw.add_argument("--files", nargs="*")
     p_draw.add_argument("--kind", choices=["both", "control", "data"], default="both",
                         help="draw only control or only data lines, to restore the half split")
-    p_run = sub.add_parser("run")
-    p_run.add_argument("--table", default="dv/mutants.tsv")
-    p_run.add_argument("--only", nargs="*")
-    p_run.add_argument("--jobs", type=int, default=0, help="parallel runs, default the number of cores")
+    p_one = sub.add_parser("one")
+    p_one.add_argument("--table", default="dv/mutants.tsv")
+    p_one.add_argument("id")
+    p_summary = sub.add_parser("summary")
+    p_summary.add_argument("--table", default="dv/mutants.tsv")
     args = parser.parse_args()
-    draw(args) if args.command == "draw" else run(args)
+    {"draw": draw, "one": one, "summary": summary}[args.command](args)
 
 
 if __name__ == "__main__":

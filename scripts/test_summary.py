@@ -8,12 +8,14 @@ usage: test_summary.py [--closing-only] [--simulators "SIM verilator"] NAME...
 A line of dv/known_failures.txt names a test, or a test in one simulator as
 NAME/verilator or NAME/ and the simulator's name, then the reason.
 
---write-times rewrites the list of expected run times that orders make test, longest first:
-one line per run, NAME for the simulator or NAME/verilator, then its wall-clock seconds.
+--write-times rewrites the list of expected CPU seconds that orders the runs of make ci, most
+first: one line per run, NAME for the simulator or NAME/verilator, formal/NAME/TASK for a proof
+task and mutant/ID for a row of the mutant table, then its CPU seconds from the last results.
 A run without a time of its own keeps its listed time, and the runs of a removed test leave.
 """
 import argparse
 import os
+import re
 import sys
 from pathlib import Path
 
@@ -34,9 +36,9 @@ def known_failures():
 
 
 TIMES_HEADER = """\
-# wall-clock seconds of each run of make test, longest first, NAME for the simulator and
-# NAME/verilator for Verilator. make test starts the runs in this order, and a run missing
-# here before all of them. make test-times rewrites the list from the last results.
+# CPU seconds of each run of make ci, most first: NAME for the simulator, NAME/verilator for
+# Verilator, formal/NAME/TASK for a proof task and mutant/ID for a mutant. make starts the runs
+# in this order, and a run missing here before all of them. make test-times rewrites the list.
 """
 
 
@@ -50,15 +52,34 @@ def read_times(path):
     return times
 
 
-def write_times(path, pairs):
-    """The list of expected times with every run's own time from its wall file."""
-    times = {key: seconds for key, seconds in read_times(path).items()
-             if any((ROOT / "dv" / level / key.split("/")[0]).is_dir() for level in ("unit", "top"))}
+def still_there(key):
+    kind, _, rest = key.partition("/")
+    if kind == "formal":
+        return (ROOT / "formal" / f"{rest.split('/')[0]}.sby").is_file()
+    if kind == "mutant":
+        return f"\n{rest}\t" in (ROOT / "dv/mutants.tsv").read_text()
+    return any((ROOT / "dv" / level / kind).is_dir() for level in ("unit", "top"))
+
+
+def measured_cpu(pairs):
+    """CPU seconds of the named test runs, of every proof task and of every mutant in build/."""
+    found = {}
     for name, simulator in pairs:
-        key = f"{name}/verilator" if simulator == "verilator" else name
-        wall = TEST_OUT / name / ("verilator" if simulator == "verilator" else "") / "wall"
-        if wall.is_file():
-            times[key] = float(wall.read_text().split()[0])
+        cpu = TEST_OUT / name / ("verilator" if simulator == "verilator" else "") / "cpu"
+        if cpu.is_file():
+            found[f"{name}/verilator" if simulator == "verilator" else name] = float(cpu.read_text().split()[0])
+    for log in (ROOT / "build/formal").glob("*/*/logfile.txt"):
+        match = re.search(r"Elapsed process time \[H:MM:SS \(secs\)\]: \S+ \((\d+)\)", log.read_text(errors="replace"))
+        if match:
+            found[f"formal/{log.parent.parent.name}/{log.parent.name}"] = float(match.group(1))
+    for cpu in (ROOT / "build/mutants").glob("M*/cpu"):
+        found[f"mutant/{cpu.parent.name}"] = float(cpu.read_text().split()[0])
+    return found
+
+
+def write_times(path, pairs):
+    times = {key: seconds for key, seconds in read_times(path).items() if still_there(key)}
+    times.update(measured_cpu(pairs))
     lines = [f"{key} {seconds:.0f}\n" for key, seconds in sorted(times.items(), key=lambda kv: (-kv[1], kv[0]))]
     path.write_text(TIMES_HEADER + "".join(lines))
     print(f"{len(lines)} run times written to {path.relative_to(ROOT) if path.is_relative_to(ROOT) else path}")
@@ -74,6 +95,7 @@ def main():
     args = parser.parse_args()
     known = known_failures()
     passed = failed = known_failed = 0
+    cpu_total = {}
     lines = []
     if args.results:
         pairs = []
@@ -88,27 +110,32 @@ def main():
         write_times((ROOT / args.write_times).resolve(), pairs)
         return
     for name, simulator in pairs:
-        if True:
-            folder = TEST_OUT / name / ("verilator" if simulator == "verilator" else "")
-            label = f"{name} [{simulator}]"
-            reason_known = known.get(f"{name}/{simulator}", known.get(name))
-            verdict, reason = "FAIL", "no result written"
-            if (folder / "result").is_file():
-                verdict, _, reason = (folder / "result").read_text().strip().partition(" ")
-            if verdict == "PASS":
-                passed += 1
-                extra = "  (listed as a known failure, remove it from dv/known_failures.txt)" if reason_known else ""
-                lines.append(f"PASS        {label}: {reason}{extra}")
-            elif reason_known:
-                known_failed += 1
-                lines.append(f"KNOWN FAIL  {label}: {reason} [known issue: {reason_known}]")
-            else:
-                failed += 1
-                log = folder / "sim.log"
-                log = log.relative_to(ROOT) if log.is_relative_to(ROOT) else log
-                lines.append(f"FAIL        {label}: {reason}  (log: {log})")
+        folder = TEST_OUT / name / ("verilator" if simulator == "verilator" else "")
+        label = f"{name} [{simulator}]"
+        reason_known = known.get(f"{name}/{simulator}", known.get(name))
+        verdict, reason = "FAIL", "no result written"
+        if (folder / "result").is_file():
+            verdict, _, reason = (folder / "result").read_text().strip().partition(" ")
+        if (folder / "cpu").is_file():
+            cpu = float((folder / "cpu").read_text().split()[0])
+            cpu_total[simulator] = cpu_total.get(simulator, 0.0) + cpu
+            reason += f", {cpu:.1f} s cpu in all"
+        if verdict == "PASS":
+            passed += 1
+            extra = "  (listed as a known failure, remove it from dv/known_failures.txt)" if reason_known else ""
+            lines.append(f"PASS        {label}: {reason}{extra}")
+        elif reason_known:
+            known_failed += 1
+            lines.append(f"KNOWN FAIL  {label}: {reason} [known issue: {reason_known}]")
+        else:
+            failed += 1
+            log = folder / "sim.log"
+            log = log.relative_to(ROOT) if log.is_relative_to(ROOT) else log
+            lines.append(f"FAIL        {label}: {reason}  (log: {log})")
     if known_failed:
         lines.append(f"{known_failed} known failures, listed in dv/known_failures.txt, do not fail the run")
+    if cpu_total:
+        lines.append("cpu seconds: " + ", ".join(f"{seconds:.0f} in {sim}" for sim, seconds in cpu_total.items()))
     if not args.closing_only:
         print("\n".join(lines))
     print(f"{passed} passed, {failed} failed")

@@ -101,14 +101,17 @@ make lint        # Verilator -Wall and slang on both builds
 make test        # every test in the simulator, and every unit test in Verilator too
 make test-NAME   # one test in the simulator; SIMULATOR=verilator runs it in Verilator
 make elab        # synthesis read of both builds: no latch, loop, undriven or multiply driven net
-make ci          # lint, test, elab and the deliberate test bugs (mutants)
+make ci          # lint, test, elab, coverage, formal and mutants, every run in one make graph
 make synth       # synthesis and timing of the large build and every unit (not in CI)
-make formal      # formal proofs (not in CI)
-make coverage    # every test in Verilator, then line and branch coverage (not in CI)
+make formal      # formal proofs
+make coverage    # unit tests and the listed top-level tests in Verilator, then line and branch coverage
 ```
 
 CI runs `.ci/run`, which installs what the tests use and runs `make venv`
-and `make ci`. Which tool runs each step, and their versions, is in
+and `make ci`. `make ci` makes every run of its six steps (each test in each
+simulator, each proof task and each mutant) as one target of a single make
+graph, started in the order of the CPU seconds listed in `dv/test_times.txt`,
+and then judges each step, every step even after another failed. Which tool runs each step, and their versions, is in
 `tools/README.rst`. The specification is `doc/interface.rst`, with one chapter
 per unit in `doc/`, and `sw/csh_gnss_regs.h` is the register header.
 
