@@ -12,7 +12,7 @@ module tb_chan_handoff;
   localparam logic [19:0] ShadowBase = 20'h10000;
 
   logic                                   clk = 1'b0;
-  logic                                   rst_n = 1'b0;
+  logic                                   rst_n = 1'b1;
   round_t                                 round;
   reg_req_t                               req;
   reg_rsp_t                               rsp;
@@ -33,6 +33,9 @@ module tb_chan_handoff;
   handoff_status_e                        ho_status;
 
   always #1 clk = ~clk;
+
+  // a falling edge, so the asynchronous reset fires from the random start state
+  initial #0.5 rst_n = 1'b0;
 
   csh_chan_mgr #(
       .NumLanes(NumLanes)
