@@ -2,11 +2,13 @@ Formal proofs
 =============
 
 The formal proofs cover the properties that simulation misses most easily:
-commit atomicity and one pass per slot in the correlator lane, and ordering,
-nothing lost or duplicated and progress within a bound in the update arbiter,
-the sample FIFO and the dump manager. They run in SymbiYosys on Yosys, which
-reads the RTL through its SystemVerilog front end, and ``make formal`` runs
-them all.
+commit atomicity and one pass per slot in the correlator lane, commits taken
+whole by the channel manager, and ordering, nothing lost or duplicated and
+progress within a bound in the update arbiter, the sample FIFO and the dump
+manager. They run in SymbiYosys on Yosys, which reads the RTL through its
+SystemVerilog front end. ``make formal`` runs them all, and so does CI, where
+every proof task is a target of the same make graph as the tests and any result
+but a pass fails the formal step.
 
 Checkers
 --------
@@ -28,6 +30,7 @@ csh_corr_lane_fv   ``csh_corr_lane``                 ``formal/corr_lane.sby``
 csh_update_arb_fv  ``csh_update_arb``                ``formal/update_arb.sby``
 csh_async_fifo_fv  ``csh_async_fifo``                ``formal/async_fifo.sby``
 csh_dump_mgr_fv    ``csh_dump_mgr``                  ``formal/dump_mgr.sby``
+csh_chan_mgr_fv    ``csh_chan_mgr``                  ``formal/chan_mgr.sby``
 =================  ================================  ====================================
 
 Every property group of a unit is one task of its proof file, so a failing
@@ -56,6 +59,7 @@ Correlator lane    One lane of 14 slots (the package fixes the slot count), two 
 Update arbiter     6 lanes (large build) and 2 lanes (small build)
 Sample FIFO        Width 1, Depth 4, DropW 2, with two free-running clocks
 Dump manager       3 lanes
+Channel manager    1 lane (14 channels), the shadow RAM cut
 =================  ===================================================================
 
 Correlator lane
@@ -201,6 +205,44 @@ offered dump held back because its channel is in the output register or was
 just forwarded (``reach_spacing_hold``), and a lane passed over by 2 dumps of
 other lanes, the bound of ``progress_lane_bound`` (``reach_lane_bound``).
 
+Channel manager
+---------------
+
+A commit reaches a lane as one ``commit_o`` word with the slot, the command
+and the whole row, so a bank swap in the lane can only be as whole as that
+word. The checker keeps the host's view of the shadow row of a free channel:
+zero after reset, and a write merged under its strobes once it is answered.
+A commit is the handoff's when ``handoff_ready_o`` answers ``HandoffStarted``
+in the cycle the lane takes it, and the host's otherwise.
+
+===========================  ===============================================================
+Property                     Statement
+===========================  ===============================================================
+whole_row                    A commit of the channel carries every field of its shadow row,
+                             or for a handoff that row with the handoff's start and
+                             frequency fields, ``load_freq`` set and ``disable_ch`` cleared
+whole_slot_cmd               A commit goes to the lane and slot of its channel with the
+                             command written
+whole_held                   An offered commit stays unchanged, lane and fields, until a
+                             lane takes it
+once_host_request            A host commit is taken only while a COMMIT write waits, and
+                             at most once for it
+once_answer                  A COMMIT write is answered OKAY exactly when its commit was
+                             taken, and SLVERR otherwise
+reset_nothing_offered        No commit is offered while ``rst_ni`` is low
+===========================  ===============================================================
+
+The shadow RAM is cut, so its read data are free. The checker assumes only
+that a read of the tracked channel returns, one cycle later, the row last
+written there since reset, and the properties must hold for any data of the
+other channels. Assumptions: reset in the first cycle; a register request and a
+handoff are held until answered; a handoff names a channel of the build.
+
+The cover task ``reach`` must reach a host commit and a handoff of the tracked
+channel after a shadow write to it (``reach_host_commit``, ``reach_handoff``)
+and a refused commit (``reach_refused``). It reaches the handoff at step 7,
+and the refused commit and the host commit at step 8.
+
 Results
 -------
 
@@ -213,6 +255,13 @@ generator at the time. The machine has 8 cores and carried other work, with a
 load average between 5 and 19. The time of a task is the wall time that the
 prover reports for it, and the time of a proof file is the wall time of its
 make target with two tasks at once.
+
+The channel manager's tasks were run one at a time with ``sby`` on the tree
+that added them, under a load average of about 45 from other work, so their
+wall times are several times the prover's process times of 50 s (``whole``),
+48 s (``once``), 3 s (``reset``) and 29 s (``reach``). In CI every task of every
+proof file runs, with the depths of the table below, and any result but a pass
+fails the formal step.
 
 The update arbiter and the dump manager were run again in the same way on
 commit ``eb7a9ef``, after their cover tasks were added and the arbiter's
@@ -344,6 +393,26 @@ between 10 and 17.
      - 12
      - pass
      - 10
+   * - chan_mgr/whole
+     - prove
+     - 6
+     - pass
+     - 354
+   * - chan_mgr/once
+     - prove
+     - 6
+     - pass
+     - 342
+   * - chan_mgr/reset
+     - prove
+     - 4
+     - pass
+     - 39
+   * - chan_mgr/reach
+     - cover
+     - 14
+     - pass
+     - 209
 
 =====================  ==========  ======
 Make target            Tasks       Time
@@ -388,7 +457,16 @@ Update arbiter      Lane decode takes channel 14 into lane 0          ArbDeliver
 Dump manager        Round-robin pointer never moves                   DumpLaneBound                progress fails at step 3 on
                                                                                                      ``inv_lane_ahead``
 Sample FIFO         Gap flag stored as 0                              FifoGapFlag                  gap undecided
+Channel manager     A handoff's commit keeps the shadow row's         CommitWholeRow               whole fails at step 3 on
+                    ``code_freq`` instead of the handoff's            (``chan_handoff``)           ``inv_row``
 ==================  ================================================  ===========================  ==============================
+
+The channel manager's fault was applied to a copy of the present tree under
+``build/`` and run with the task ``whole``. Its base case fails at step 3 on
+``inv_row``, the row register of a handoff's commit, and with the invariants
+left out it fails at step 4 on ``whole_row``, when the lane takes the commit.
+The handoff unit test on the same copy fails on ``CommitWholeRow`` and on its
+own check of the committed row.
 
 An undecided proof fails ``make formal`` as a counterexample would. The lane
 fault first bites 11 cycles after reset, beyond the base case of depth 4, and
@@ -415,6 +493,11 @@ random samples and host updates, and two core resets in mid-traffic. In
 simulation the lane checker tracks all 14 slots. The testbench fails unless
 each unit saw enough traffic for its checker, for example at least 50 bank
 flips and 10 replacing commits.
+
+The channel manager's checker is bound in the channel manager and handoff unit
+tests (``make test-chan_mgr``, ``make test-chan_handoff``), where it tracks
+every channel. The first drives host commits and shadow writes, the second
+handoffs and host commits side by side.
 
 What is left out
 ----------------

@@ -17,5 +17,6 @@ rtl/csh_lane_code_ram.sv
 rtl/csh_code_gen.sv
 rtl/csh_lane_decide.sv
 rtl/csh_corr_lane.sv
+formal/chan_mgr_props.sv
 dv/unit/chan_mgr/commit_sweep.sv
 dv/unit/chan_mgr/tb_chan_mgr.sv
