@@ -120,7 +120,7 @@ build/venv/.done: scripts/requirements.txt
 	touch $@
 
 clean:
-	rm -rf build/test build/lint build/elab build/mutants build/syn build/coverage
+	rm -rf build/test build/lint build/elab build/mutants build/syn build/coverage build/ci build/gen_cache build/formal
 
 # Every run of every step (the lint and elab steps, each test, each coverage run, proof task and
 # mutant) is one target of a single make graph, started longest first, so the cores stay busy to the
@@ -133,7 +133,7 @@ ci:
 	for step in $(CI_STEPS); do \
 	  $(MAKE) --no-print-directory REUSE_RESULTS=1 ci-$$step || failed="$$failed $$step"; \
 	done; \
-	echo "ci: $(CI_STEPS) run,$${failed:+ failed:$$failed}$${failed:- every step passed}"; \
+	if [ -n "$$failed" ]; then echo "ci: failed steps:$$failed"; else echo "ci: every step passed ($(CI_STEPS))"; fi; \
 	$(PYTHON) scripts/test_summary.py --closing-only --simulators "$(SIM)" --results $(TEST_RESULTS); \
 	[ -z "$$failed" ]
 
