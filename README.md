@@ -176,10 +176,18 @@ assumptions allow traffic (`make formal`, `doc/formal.rst`).
   `sync_seg_wrap`, passed in Verilator on the RTL before this round of
   changes. So every top-level test has passed in Verilator at least once, but
   most not on the present RTL.
-- The CI run takes about 34 minutes on an 8-core machine, against an aim of
-  ten. The test step alone needs about 33 minutes of its eight cores, and the
-  longest tests (`sync_bits`, `sync_e6`, `sync_loss`, `sync_secondary`) each
-  need their full simulated time to reach synchronization.
+- `make ci` has not been run whole on the present tree. Its runs add up to
+  an estimated 10,900 CPU seconds, measured run by run on this 8-core machine
+  under a load average of about 45 from other work (`dv/test_times.txt`), not
+  counting the top-level Verilator runs of the coverage step: about 7,300 for
+  the tests in the simulator, 2,400 for the unit tests in Verilator, 650 for
+  the mutants, 400 for the proofs and 100 for lint and elab. Spread over the
+  cores by the single make graph, that is some 25 minutes on 8 cores and
+  about 90 minutes held to two cores, against the requirements' aim of half
+  an hour. The same runs took a quarter to a third less CPU time on a quiet
+  machine. The four synchronization tests (`sync_bits`, `sync_e6`,
+  `sync_loss`, `sync_secondary`) alone take 1,830 CPU seconds, because each
+  needs its full simulated time to reach synchronization.
 - Single 2,000-update jitter runs range from -1.92 to +1.36 dB around the
   formula, so several single runs miss the 1 dB target, while the pooled
   figure of six runs meets it (`make test-loop_accuracy`).
