@@ -177,14 +177,14 @@ assumptions allow traffic (`make formal`, `doc/formal.rst`).
   changes. So every top-level test has passed in Verilator at least once, but
   most not on the present RTL.
 - `make ci` has not been run whole on the present tree. Its runs add up to
-  an estimated 10,900 CPU seconds, measured run by run on this 8-core machine
+  an estimated 11,400 CPU seconds, measured run by run on this 8-core machine
   under a load average of about 45 from other work (`dv/test_times.txt`), not
   counting the top-level Verilator runs of the coverage step: about 7,300 for
-  the tests in the simulator, 2,400 for the unit tests in Verilator, 650 for
-  the mutants, 400 for the proofs and 100 for lint and elab. Spread over the
-  cores by the single make graph, that is some 25 minutes on 8 cores and
-  about 90 minutes held to two cores, against the requirements' aim of half
-  an hour. The same runs took a quarter to a third less CPU time on a quiet
+  the tests in the simulator, 2,400 for the unit tests in Verilator, 1,200
+  for the mutants (their equivalence proofs 700 of it), 400 for the proofs
+  and 100 for lint and elab. Spread over the cores by the single make graph,
+  that is some 25 minutes on 8 cores and about 95 minutes held to two cores,
+  against the requirements' aim of half an hour. The same runs took a quarter to a third less CPU time on a quiet
   machine. The four synchronization tests (`sync_bits`, `sync_e6`,
   `sync_loss`, `sync_secondary`) alone take 1,830 CPU seconds, because each
   needs its full simulated time to reach synchronization.
