@@ -560,6 +560,15 @@ it is 1, and the line then equals the design, because a pass's ``late_start``
 bit is set only while the pass is valid. At seed 2 in the simulator and in
 Verilator it is 0, every late start is lost, and ``corr_lane``, which compares
 the ``late_start`` event of every pass with its model, fails on the copy.
+The simulator draws such a read afresh for each seed and for each place that
+makes it, as a small probe of a packed array read past its end showed (1, 0,
+0, 1 and 1 at seeds 1 to 5), so the kill depends on the seed, not on a rule.
+In four states the language gives the read the value X, and by reasoning the
+lane's assertion ``EventKnown`` would then fire on the copy whatever the seed.
+This was not run, because the lane test does not pass in four states on the
+unchanged design: the
+code RAM's macro models see unknown control or address bits on enabled
+accesses, so no deterministic run exists and the row stays waived.
 
 The two other waivers change only the reset value of a register that is loaded
 before it is ever used. In M005 the commit slot register of the channel manager is
