@@ -45,10 +45,14 @@ only adds rows.
 Running
 -------
 
-``make mutants`` runs ``scripts/mutants.py run``. Every test named in the
-table first runs on the unchanged design, and a row whose test fails there is
-not run and counts as failed. The rows then run as many at a time as the
-machine has cores, each in its own folder. A row is judged as follows.
+Each row is a make target of its own, ``build/mutants/<id>/outcome``, made by
+``scripts/mutants.py one`` after the run of the row's test on the unchanged
+design, which is the same target that ``make test`` makes. A row whose test
+fails on the design is not run and counts as failed. ``make -j8 mutants`` runs
+the rows as many at a time as make is allowed, each in its own folder, and
+``scripts/mutants.py summary`` then prints the outcomes. In ``make ci`` the rows
+are targets of the same graph as the tests, so each test runs once on the
+unchanged design for both steps. A row is judged as follows.
 
 ==================  ========================================================================
 Outcome             Meaning
@@ -78,7 +82,9 @@ eqy's SAT strategy takes an undefined value on the design side as a match and
 would otherwise pass faults in such registers. An undecided or failed proof
 leaves the row survived.
 
-A proof that has not ended after 300 s (``MUTANT_PROOF_LIMIT``) is undecided.
+A proof runs two eqy jobs at a time (``MUTANT_PROOF_JOBS``), and a proof that
+has not ended after 900 s (``MUTANT_PROOF_LIMIT``) is undecided. The limit
+guards against a hang and is sized for a CI run held to two cores.
 The proofs of M002 and M032 put every matched net into one partition and prove
 it with ABC's PDR engine, because their thousands of one-bit partitions each
 started a process of their own and together ran past that limit under the
@@ -554,6 +560,15 @@ it is 1, and the line then equals the design, because a pass's ``late_start``
 bit is set only while the pass is valid. At seed 2 in the simulator and in
 Verilator it is 0, every late start is lost, and ``corr_lane``, which compares
 the ``late_start`` event of every pass with its model, fails on the copy.
+The simulator draws such a read afresh for each seed and for each place that
+makes it, as a small probe of a packed array read past its end showed (1, 0,
+0, 1 and 1 at seeds 1 to 5), so the kill depends on the seed, not on a rule.
+In four states the language gives the read the value X, and by reasoning the
+lane's assertion ``EventKnown`` would then fire on the copy whatever the seed.
+This was not run, because the lane test does not pass in four states on the
+unchanged design: the
+code RAM's macro models see unknown control or address bits on enabled
+accesses, so no deterministic run exists and the row stays waived.
 
 The two other waivers change only the reset value of a register that is loaded
 before it is ever used. In M005 the commit slot register of the channel manager is

@@ -8,14 +8,16 @@ The simulator's command comes from the environment (SIM_TEMPLATE and its parts, 
 by tools/tools.mk through make) and writes build/test/<name>/. Verilator builds the
 testbench with assertions and line and branch coverage in build/test/<name>/verilator/
 (through ccache where installed, with the extra options of VERILATOR_FLAGS) and writes
-its coverage data there, and the wall-clock and CPU seconds of build and run in times.
-Every run marks its start with the rtl/ folder it reads in started, and writes the
-wall-clock seconds of the whole job, generators included, to wall.
+its coverage data there. Every run marks its start with the rtl/ folder it reads in started,
+writes the wall-clock and CPU seconds of its generators, build and run to times, and those of
+the whole job to wall and cpu. Generator files are kept in build/gen_cache/<name>/ under a digest
+of dv/, scripts/, doc/, sw/, the seed and the Python, and taken from there while those are unchanged.
 Both start the design under test from a random state drawn from the test's seed
 (Verilator randomizes every variable that has no initial value, testbench included).
 TEST_OUT moves build/test and TEST_WALL_LIMIT sets the wall-clock limit. A test passes when the simulator exits 0,
 the log holds "TEST PASSED" and no line reports an error.
 """
+import hashlib
 import os
 import re
 import resource
@@ -110,6 +112,16 @@ def run(cmd, cwd, log, shell=False, env=None, limit=WALL_LIMIT_S):
             return None
 
 
+def generator_key(python, seed):
+    """Digest of everything a generator may read (dv/, scripts/, doc/ and sw/), the seed and the Python."""
+    digest = hashlib.sha256(f"{python} {seed}".encode())
+    for folder in ("dv", "scripts", "doc", "sw"):
+        for path in sorted((ROOT / folder).rglob("*")):
+            if path.is_file() and "__pycache__" not in path.parts:
+                digest.update(str(path.relative_to(ROOT)).encode() + b"\0" + path.read_bytes())
+    return digest.hexdigest()[:20]
+
+
 def compiler_cache():
     """Environment of a Verilator build: ccache, where installed, compiles the C++ through a cache in build/."""
     env = dict(os.environ)
@@ -128,17 +140,26 @@ def main():
     out.mkdir(parents=True, exist_ok=True)
     result = out / "result"
     log = out / "sim.log"
-    for stale in (result, log, out / "coverage.dat", out / "wall"):
+    for stale in (result, log, out / "coverage.dat", out / "wall", out / "cpu", out / "times"):
         if stale.exists():
             stale.unlink()
     # the mutant runs take a result as their baseline only if it was started after the last
     # change to rtl/ and dv/ and ran against rtl/ itself
-    job_start = time.time()
+    job_start, job_cpu = time.time(), child_cpu()
     (out / "started").write_text(f"{RTL_ROOT}\n")
+    stages = []
+
+    def timed(stage, *args, **kwargs):
+        wall, cpu = time.time(), child_cpu()
+        code = run(*args, **kwargs)
+        stages.append(f"{stage} {time.time() - wall:.1f} s wall, {child_cpu() - cpu:.1f} s cpu\n")
+        return code
 
     def finish(verdict, reason):
-        result.write_text(f"{verdict} {reason}\n")
+        (out / "times").write_text("".join(stages))
         (out / "wall").write_text(f"{time.time() - job_start:.1f}\n")
+        (out / "cpu").write_text(f"{child_cpu() - job_cpu:.1f}\n")
+        result.write_text(f"{verdict} {reason}\n")
         sys.exit(0)
 
     tb = test_dir / f"tb_{name}.sv"
@@ -156,14 +177,27 @@ def main():
     seed_file = test_dir / "seed"
     seed = int(seed_file.read_text().split()[0]) if seed_file.is_file() else DEFAULT_SEED
 
-    # test generators run first, in the build folder
+    # test generators run first, in the build folder, unless the same sources and seed left their
+    # files in the cache, as the other simulator's run or a mutant run of the test does
     python = os.environ.get("PYTHON", sys.executable)
-    for gen in sorted(test_dir.glob("gen*.py")):
-        done = subprocess.run([python, str(gen), str(ROOT), str(seed)], cwd=out,
-                              capture_output=True, text=True)
-        (out / f"{gen.stem}.log").write_text(done.stdout + done.stderr)
-        if done.returncode != 0:
-            finish("FAIL", f"generator {gen.name} exited {done.returncode}")
+    gens = sorted(test_dir.glob("gen*.py"))
+    cache = ROOT / "build/gen_cache" / name / generator_key(python, seed) if gens else None
+    if cache and not cache.is_dir():
+        staging = cache.with_name(f"{cache.name}.{os.getpid()}")
+        shutil.rmtree(staging, ignore_errors=True)
+        staging.mkdir(parents=True)
+        for gen in gens:
+            code = timed(gen.stem, [python, str(gen), str(ROOT), str(seed)], staging, out / f"{gen.stem}.log")
+            if code != 0:
+                finish("FAIL", f"generator {gen.name} " + ("over the wall-clock limit" if code is None else f"exited {code}"))
+        try:
+            staging.rename(cache)
+        except OSError:
+            shutil.rmtree(staging, ignore_errors=True)
+    elif cache:
+        stages.append(f"generators taken from {cache.relative_to(ROOT)}\n")
+    if cache:
+        shutil.copytree(cache, out, dirs_exist_ok=True)
 
     duts = dut_modules(test_dir, tb)
     top = f"tb_{name}"
@@ -180,7 +214,7 @@ def main():
                                                 seed=seed, random_init=random_init)
         (out / "command").write_text(cmd + "\n")
         limit = WALL_LIMIT_S
-        code = run(cmd, out, log, shell=True)
+        code = timed("simulator", cmd, out, log, shell=True)
         error_re, build_re = os.environ["SIM_ERROR_RE"], os.environ["SIM_BUILD_ERROR_RE"]
     else:
         abs_list.write_text("\n".join(files + [f"-v {m}" for m in models]) + "\n")
@@ -190,18 +224,16 @@ def main():
                "+verilator+error+limit+100", f"+verilator+coverage+file+{out / 'coverage.dat'}"]
         (out / "command").write_text(shlex.join(build) + "\n" + shlex.join(sim) + "\n")
         limit = TOP_VERILATOR_LIMIT_S if test_dir.parent.name == "top" else WALL_LIMIT_S
-        build_start, build_cpu = time.time(), child_cpu()
-        code = run(build, out, out / "build.log", env=compiler_cache(), limit=limit)
-        build_took, build_cpu = time.time() - build_start, child_cpu() - build_cpu
+        build_start = time.time()
+        code = timed("build", build, out, out / "build.log", env=compiler_cache(), limit=limit)
+        build_took = time.time() - build_start
         if code is None:
             finish("FAIL", f"Verilator build over the wall-clock limit of {limit} s")
         if code != 0:
             text = (out / "build.log").read_text(errors="replace")
             finish("FAIL", f"build error: {first_match(text, r'%Error') or f'exit {code}'}")
-        start, run_cpu = time.time(), child_cpu()
-        code = run(sim, out, log, limit=limit)
-        (out / "times").write_text(f"build {build_took:.1f} s wall, {build_cpu:.1f} s cpu\n"
-                                   f"run {time.time() - start:.1f} s wall, {child_cpu() - run_cpu:.1f} s cpu\n")
+        start = time.time()
+        code = timed("run", sim, out, log, limit=limit)
         error_re, build_re = VERILATOR_ERROR_RE, r"^%Error"
     if code is None:
         finish("FAIL", f"wall-clock limit of {limit} s")
