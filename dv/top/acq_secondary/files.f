@@ -8,3 +8,7 @@ dv/top/csh_tb_pkg.sv
 dv/top/csh_tb_env.sv
 dv/top/csh_tb_acq.sv
 dv/top/csh_tb_harness.sv
+dv/cover/csh_cover_lane.sv
+dv/cover/csh_cover_sync.sv
+dv/cover/csh_cover_chan.sv
+dv/top/csh_tb_cover.sv

@@ -19,3 +19,5 @@ rtl/csh_lane_decide.sv
 rtl/csh_corr_lane.sv
 dv/unit/chan_handoff/handoff_disable.sv
 dv/unit/chan_handoff/tb_chan_handoff.sv
+dv/cover/csh_cover_lane.sv
+dv/cover/csh_cover_chan.sv

@@ -19,3 +19,5 @@ rtl/csh_lane_decide.sv
 rtl/csh_corr_lane.sv
 dv/unit/chan_mgr/commit_sweep.sv
 dv/unit/chan_mgr/tb_chan_mgr.sv
+dv/cover/csh_cover_lane.sv
+dv/cover/csh_cover_chan.sv

@@ -19,3 +19,4 @@ rtl/csh_corr_lane.sv
 dv/unit/corr_lane/corr_lane_code_pkg.sv
 dv/unit/corr_lane/corr_lane_model_pkg.sv
 dv/unit/corr_lane/tb_corr_lane.sv
+dv/cover/csh_cover_lane.sv

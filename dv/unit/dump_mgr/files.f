@@ -13,3 +13,4 @@ rtl/csh_dump_sync.sv
 rtl/csh_dump_intctl.sv
 rtl/csh_dump_mgr.sv
 dv/unit/dump_mgr/tb_dump_mgr.sv
+dv/cover/csh_cover_sync.sv
