@@ -30,7 +30,7 @@ SYN_UNITS := csh_corr_lane csh_code_gen csh_loop_engine csh_lock_cn0 csh_dump_mg
   csh_acq csh_mitigation csh_host_if csh_band_if csh_timebase csh_chan_mgr csh_update_arb
 SYN_TOPS := csh_gnss $(SYN_UNITS)
 
-.PHONY: all ci lint test test-times elab synth mutants coverage venv clean list-tests $(addprefix test-,$(TESTS))
+.PHONY: all ci lint test test-times test-verilator elab synth mutants coverage venv clean list-tests $(addprefix test-,$(TESTS))
 
 all: ci
 
@@ -93,9 +93,17 @@ list-tests:
 mutants:
 	@$(PYTHON) scripts/mutants.py run --table $(MUTANT_TABLE) $(MUTANT_ARGS)
 
-# every test run under Verilator, then their line and branch coverage merged, summary in build/coverage
-coverage: $(call result_files,$(TESTS),verilator)
-	@$(PYTHON) scripts/coverage.py $(TESTS)
+# line and branch coverage and the cover points, from every unit test and these top-level tests under
+# Verilator; the unit results of make test are reused, summary in build/coverage
+COVERAGE_TOP_TESTS := corners mit_swap acq_boc
+COVERAGE_TESTS := $(UNIT_TESTS) $(COVERAGE_TOP_TESTS)
+
+coverage: $(call result_files,$(COVERAGE_TESTS),verilator)
+	@$(PYTHON) scripts/coverage.py $(COVERAGE_TESTS)
+
+# every top-level test under Verilator from a random start state, two at a time with make -j2
+test-verilator: $(call longest_first,$(call result_files,$(TOP_TESTS),verilator))
+	@$(PYTHON) scripts/test_summary.py --simulators verilator --results $(call result_files,$(TOP_TESTS),verilator)
 
 # every top is built even after a failure; the summary fails on any failed run or missed clock
 synth:

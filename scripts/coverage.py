@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Line and branch coverage of rtl/ from the Verilator runs of make test, counted by verilator_coverage.
+"""Line and branch coverage of rtl/ and the test plan's cover points, from the Verilator runs of make test.
 
 usage: coverage.py [--goal PERCENT] NAME...
 
@@ -14,6 +14,11 @@ module name (csh_corr_lane__L1) are dropped so that a point counts once over its
 instances and parameter sets. verilator_coverage then counts the line and
 branch points. The run fails on a missing test result, a census that does not
 build, an exclusion that is malformed or matches nothing, or a figure under the goal.
+
+The cover points are the labelled cover properties of the testbench's cover files
+(COVER_FILES). Each must be in the merged data with a count above zero and must be
+named in the cover point table of doc/test_plan.rst. The tests that hit each point
+are written to cover_points.txt.
 """
 import argparse
 import os
@@ -25,6 +30,8 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 EXCLUSIONS = ROOT / "dv/coverage_exclusions.txt"
+COVER_FILES = sorted((ROOT / "dv/cover").glob("*.sv")) + [ROOT / "dv/top/csh_tb_cover.sv"]
+TEST_PLAN = ROOT / "doc/test_plan.rst"
 sys.path.insert(0, str(ROOT / "scripts"))
 import run_test  # noqa: E402  build options and file lists shared with make test
 
@@ -44,6 +51,68 @@ def exclusions():
     return rules
 
 
+def points(path):
+    """Coverage points of one data file as (keys, count)."""
+    for raw in path.read_text(errors="replace").splitlines():
+        if raw.startswith("C '"):
+            keys = dict(f.split("\x02", 1) for f in raw[3:raw.rindex("'")].split("\x01") if "\x02" in f)
+            yield keys, int(raw[raw.rindex("'") + 1:].strip() or 0)
+
+
+def cover_points():
+    """(module, label) of every cover property in the cover files."""
+    found = []
+    for path in COVER_FILES:
+        if not path.is_file():
+            sys.exit(f"coverage: FAILED: the cover file {path.relative_to(ROOT)} is missing")
+        text = path.read_text()
+        modules = [(m.start(), m.group(1)) for m in re.finditer(r"^\s*module\s+(\w+)", text, re.M)]
+        for match in re.finditer(r"^\s*(\w+)\s*:\s*cover\s+property\b", text, re.M):
+            owner = [name for start, name in modules if start < match.start()]
+            if owner:
+                found.append((owner[-1], match.group(1)))
+    if not found:
+        sys.exit("coverage: FAILED: no cover property in the cover files")
+    return found
+
+
+def check_cover(expected, runs, merged):
+    """Problems of the cover points, and the tests that hit each into cover_points.txt."""
+    def key(keys):
+        page = re.sub(r"__.*$", "", keys.get("page", ""))
+        return (page[len("v_user/"):], keys.get("o", "")) if page.startswith("v_user/") else None
+
+    totals = {}
+    for keys, count in points(merged):
+        name = key(keys)
+        if name:
+            totals[name] = totals.get(name, 0) + count
+    hitters = {name: [] for name in expected}
+    for test, data in runs:
+        hit = set()
+        for keys, count in points(data):
+            name = key(keys)
+            if name in hitters and count > 0:
+                hit.add(name)
+        for name in hit:
+            hitters[name].append(test)
+    table = TEST_PLAN.read_text()
+    problems = []
+    lines = [f"{'cover point':42} {'count':>9}  tests that hit it"]
+    for name in expected:
+        label = f"{name[0]}.{name[1]}"
+        if name not in totals:
+            problems.append(f"cover point {label} is missing from the coverage data")
+        elif totals[name] == 0:
+            problems.append(f"cover point {label} is not hit")
+        if f"``{name[1]}``" not in table:
+            problems.append(f"cover point {label} is not in the cover point table of {TEST_PLAN.name}")
+        lines.append(f"{label:42} {totals.get(name, 'missing')!s:>9}  {' '.join(hitters[name]) or '-'}")
+    (OUT / "cover_points.txt").write_text("\n".join(lines) + "\n")
+    hit = sum(1 for name in expected if totals.get(name, 0) > 0)
+    return problems, hit
+
+
 def census():
     """Every point of csh_gnss at its default parameters, at a count of zero."""
     folder = OUT / "census"
@@ -51,10 +120,15 @@ def census():
     files = run_test.expand(run_test.RTL_ROOT / "csh_gnss_large.f", set())
     models = [f"-v {m}" for m in sorted((run_test.RTL_ROOT / "prim/models").glob("*.sv"))]
     (folder / "files.f").write_text("\n".join(files + models) + "\n")
-    flags = [f for f in run_test.VERILATOR_BUILD if f != "--assert"]
+    # the census never runs a clock, so it is built without timing, user points or optimization; its
+    # line and branch points must stay those of the test builds' options (coverage chapter, Measurement)
+    flags = ["--binary", "--no-timing", "--coverage-line", "--timescale", "1ns/1ps", "-Wno-fatal", "-Wno-lint",
+             "-Wno-style", "-j", os.environ.get("VERILATOR_JOBS", "2"), "-MAKEFLAGS", "OPT_FAST=-O0",
+             "-MAKEFLAGS", "OPT_SLOW=-O0", "-MAKEFLAGS", "OPT_GLOBAL=-O0"]
     flags += shlex.split(os.environ.get("VERILATOR_FLAGS", ""))
     build = [run_test.VERILATOR] + flags + [f"-I{run_test.RTL_ROOT}", "--top-module", "csh_gnss", "-Mdir", "obj",
                                            "-f", "files.f"]
+    cpu = run_test.child_cpu()
     if run_test.run(build, folder, folder / "build.log", env=run_test.compiler_cache()) != 0:
         sys.exit(f"coverage: FAILED: the census does not build, see {folder / 'build.log'}")
     data = folder / "coverage.dat"
@@ -62,6 +136,7 @@ def census():
                   f"+verilator+coverage+file+{data}"], folder, folder / "sim.log")
     if not data.is_file():
         sys.exit("coverage: FAILED: the census wrote no coverage data")
+    (folder / "times").write_text(f"build and run {run_test.child_cpu() - cpu:.1f} s cpu\n")
     return data
 
 
@@ -94,7 +169,9 @@ def main():
     args = parser.parse_args()
     OUT.mkdir(parents=True, exist_ok=True)
     problems = []
+    expected = cover_points()
     data = [census()]
+    runs = []
     for name in args.names:
         folder = run_test.TEST_OUT / name / "verilator"
         result = (folder / "result").read_text().strip() if (folder / "result").is_file() else "no result"
@@ -102,6 +179,7 @@ def main():
             problems.append(f"{name} has no passing Verilator run ({result}), its data is left out")
         else:
             data.append(folder / "coverage.dat")
+            runs.append((name, folder / "coverage.dat"))
 
     merged = OUT / "merged.dat"
     subprocess.run(["verilator_coverage", "--write", str(merged)] + [str(d) for d in data], check=True)
@@ -122,6 +200,8 @@ def main():
         point = re.sub("\x01h\x02[^\x01']*", "", raw)
         kept.append(re.sub("(\x01page\x02[^\x01/]*/[^\x01']*?)__[^\x01']*", r"\1", point))
     problems += [f"{EXCLUSIONS.name}:{r[4]}: the exclusion matches no point" for r in rules if r[3] == 0]
+    cover_problems, cover_hit = check_cover(expected, runs, merged)
+    problems += cover_problems
     rtl_data = OUT / "rtl.dat"
     rtl_data.write_text("# SystemC::Coverage-3\n" + "\n".join(kept) + "\n")
     # rewriting merges the points that were equal but for their hierarchy and parameters
@@ -144,6 +224,7 @@ def main():
     print(f"coverage of rtl/: lines {figures['line'][0]:.1f}% ({figures['line'][1]}/{figures['line'][2]}), "
           f"branches {figures['branch'][0]:.1f}% ({figures['branch'][1]}/{figures['branch'][2]}), "
           f"{len(data) - 1} of {len(args.names)} tests; annotated sources in {OUT / 'annotated'}")
+    print(f"cover points hit: {cover_hit} of {len(expected)}, tests of each in {OUT / 'cover_points.txt'}")
     sys.exit(1 if problems else 0)
 
 
