@@ -3,13 +3,19 @@ Coverage
 
 Line and branch coverage of the RTL is counted by Verilator, because the
 simulator counts none. Every unit test runs under Verilator as part of
-``make test``, and every top-level test under ``make coverage`` (or alone with
-``make test-<name> SIMULATOR=verilator``). Each is built with
-assertions, timing, line coverage and user coverage, and writes
-``coverage.dat`` into ``build/test/<name>/verilator/``. ``make coverage`` runs
-every test under Verilator and then ``scripts/coverage.py``, which merges the
-data and checks it against the specification's goal of 90% of the lines and
-90% of the branches of ``rtl/``.
+``make test``, and every top-level test under ``make test-verilator`` (or alone
+with ``make test-<name> SIMULATOR=verilator``). Each is built with assertions,
+timing, line coverage and user coverage, and writes ``coverage.dat`` into
+``build/test/<name>/verilator/``.
+
+``make coverage`` merges the data of every unit test and of the top-level tests
+in ``COVERAGE_TOP_TESTS`` of the Makefile (the coverage set) and checks it
+against the specification's goal of 90% of the lines and 90% of the branches of
+``rtl/``, and against the cover points of the test plan. It depends on the
+Verilator results of those tests, so after ``make test`` only the top-level
+tests of the set are run again. The set is chosen by measurement, as the
+cheapest tests that reach the goal with a margin and hit every cover point that
+no unit test hits.
 
 Measurement
 -----------
@@ -20,7 +26,7 @@ The merge takes these steps.
    run without a clock, adds every coverage point of the product at a count of
    zero, so code that no test builds still counts as missed.
 2. ``verilator_coverage --write`` merges the census and the data of every
-   test that passed under Verilator.
+   test of the set that passed under Verilator.
 3. Points outside ``rtl/``, points of the kit macro models in
    ``rtl/prim/models/`` and points inside the ranges of
    ``dv/coverage_exclusions.txt`` are removed. The hierarchy key of each
@@ -40,9 +46,44 @@ without a branch pair. Its branch points are both arms of an if/else and of a
 conditional operator. A block that calls ``$error`` or ``$fatal`` is not a
 point, and concurrent assertions make none.
 
-The run fails when a test has no passing Verilator run, the census does not
-build, an exclusion is malformed or matches no point, the tool prints no
-figure, or either figure is below 90%.
+The census is built with line coverage only, without ``--timing`` and with
+every C++ file at ``-O0``, because it only constructs the model and writes its
+points. The points it declares are those of the test builds' options. The
+C++ that Verilator generates for ``csh_gnss`` with the test options
+(``--timing``, ``--assert``, ``--coverage-user``, unique X values) and with
+the census options declares the same 4,012 line and branch points of
+``rtl/``, compared by file, line, column, module and kind. The C++ optimization
+level does not change the points. The census costs 234 s of CPU time to build
+and run.
+
+The run fails when a test of the set has no passing Verilator run, the census
+does not build, an exclusion is malformed or matches no point, the tool prints
+no figure, either figure is below 90%, or a cover point fails its check.
+
+Cover points
+------------
+
+The cover points are the labelled cover properties of ``dv/cover/*.sv`` and
+``dv/top/csh_tb_cover.sv``, bound into the design by the testbench. The files
+in ``dv/cover/`` bind to a unit (``csh_corr_lane``, ``csh_dump_sync`` and
+``csh_chan_mgr``) and are listed in the unit tests of that unit and in every
+top-level test. ``csh_tb_cover.sv`` binds to ``csh_gnss`` and is listed in the
+top-level tests. The test plan's cover point table says what each one observes
+and which test of the set hits it.
+
+Verilator 5.052 with ``--coverage-user`` writes a cover property as a point of
+type ``user`` whose page is ``v_user/`` and the module name and whose ``o`` key
+is the label, one point per instance, with the count of cycles in which the
+property matched. A point is written at a count of 0 when it was built and never
+matched, and is absent when its file was not in the build. Covergroup bins are
+written as type ``covergroup`` keyed by the group and bin names without the
+instance, so the points are cover properties only.
+
+``scripts/coverage.py`` reads the labels from the cover files themselves. A
+point fails the run when it is absent from the merged data, when its count
+summed over all tests and instances is 0, or when the test plan's table does
+not name it. ``build/coverage/cover_points.txt`` lists the count of every point
+and every test of the set whose data hits it.
 
 Verilator runs
 --------------
@@ -69,37 +110,6 @@ cycle watchdog of every testbench ends a stuck test. It is 1,800 s, and
 14,400 s for a top-level test under Verilator (``TEST_WALL_LIMIT`` sets
 both).
 
-The times below are CPU seconds from the ``times`` files of
-``make test-<name> SIMULATOR=verilator`` and from ``time`` around
-``make test-<name>`` for the simulator, which compiles and runs in one step.
-They were taken while the machine carried a load of 40 to 55 on eight cores,
-so wall-clock times were three to six times longer than the CPU times.
-
-===============  ===============  =============  =================
-Test             Verilator build  Verilator run  Simulator, in all
-===============  ===============  =============  =================
-``full_load``    212              257            76
-``main_path``    191              544            90
-``random_mix``   217              426            not measured
-``late_update``  221              204            not measured
-===============  ===============  =============  =================
-
-The Verilator run alone takes 3.4 (``full_load``) to 6.0 (``main_path``) times
-the simulator's CPU time, and 6.2 to 8.1 times with its build, so the
-top-level tests stay out of ``make test``. A top-level build costs 190 to
-260 s of CPU time whatever the test, about two minutes of wall-clock time on
-an idle machine. Of the run, a profile of
-``main_path`` puts about three quarters in the block's own logic, spread
-over every unit with no single hot spot (the lanes 15%, the idle acquisition
-engine 13%, the RAM macro models 13%, the loop engine 12%), 11% in
-Verilator's scheduler and assertion checks, and 6% in the testbench's
-classes. ``-fno-inline`` cuts the build by about a quarter but slows the run
-of ``main_path`` by more than 40%, so the runner keeps Verilator's inlining.
-``-O2`` on the per-cycle code made the build of ``full_load`` 3.4 times as
-costly (728 s of CPU) for a run only 5% shorter (244 s), so it stays at
-``-O1``. Threads were not tried, because every core of the machine was
-already busy with other runs.
-
 A top-level build compiles the whole block together with its testbench, and
 this cost is not shared between tests. Verilator's hierarchical build of
 ``csh_gnss`` is refused with ``--timing`` ("--lib-create with --timing and
@@ -108,7 +118,10 @@ are scheduled as timed processes. A compiler cache cannot hit across tests
 either, because every generated file includes the symbol table, which names
 the testbench's classes. The cache does hit for Verilator's own runtime
 objects, which every test compiles, and for a test rebuilt on an unchanged
-tree.
+tree. ``-fno-inline`` cuts a top-level build by about a quarter but slows the
+run of ``main_path`` by more than 40%, and ``-O2`` on the per-cycle code made
+the build of ``full_load`` 3.4 times as costly for a run only 5% shorter, so the
+runner keeps Verilator's inlining and ``-O1``.
 
 Exclusions
 ----------
@@ -127,54 +140,48 @@ csh_ram_1r1w.sv lines 21-80     The same functions of the 1R1W wrapper
 Results
 -------
 
-``make coverage`` has not completed on the present tree. Its test runs were
-made as the result targets of ``make coverage``, with the runner's own
-options and a random start state, in two clones of one commit whose RTL
-differs from the present one only in the code generator's first stage and
-the acquisition sequencer's decodes, each proved equivalent to the earlier
-RTL by an equivalence check. The top-level tests added since then
-(``band_drift``, ``commit_disable``, ``late_lock`` and ``slew_stale``) were not
-in those clones. The runs were stopped when the tree was handed over, and
-``scripts/coverage.py``, the last step of ``make coverage``, merged the tests
-that had passed by then, with the source paths of the second clone's data
-rewritten to those of the first.
+The figures below were taken on the present tree by ``scripts/coverage.py``
+with the arguments of the ``coverage`` rule, after each test's result had been
+made by its own result target (``build/test/<name>/verilator/result``, the
+prerequisites of ``make coverage``), with the runner's options and a random
+start state.
 
-======================  ==========================  ==========================
-Tests merged            Lines                       Branches
-======================  ==========================  ==========================
-62 of 74                98.3% (1,846 of 1,877)      98.7% (1,973 of 1,998)
-======================  ==========================  ==========================
+==========================================  ==========================  ==========================
+Tests merged                                Lines                       Branches
+==========================================  ==========================  ==========================
+29 unit tests, ``corners``, ``mit_swap``,   97.9% (1,860 of 1,900)      98.5% (2,029 of 2,060)
+``acq_boc``
+==========================================  ==========================  ==========================
 
-Both figures are over the goal of 90%. The merged tests are every unit test
-and 33 of the 45 top-level tests of that commit. ``acq_handoff`` and
-``acq_isolation`` were stopped while they built, ``sync_secondary`` and
-``sync_seg_wrap`` while they ran, and ``acq_reset``, ``acq_ring``,
-``acq_secondary``, ``agc_step``, ``band_recentre``, ``code_ram_load``,
-``commit_latency`` and ``commit_replace`` had not started. No run failed.
-The ten of these twelve that are not ``sync_*`` tests passed in Verilator on
-the RTL before both timing changes, and ``commit_latency`` with its present
-testbench, but their data is not in this merge. The longest runs were
-``sync_bits`` (5,706 s), ``sync_e6`` (4,206 s), ``commit_epoch`` (4,184 s) and
-``sync_loss`` (3,480 s) of wall-clock time, on a machine loaded with 10 to 25
-jobs on eight cores.
+Both figures are over the goal of 90%, and every cover point is hit
+(``build/coverage/cover_points.txt``, and the test plan's cover point table).
+The unit tests alone reach 97.7% of the lines (1,856 of 1,900) and 98.4% of
+the branches (2,027 of 2,060), so the top-level tests of the set are chosen by
+the cover points that no unit test hits: ``SegmentAtWrapFastCode`` and
+``CommitInPreroll`` (``corners``), ``PulseStraddlesEpochAtSwap``
+(``mit_swap``) and ``HandoffOntoBocSidePeak`` (``acq_boc``), each the test
+that the test plan gives for its case. ``irq_and_regs``, the cheapest
+top-level run, adds two lines and one branch to the units and these tests, so
+it is left out.
 
-Later runs, not in this merge, completed the two ``sync_*`` tests on the RTL
-of that commit with its two equivalent timing changes: ``sync_secondary``
-passed in Verilator in 3,652 s and ``sync_seg_wrap`` in 2,162 s. Since then
-the correlator lane, the band interface, the loop engine and the channel
-manager have changed, and of the top-level tests only those named in the
-README's known issues have run in Verilator on the changed RTL, each passing.
+The coverage step after ``make test`` costs these CPU seconds, from the
+``times`` files of the runs above and of the census. The runs shared a machine
+that carried a load of 35 to 50 on eight cores, so their wall-clock times were
+about three times their CPU times.
 
-Every merged run passed. ``ring_dma`` had stopped on ``HoldRisesAfterAdmit``
-of ``csh_ring_meas`` in a build with ``-fno-inline`` (349,453 ns, seed 1). The
-cause was in the testbench. Its test sequence cleared the epoch enable with a
-blocking write at a rising edge, and that setting reaches ``round_i`` without a
-register, so the assertion and the flops of the block sampled different epoch
-rounds, in an order that depends on how Verilator schedules processes. The
-testbench now changes its settings only at falling edges, takes them into its
-stimulus processes through a rising-edge register and draws each process's
-random values from a stream of its own. The test passes in the simulator and
-in both Verilator builds with seeds 1, 2 and 3.
+=====================  =====  =====  =====
+Step                   Build  Run    Total
+=====================  =====  =====  =====
+Census                               234
+``corners``            280    499    779
+``mit_swap``           267    644    911
+``acq_boc``            271    967    1,238
+Merge and annotation                 5
+All                                  3,167
+=====================  =====  =====  =====
+
+The top-level runs are independent, so on eight cores the step takes about as
+long as its longest run, and on two cores about half its CPU time.
 
 The files with the most missed points are these
 (``build/coverage/by_file.txt``).
@@ -182,11 +189,21 @@ The files with the most missed points are these
 ======================  ===========  ===========
 File                    Lines        Branches
 ======================  ===========  ===========
+``csh_band_regs.sv``    28 of 33     33 of 36
 ``csh_mit_notch.sv``    52 of 55     65 of 68
 ``csh_acq_regs.sv``     43 of 47     39 of 40
+``csh_dump_sync.sv``    44 of 46     95 of 98
 ``csh_ring_ptr.sv``     13 of 17     33 of 34
-``csh_dump_sync.sv``    44 of 46     96 of 98
+``csh_acq_handoff.sv``  39 of 40     30 of 32
 ``csh_dump_intctl.sv``  34 of 37     58 of 58
-``csh_lock_detect.sv``  13 of 14     18 of 20
-``csh_lock_eval.sv``    25 of 28     28 of 28
 ======================  ===========  ===========
+
+Top-level tests in Verilator
+----------------------------
+
+``make test-verilator`` runs every top-level test under Verilator from a random
+start state. It was run once on the present tree, two to four tests at a time
+beside the runs above, and stopped when the tree was handed over. The result of
+each test is given below, with the CPU seconds of its build and its run.
+
+TOPTABLE
