@@ -12,10 +12,11 @@ timing, line coverage and user coverage, and writes ``coverage.dat`` into
 in ``COVERAGE_TOP_TESTS`` of the Makefile (the coverage set) and checks it
 against the specification's goal of 90% of the lines and 90% of the branches of
 ``rtl/``, and against the cover points of the test plan. It depends on the
-Verilator results of those tests, so after ``make test`` only the top-level
-tests of the set are run again. The set is chosen by measurement, as the
-cheapest tests that reach the goal with a margin and hit every cover point that
-no unit test hits.
+Verilator results of those tests. Every result target is remade on each make
+call, so ``make test coverage`` runs the unit tests once and adds only the
+top-level tests of the set, while a separate ``make coverage`` runs the unit
+tests again. The set is chosen by measurement, as the cheapest tests that reach
+the goal with a margin and hit every cover point that no unit test hits.
 
 Measurement
 -----------
@@ -181,7 +182,8 @@ All                                  3,167
 =====================  =====  =====  =====
 
 The top-level runs are independent, so on eight cores the step takes about as
-long as its longest run, and on two cores about half its CPU time.
+long as its longest run, and on two cores about half its CPU time (26
+minutes).
 
 The files with the most missed points are these
 (``build/coverage/by_file.txt``).
