@@ -54,8 +54,11 @@ C++ that Verilator generates for ``csh_gnss`` with the test options
 (``--timing``, ``--assert``, ``--coverage-user``, unique X values) and with
 the census options declares the same 4,012 line and branch points of
 ``rtl/``, compared by file, line, column, module and kind. The C++ optimization
-level does not change the points. The census costs 234 s of CPU time to build
-and run.
+level does not change the points. A census built in a fresh tree without the
+compiler cache cost 234 s of CPU time to build and run
+(``build/coverage/census/times``). A later run on an unchanged tree reuses its
+objects and costs about a second. The census with the test options was not
+timed.
 
 The run fails when a test of the set has no passing Verilator run, the census
 does not build, an exclusion is malformed or matches no point, the tool prints
