@@ -54,8 +54,8 @@ C++ that Verilator generates for ``csh_gnss`` with the test options
 (``--timing``, ``--assert``, ``--coverage-user``, unique X values) and with
 the census options declares the same 4,012 line and branch points of
 ``rtl/``, compared by file, line, column, module and kind. The C++ optimization
-level does not change the points. A census built in a fresh tree without the
-compiler cache cost 234 s of CPU time to build and run
+level does not change the points. A census built from nothing, without the
+compiler cache, cost 234 s of CPU time to build and run
 (``build/coverage/census/times``). A later run on an unchanged tree reuses its
 objects and costs about a second. The census with the test options was not
 timed.
@@ -207,8 +207,70 @@ Top-level tests in Verilator
 ----------------------------
 
 ``make test-verilator`` runs every top-level test under Verilator from a random
-start state. It was run once on the present tree, two to four tests at a time
-beside the runs above, and stopped when the tree was handed over. The result of
-each test is given below, with the CPU seconds of its build and its run.
+start state, through the same result targets as ``make coverage``. On the
+present tree these targets were started one by one, the coverage set and
+``irq_and_regs`` first and then the others in order of their simulator times,
+shortest first, two to four at a time on the loaded machine, until the tree
+was handed over. Every run that was started finished, 11 of the 55 tests. The
+result of each test is given below, with the CPU seconds of its build and its
+run. A test that was not run has no result on this tree, and none failed.
 
-TOPTABLE
+=====================  =======  ===================
+Test                   Result   CPU s, build + run
+=====================  =======  ===================
+``acq_accuracy``       not run
+``acq_boc``            passed   271 + 967
+``acq_busy``           not run
+``acq_drift``          not run
+``acq_e6_full``        not run
+``acq_handoff``        not run
+``acq_isolation``      not run
+``acq_reset``          not run
+``acq_ring``           not run
+``acq_secondary``      not run
+``agc_step``           not run
+``band_drift``         not run
+``band_phase``         not run
+``band_recentre``      not run
+``code_ram_load``      not run
+``commit_disable``     passed   279 + 222
+``commit_epoch``       not run
+``commit_epoch_late``  not run
+``commit_latency``     not run
+``commit_replace``     not run
+``corners``            passed   280 + 499
+``disable_cases``      passed   267 + 107
+``full_load``          not run
+``handoff_disable``    not run
+``irq_and_regs``       passed   299 + 2
+``isolation``          not run
+``late_lock``          not run
+``late_update``        not run
+``loop_fll``           not run
+``main_path``          not run
+``memory_codes``       not run
+``mit_band_reset``     not run
+``mit_dme``            not run
+``mit_isolation``      not run
+``mit_step``           not run
+``mit_swap``           passed   267 + 644
+``model_codes``        not run
+``pps_event``          passed   290 + 5
+``preset_running``     not run
+``random_mix``         not run
+``reconfig``           not run
+``reg_timing``         not run
+``replace_commit``     passed   259 + 176
+``reset_domains``      not run
+``ring_errors``        not run
+``ring_recovery``      passed   272 + 164
+``short_code``         passed   270 + 49
+``slew_mix``           not run
+``slew_stale``         passed   300 + 23
+``sync_bits``          not run
+``sync_e6``            not run
+``sync_loss``          not run
+``sync_secondary``     not run
+``sync_seg_wrap``      not run
+``update_delivery``    not run
+=====================  =======  ===================
