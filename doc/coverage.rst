@@ -70,8 +70,9 @@ Cover points
 The cover points are the labelled cover properties of ``dv/cover/*.sv`` and
 ``dv/top/csh_tb_cover.sv``, bound into the design by the testbench. The files
 in ``dv/cover/`` bind to a unit (``csh_corr_lane``, ``csh_dump_sync`` and
-``csh_chan_mgr``) and are listed in the unit tests of that unit and in every
-top-level test. ``csh_tb_cover.sv`` binds to ``csh_gnss`` and is listed in the
+``csh_chan_mgr``) and are listed in the unit tests that build it (``corr_lane``,
+``chan_mgr``, ``chan_handoff`` and ``dump_mgr``, but not ``formal_sva``) and in
+every top-level test. ``csh_tb_cover.sv`` binds to ``csh_gnss`` and is listed in the
 top-level tests. The test plan's cover point table says what each one observes
 and which test of the set hits it.
 

@@ -740,9 +740,10 @@ Cover points
 ------------
 
 The cover points are cover properties bound into the design by the
-testbench, in ``dv/cover/`` (each bound to the unit it watches, in the unit
-tests of that unit and in every top-level test) and in ``dv/top/csh_tb_cover.sv``
-(bound to ``csh_gnss``, in the top-level tests). They watch the design's ports
+testbench, in ``dv/cover/`` (each bound to the unit it watches and listed in
+the unit tests ``corr_lane``, ``chan_mgr``, ``chan_handoff`` and ``dump_mgr``
+and in every top-level test) and in ``dv/top/csh_tb_cover.sv`` (bound to
+``csh_gnss`` and listed in the top-level tests). They watch the design's ports
 and internal signals and change nothing. ``make coverage`` fails when a point
 is missing from the merged Verilator data, when its count is 0, or when it is
 missing from this table. The first five are the corner cases of the
