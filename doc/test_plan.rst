@@ -383,11 +383,13 @@ not late
 The model runs the delivery of loop, lock, integration-control and host
 records cycle by cycle, as the interface chapter gives it (Delivery of update
 records), so the pass that first sees each record follows from the rules.
-``update_delivery`` sends its host slews through the model's arbiter and
-sweeps them and disables across record grants. The environment's slew task,
-which ``main_path``, ``random_mix``, ``sync_loss`` and ``slew_mix`` use, still
-places a host slew at its lane without the arbiter, so those tests keep their
-host slews 40 rounds or more from a dump whose record could meet them.
+Every host slew written by the environment's slew task goes through the
+model's arbiter, with the handshake cycle that the bus gave it, so
+``main_path``, ``random_mix``, ``sync_loss`` and ``slew_mix`` write their
+slews at any cycle, and ``random_mix`` and ``slew_mix`` place them at random
+slots. ``update_delivery`` also sweeps host slews and disables across record
+grants. ``late_update`` and ``slew_stale`` place their host slews at a first
+pass that they give themselves.
 ``late_lock`` relies on the lower bound that the chapters give. The lane offers a dump 12 cycles after the
 head of its pass and the lock unit queues its record 20 cycles after the dump,
 so a preset that takes effect in the round after the dump's pass precedes the

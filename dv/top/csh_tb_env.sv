@@ -685,21 +685,29 @@ package csh_tb_env_pkg;
                host.last_hs_cycle - (cycle_of_round(r) + longint'(c % 14)), r);
     endtask
 
-    // host slew through the channel manager, applied two rounds after the request;
-    // the write is placed early in a round so that the request round is known
-    task automatic host_slew(int c, bit carrier, int value);
-      longint hs_round;
+    // host slew through the channel manager, at whatever cycle the bus gives it; the model
+    // runs its record through the update arbiter from the write handshake
+    task automatic host_slew(int c, bit carrier, int value, bit no_delay = 1'b0);
+      longint hs;
       logic [1:0] resp;
       update_t u;
-      while (((cycle - round0_cycle) % 14) != 1) @(posedge host.vif.clk);
-      host.write(csh_regs::slew(c, carrier), 32'(value), resp, 4'hF, 1'b1);
+      host.write(csh_regs::slew(c, carrier), 32'(value), resp, 4'hF, no_delay);
       check(resp == RESP_OKAY, $sformatf("slew of channel %0d answered %0d", c, resp));
-      check(((host.last_hs_cycle - round0_cycle) % 14) <= 4, "slew write accepted late in its round");
-      hs_round = round_of_cycle(host.last_hs_cycle - round0_cycle);
+      hs = host.last_hs_cycle - round0_cycle;
+      u = host_slew_record(c, carrier, value, hs);
+      model.host_slew_write(c, u, hs);
+      $display("cycle %0d (round %0d slot %0d): %s slew %0d on channel %0d, apply index %0d", hs,
+               round_of_cycle(hs), hs % SLOTS, carrier ? "carrier" : "code", value, c, u.apply_index);
+    endtask
+
+    // the channel manager serves the write in S = hs + 2, because the testbench's host makes
+    // one access at a time and no acquisition handoff runs, and stamps the round of S plus 2
+    function update_t host_slew_record(int c, bit carrier, int value, longint hs);
+      update_t u;
       u = '0;
       u.chan = CHAN_W'(c);
       u.host = 1'b1;
-      u.apply_index = INDEX_W'(hs_round + 2);
+      u.apply_index = INDEX_W'(round_of_cycle(hs + 2) + 2);
       if (carrier) begin
         u.carr_slew_vld = 1'b1;
         u.carr_slew = 32'(value);
@@ -707,10 +715,8 @@ package csh_tb_env_pkg;
         u.code_slew_vld = 1'b1;
         u.code_slew = 32'(value);
       end
-      model.host_update(c, u);
-      $display("round %0d: %s slew %0d on channel %0d", hs_round, carrier ? "carrier" : "code",
-               value, c);
-    endtask
+      return u;
+    endfunction
 
     // stops the ring reader and lets a read in progress finish
     task automatic quiet_bus();

@@ -364,8 +364,8 @@ package csh_model_pkg;
     endfunction
   endclass
 
-  // first_pass is the index of the first pass that the record reaches, -1 when it reaches
-  // the lane well before its apply pass
+  // first_pass is the round count of the first pass that the record reaches, -1 when it
+  // reaches the lane well before its apply pass
   typedef struct {
     bit     valid;
     update_t upd;
@@ -380,7 +380,8 @@ package csh_model_pkg;
     int          records;
     index_t      apply_index;
     bit          host;
-    // first pass that examines a host record, -1 when it is examined from its own round on
+    // round count of the first pass that examines the record, -1 when it is examined from
+    // its own round on
     longint      first_pass;
     logic [31:0] host_value;
     int          host_records;
@@ -391,6 +392,15 @@ package csh_model_pkg;
     // passes every loop record of the sum at once.
     logic [7:0]  gen;
   } slew_wait_t;
+
+  // a host slew as its channel's pass took it, with the sum of its kind that it left waiting
+  typedef struct {
+    int          chan;
+    bit          carrier;
+    longint      grant;
+    longint      pass_index;
+    slew_wait_t  wait_after;
+  } host_arrival_t;
 
   // code RAM page of a channel: 8,192 chips in 256 words, chip k in bit k mod 32 of word k / 32
   localparam int CODE_RAM_CHIPS = 8192;
@@ -872,6 +882,11 @@ package csh_model_pkg;
     bit            keep_log;
     int            max_in_q;
     int            max_credits;
+    // cycles in which the forward limit held a dump, issue cycles lost to the credit limit
+    // alone, and records replaced in place in the lock (0) and integration-control (1) queues
+    int            forward_holds;
+    int            credit_holds;
+    int            queue_replaced[2];
 
     function new(int lanes);
       num_lanes = lanes;
@@ -890,6 +905,9 @@ package csh_model_pkg;
       keep_log = 1'b1;
       max_in_q = 0;
       max_credits = 0;
+      forward_holds = 0;
+      credit_holds = 0;
+      queue_replaced = '{0, 0};
     endfunction
 
     static function longint head_cycle(int chan, longint count);
@@ -1061,6 +1079,7 @@ package csh_model_pkg;
           // the record takes the place of the older one, which never leaves the queue
           w.join_cycle = queue_q[q][at].join_cycle;
           queue_q[q][at].replaced = 1'b1;
+          queue_replaced[q]++;
           queue_q[q][at] = w;
         end else begin
           w.join_cycle = t;
@@ -1098,6 +1117,10 @@ package csh_model_pkg;
       if (t >= 2 && ((t % SLOTS) % 2) == 0 && in_q.size() > 0) begin
         csh_dlv_dump d;
         d = in_q[0];
+        if (t >= d.forward + 3 && credits(t) >= 16 &&
+            (d.truncated || !(last_issue.exists(d.chan) && t - last_issue[d.chan] <= 48))) begin
+          credit_holds++;
+        end
         if (t >= d.forward + 3 && credits(t) < 16 &&
             (d.truncated || !(last_issue.exists(d.chan) && t - last_issue[d.chan] <= 48))) begin
           void'(in_q.pop_front());
@@ -1115,6 +1138,7 @@ package csh_model_pkg;
 
       // forward of the output register
       forwarded_chan = -1;
+      if (out_reg != null && t >= out_from && unissued >= FORWARD_LIMIT) forward_holds++;
       if (out_reg != null && t >= out_from && unissued < FORWARD_LIMIT) begin
         out_reg.forward = t;
         in_q.push_back(out_reg);
@@ -1212,6 +1236,7 @@ package csh_model_pkg;
     int              slew_alone[2];
     code_ram_write_t code_ram_q[$];
     int              code_ram_writes;
+    host_arrival_t   host_arrivals[$];
 
     function new(int channels, int band_count);
       real angle;
@@ -1344,6 +1369,7 @@ package csh_model_pkg;
     // themselves: first_pass is the index of the channel's first pass that can see the
     // record, or -1 when it sees it from the round of the request on
     function void host_update(int c, update_t u, longint first_pass = -1);
+      if (first_pass >= 0) first_pass = csh_round_map::count_of(first_pass);
       for (int h = 0; h < cand[c].size(); h++) begin
         csh_chan_model m = cand[c][h];
         if (u.code_slew_vld) wait_slew(m, m.code_wait, u, u.code_slew, first_pass);
@@ -1395,26 +1421,35 @@ package csh_model_pkg;
                             m.chan, rec.source, rec.dump_index, rec.grant, r);
       case (rec.source)
         SRC_LOOP: begin
-          if (u.code_slew_vld) wait_slew(m, m.code_wait, u, u.code_slew, r);
+          if (u.code_slew_vld) wait_slew(m, m.code_wait, u, u.code_slew, round_count);
           if (u.carr_freq_vld || u.code_freq_vld) begin
             m.upd_loop.valid = 1'b1;
             m.upd_loop.upd = u;
-            m.upd_loop.first_pass = r;
+            m.upd_loop.first_pass = round_count;
           end
         end
         SRC_LOCK: begin
           m.upd_lock.valid = 1'b1;
           m.upd_lock.upd = u;
-          m.upd_lock.first_pass = r;
+          m.upd_lock.first_pass = round_count;
         end
         SRC_INTCTL: begin
           m.upd_int.valid = 1'b1;
           m.upd_int.upd = u;
-          m.upd_int.first_pass = r;
+          m.upd_int.first_pass = round_count;
         end
         default: begin
-          if (u.code_slew_vld) wait_slew(m, m.code_wait, u, u.code_slew, r);
-          if (u.carr_slew_vld) wait_slew(m, m.carr_wait, u, u.carr_slew, r);
+          host_arrival_t a;
+          if (u.code_slew_vld) wait_slew(m, m.code_wait, u, u.code_slew, round_count);
+          if (u.carr_slew_vld) wait_slew(m, m.carr_wait, u, u.carr_slew, round_count);
+          if (m == cand[m.chan][0]) begin
+            a.chan = m.chan;
+            a.carrier = u.carr_slew_vld;
+            a.grant = rec.grant;
+            a.pass_index = r;
+            a.wait_after = u.carr_slew_vld ? m.carr_wait : m.code_wait;
+            host_arrivals.push_back(a);
+          end
         end
       endcase
     endfunction
@@ -1875,7 +1910,7 @@ package csh_model_pkg;
     // a sum of slews applies at the pass of the record that started it, and every record
     // left in the sum counts once
     function void apply_slew(csh_chan_model m, longint r, ref slew_wait_t w, input bit carrier);
-      if (!w.valid || (w.first_pass >= 0 && r < w.first_pass) || !index_reached(r, w.apply_index)) return;
+      if (!w.valid || (w.first_pass >= 0 && round_count < w.first_pass) || !index_reached(r, w.apply_index)) return;
       if (m.state == ChIdle || m.state == ChArmed) begin
         w.valid = 1'b0;
         note_discard(m);
@@ -1890,7 +1925,7 @@ package csh_model_pkg;
         if (!w.valid) return;
       end
       w.valid = 1'b0;
-      if (w.first_pass >= 0 && r == w.first_pass && INDEX_W'(r) != w.apply_index) begin
+      if (w.first_pass >= 0 && round_count == w.first_pass && INDEX_W'(r) != w.apply_index) begin
         m.flags_seen.late_update = 1'b1;
         m.late_passes++;
         if (verbose) $display("model: channel %0d applies a late host slew at %0d (apply index %0d)",
@@ -1905,7 +1940,7 @@ package csh_model_pkg;
     function void apply_one(csh_chan_model m, longint r, ref pending_update_t pending);
       update_t u;
       byte age;
-      if (!pending.valid || (pending.first_pass >= 0 && r < pending.first_pass) ||
+      if (!pending.valid || (pending.first_pass >= 0 && round_count < pending.first_pass) ||
           !index_reached(r, pending.upd.apply_index)) return;
       u = pending.upd;
       pending.valid = 1'b0;
@@ -1916,7 +1951,7 @@ package csh_model_pkg;
                               m.chan, u.gen, r, m.reseed_gen);
         return;
       end
-      if (pending.first_pass >= 0 && r == pending.first_pass && INDEX_W'(r) != u.apply_index) begin
+      if (pending.first_pass >= 0 && round_count == pending.first_pass && INDEX_W'(r) != u.apply_index) begin
         m.flags_seen.late_update = 1'b1;
         m.late_passes++;
         if (verbose) $display("model: channel %0d applies a late record at %0d (apply index %0d)",

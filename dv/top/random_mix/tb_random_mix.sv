@@ -46,12 +46,14 @@ module tb_random_mix;
     rand int     slot;
     rand int     at_tenth_ms;
     rand int     amount;
+    rand int     delay;
 
     constraint c_kind { kind dist {EvRecode := 3, EvSpacing := 2, EvCodeSlew := 2, EvCarrSlew := 2,
                                    EvDisable := 1, EvDisableNow := 1, EvLoopSet := 2, EvIntcfg := 1}; }
     constraint c_at { at_tenth_ms inside {[25:65]}; }
     constraint c_slot { slot inside {[0:63]}; }
     constraint c_amount { amount inside {[-8000000:8000000]}; }
+    constraint c_delay { delay inside {[0:SLOTS - 1]}; }
   endclass
 
   csh_tb_harness #(
@@ -118,8 +120,10 @@ module tb_random_mix;
         cfg.loop_reset = ev.amount[0];
         env.commit(c, cfg);
       end
-      EvCodeSlew: env.host_slew(c, 1'b0, ev.amount);
-      EvCarrSlew: env.host_slew(c, 1'b1, ev.amount * 256);
+      EvCodeSlew, EvCarrSlew: begin
+        env.wait_cycles(ev.delay);
+        env.host_slew(c, ev.kind == EvCarrSlew, (ev.kind == EvCarrSlew) ? ev.amount * 256 : ev.amount);
+      end
       EvDisable, EvDisableNow: begin
         longint start_round;
         if (ev.kind == EvDisable) begin

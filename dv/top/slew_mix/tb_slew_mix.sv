@@ -60,28 +60,71 @@ module tb_slew_mix;
     return cfg;
   endfunction
 
-  // the ring reader stays off the bus so that every write lands in the slots it was placed in
-  task automatic slew_pair(int c, bit first_carrier, int first, bit second_carrier, int second);
-    env.quiet_bus();
+  // two slews written back to back after a random wait, with random bus delays; returns the
+  // position of the first in the model's log of host slews taken by their passes
+  task automatic slew_pair(int c, bit first_carrier, int first, bit second_carrier, int second,
+                           output int at);
+    at = env.model.host_arrivals.size();
+    env.wait_cycles($urandom_range(SLOTS - 1));
     env.host_slew(c, first_carrier, first);
     env.host_slew(c, second_carrier, second);
     host_slews[c] += 2;
-    env.poll_rings = 1'b1;
+    settle(at + 2);
   endtask
 
-  // the stimulus must leave the model with this sum waiting, or the case was not made
-  function automatic void expect_waiting(int c, bit carrier, int records, logic [31:0] value,
-                                         bit host);
-    csh_chan_model m;
+  // waits until the model's passes have taken count host slews
+  task automatic settle(int count);
+    int guard;
+    guard = 0;
+    while (env.model.host_arrivals.size() < count && guard++ < 200) env.run_rounds(1);
+    if (env.model.host_arrivals.size() < count) $fatal(1, "the model never took host slew %0d", count);
+  endtask
+
+  // the sum of its kind that the k-th host slew taken by the model left waiting
+  function automatic bit left_waiting(int k, int c, bit carrier, int records, logic [31:0] value,
+                                      bit host);
+    host_arrival_t a;
     slew_wait_t w;
-    m = env.model.cand[c][0];
-    w = carrier ? m.carr_wait : m.code_wait;
-    $display("round %0d: channel %0d %s slew waiting: %0d records, sum %h, host %0d, apply index %0d",
-             round_now(), c, carrier ? "carrier" : "code", w.records, w.value, w.host, w.apply_index);
-    check(w.valid && w.records == records && w.value == value && w.host == host,
-          $sformatf("channel %0d: %s slew waiting %0d with %0d records, sum %h, host %0d", c,
-                    carrier ? "carrier" : "code", w.valid, w.records, w.value, w.host));
+    a = env.model.host_arrivals[k];
+    w = a.wait_after;
+    $display("channel %0d %s slew granted in cycle %0d, taken at %0d: %0d records waiting, sum %h, host %0d, apply index %0d",
+             a.chan, a.carrier ? "carrier" : "code", a.grant, a.pass_index, w.records, w.value, w.host,
+             w.apply_index);
+    return a.chan == c && a.carrier == carrier && w.valid && w.records == records &&
+           w.value == value && w.host == host;
   endfunction
+
+  function automatic void expect_waiting(int k, int c, bit carrier, int records, logic [31:0] value,
+                                         bit host);
+    check(left_waiting(k, c, carrier, records, value, host),
+          $sformatf("host slew %0d on channel %0d left no %s sum of %0d records at %h", k, c,
+                    carrier ? "carrier" : "code", records, value));
+  endfunction
+
+  // two slews of one kind, tried until the second meets the first waiting; a second that
+  // comes after the first applied waits alone, which the model gives as well
+  task automatic same_kind_pair(int c, bit carrier, int first, int second);
+    int at;
+    int apart;
+    bit joined;
+    apart = 0;
+    joined = 1'b0;
+    for (int attempt = 0; attempt < 6 && !joined; attempt++) begin
+      env.quiet_bus();
+      slew_pair(c, carrier, first, carrier, second, at);
+      env.poll_rings = 1'b1;
+      expect_waiting(at, c, carrier, 1, 32'(first), 1'b1);
+      joined = left_waiting(at + 1, c, carrier, 2, 32'(first) + 32'(second), 1'b1);
+      if (!joined) begin
+        expect_waiting(at + 1, c, carrier, 1, 32'(second), 1'b1);
+        apart++;
+      end
+      env.run_rounds(2000);
+    end
+    $display("channel %0d: %s slew pair joined after %0d pairs that applied apart", c,
+             carrier ? "carrier" : "code", apart);
+    check(joined, $sformatf("no %s slew pair of channel %0d met in a sum", carrier ? "carrier" : "code", c));
+  endtask
 
   // last slew count reported for a channel
   function automatic int last_count(int c);
@@ -101,6 +144,7 @@ module tb_slew_mix;
     longint apply_index;
     logic [31:0] value;
     csh_chan_model m;
+    int at;
 
     #1;
     env = new(u_harness.axil, u_harness.axi, 2, u_harness.misc, Channels);
@@ -127,21 +171,22 @@ module tb_slew_mix;
     env.wait_round(start_round + 3 * Ms / 2);
 
     // carrier and code slews waiting together, in both orders
-    slew_pair(ChMix, 1'b1, 32'sh2000_0000, 1'b0, 32'sd3 <<< 22);
-    expect_waiting(ChMix, 1'b1, 1, 32'h2000_0000, 1'b1);
-    expect_waiting(ChMix, 1'b0, 1, 32'h00C0_0000, 1'b1);
+    env.quiet_bus();
+    slew_pair(ChMix, 1'b1, 32'sh2000_0000, 1'b0, 32'sd3 <<< 22, at);
+    env.poll_rings = 1'b1;
+    expect_waiting(at, ChMix, 1'b1, 1, 32'h2000_0000, 1'b1);
+    expect_waiting(at + 1, ChMix, 1'b0, 1, 32'h00C0_0000, 1'b1);
     env.run_rounds(3000);
-    slew_pair(ChMix, 1'b0, -(32'sd1 <<< 23), 1'b1, -32'sh3000_0000);
-    expect_waiting(ChMix, 1'b0, 1, 32'hFF80_0000, 1'b1);
-    expect_waiting(ChMix, 1'b1, 1, 32'hD000_0000, 1'b1);
+    env.quiet_bus();
+    slew_pair(ChMix, 1'b0, -(32'sd1 <<< 23), 1'b1, -32'sh3000_0000, at);
+    env.poll_rings = 1'b1;
+    expect_waiting(at, ChMix, 1'b0, 1, 32'hFF80_0000, 1'b1);
+    expect_waiting(at + 1, ChMix, 1'b1, 1, 32'hD000_0000, 1'b1);
 
     // two code slews of opposite sign, then two carrier slews whose sum wraps
     env.run_rounds(3000);
-    slew_pair(ChPair, 1'b0, 32'sd1 <<< 22, 1'b0, -(32'sd3 <<< 21));
-    expect_waiting(ChPair, 1'b0, 2, 32'hFFE0_0000, 1'b1);
-    env.run_rounds(3000);
-    slew_pair(ChPair, 1'b1, 32'sh4000_0000, 1'b1, 32'sh5000_0000);
-    expect_waiting(ChPair, 1'b1, 2, 32'h9000_0000, 1'b1);
+    same_kind_pair(ChPair, 1'b0, 32'sd1 <<< 22, -(32'sd3 <<< 21));
+    same_kind_pair(ChPair, 1'b1, 32'sh4000_0000, 32'sh5000_0000);
 
     // a host code slew written while the bump-jump slew waits, well after the
     // loop record reached the lane, joins it and applies at its index
@@ -162,10 +207,13 @@ module tb_slew_mix;
       $display("round %0d: bump-jump slew of channel %0d waits for index %0d", round_now(), ChBehind,
                apply_index);
       env.wait_round(apply_index - T_APPLY + 100);
+      at = env.model.host_arrivals.size();
       env.host_slew(ChBehind, 1'b0, -(32'sd1 <<< 21));
+      host_slews[ChBehind]++;
       env.poll_rings = 1'b1;
-      expect_waiting(ChBehind, 1'b0, 2, 32'h0060_0000, 1'b0);
-      check(longint'(env.model.cand[ChBehind][0].code_wait.apply_index) == apply_index,
+      settle(at + 1);
+      expect_waiting(at, ChBehind, 1'b0, 2, 32'h0060_0000, 1'b0);
+      check(longint'(env.model.host_arrivals[at].wait_after.apply_index) == apply_index,
             "the sum left the apply index of the bump-jump slew");
     end
 

@@ -407,6 +407,9 @@ module tb_update_delivery;
              env.model.slew_alone[1]);
     $display("loop engine input queue at most %0d dumps, at most %0d credits held",
              env.model.delivery.max_in_q, env.model.delivery.max_credits);
+    $display("delivery limits in the model: forward limit held a dump in %0d cycles, credit limit held an issue in %0d cycles, %0d lock and %0d integration-control records replaced in their queues",
+             env.model.delivery.forward_holds, env.model.delivery.credit_holds,
+             env.model.delivery.queue_replaced[0], env.model.delivery.queue_replaced[1]);
     env.check_no_late();
     check(env.model.late_passes() == 0, $sformatf("the model counts %0d late passes", env.model.late_passes()));
   endtask
