@@ -462,20 +462,23 @@ backward preset delays
 An integration-control record posted by a two-period dump for   ``preset_running``
 the epoch one period later, once at an index whose low 16 bits
 are not 0 and once, after a preset, at 327,680 (5 * 2^16): the
-dump closed there must be truncated with 256 samples. Known
-failure, the block applies the second one an epoch later
+dump closed there must be truncated with 256 samples
 A forward preset that puts a closed loop's dump 100 rounds      ``preset_running``
 before the 48-bit wrap. ``UPDATES`` must equal the model's
 records across the wrap, every loop's records after the wrap
 must match the model, and ``LATE_COUNT``, ``ERROR.LATE`` and
 ``loop_late`` must stay clear
+A second jump to just below the wrap, backward as a 48-bit      ``preset_running``
+difference, with a channel on a 255-sample code integrating
+three periods. Its dump at index 2^48 - 128 posts one period
+with apply index 128, past its next epoch at 127, so no dump
+may close at 127 and the dump at the epoch after it must be
+truncated with two periods. A channel armed before the wrap
+with start index 300 starts there, not late
 ==============================================================  ==========================
 
 Measurement records written after the jump to the wrap are read but not
-compared, because the scoreboard places a record by its index. The prompt
-records of the 256-sample channel from the second integration-control record's
-apply index to its disable now are left out of the comparison with the model
-and checked against the rule instead.
+compared, because the scoreboard places a record by its index.
 
 Band drift
 ----------

@@ -1342,7 +1342,7 @@ package csh_model_pkg;
         m.commit_cmd = cmd;
         m.commit_cfg = cfg;
         m.commit_hs = hs_cycle;
-        m.take_round = csh_round_map::index_of(take_round_of(c, hs_cycle));
+        m.take_round = take_round_of(c, hs_cycle);
       end
     endfunction
 
@@ -1501,9 +1501,10 @@ package csh_model_pkg;
       return 1'b1;
     endfunction
 
-    // the pending commit has been seen by the pass of round r
-    function bit taken(csh_chan_model m, longint r);
-      return r >= m.take_round;
+    // the pending commit has been seen by the pass of round count n; counts, because a
+    // backward preset repeats indices
+    function bit taken(csh_chan_model m, longint n);
+      return n >= m.take_round;
     endfunction
 
     function bit band_known(longint r);
@@ -1642,7 +1643,7 @@ package csh_model_pkg;
       m.reseed_gen = m.gen;
       m.reseed_flag = 1'b1;
       m.slew_rem = 0;
-      if (r != longint'(m.active.start_index)) m.flags_seen.late_start = 1'b1;
+      if (INDEX_W'(r) != m.active.start_index) m.flags_seen.late_start = 1'b1;
       discard_waiting(m);
       m.commit_valid = 1'b0;
       m.integrating = 1'b0;
@@ -1867,7 +1868,7 @@ package csh_model_pkg;
     // update records at the pass of their apply index (step 4)
     function void intctl_due(csh_chan_model m, longint r);
       byte age;
-      if (!m.upd_int.valid || (r - longint'(m.upd_int.upd.apply_index)) < 0) return;
+      if (!m.upd_int.valid || !index_reached(r, m.upd_int.upd.apply_index)) return;
       age = byte'(m.upd_int.upd.gen - m.reseed_gen);
       m.upd_int.valid = 1'b0;
       if (age < 0) begin
@@ -2479,8 +2480,8 @@ package csh_model_pkg;
       // The pass of sample r - 1 ended a code period after it saw the first commit, so the
       // first applies at this epoch and a successor taken since is a commit of its own.
       bound = m.prev_valid && m.prev_cmd == CmdCommit && m.epoch_next &&
-              (m.state == ChPreroll || m.state == ChTracking) && r - 1 >= m.prev_take_round;
-      if (m.commit_valid && m.prev_valid && taken(m, r) && !bound) m.prev_valid = 1'b0;
+              (m.state == ChPreroll || m.state == ChTracking) && round_count - 1 >= m.prev_take_round;
+      if (m.commit_valid && m.prev_valid && taken(m, round_count) && !bound) m.prev_valid = 1'b0;
       swapped = 1'b0;
       m.stopped_at_epoch = 1'b0;
       m.pass_discard = 1'b0;
@@ -2493,7 +2494,7 @@ package csh_model_pkg;
       if (swapped) swap_commits(m);
       // The channel is idle from the epoch of this pass, which sees the idle state at its
       // start, so a successor seen by this pass arms the channel here and can start it.
-      if (m.stopped_at_epoch && m.commit_valid && taken(m, r)) begin
+      if (m.stopped_at_epoch && m.commit_valid && taken(m, round_count)) begin
         csh_chan_model again[$];
         pass_body(m, r, samples, again, 1'b1);
       end
@@ -2519,7 +2520,7 @@ package csh_model_pkg;
       longint extra;
       longint reduce;
 
-      if (m.commit_valid && taken(m, r) && m.state == ChIdle && m.commit_cmd == CmdCommit) begin
+      if (m.commit_valid && taken(m, round_count) && m.state == ChIdle && m.commit_cmd == CmdCommit) begin
         m.state = ChArmed;
       end
 
@@ -2529,10 +2530,10 @@ package csh_model_pkg;
       // The pass that ended the code period made the decisions of an epoch at this pass, so
       // records that this pass sees come after them.
       arrive_late = !again && m.epoch_next && (m.state == ChPreroll || m.state == ChTracking) &&
-                    !(m.commit_valid && taken(m, r) && m.commit_cmd == CmdDisableNow);
+                    !(m.commit_valid && taken(m, round_count) && m.commit_cmd == CmdDisableNow);
       if (!again && !arrive_late) take_arrivals(m, r);
 
-      if (m.commit_valid && taken(m, r) && m.commit_cmd == CmdDisableNow) begin
+      if (m.commit_valid && taken(m, round_count) && m.commit_cmd == CmdDisableNow) begin
         if (m.state == ChTracking && m.integrating) begin
           close_dump(m, r, 1'b1, round_count);
         end
@@ -2544,10 +2545,10 @@ package csh_model_pkg;
         discard_waiting(m);
       end
 
-      if (m.commit_valid && taken(m, r) && m.commit_cmd == CmdCommit &&
+      if (m.commit_valid && taken(m, round_count) && m.commit_cmd == CmdCommit &&
           (m.state == ChIdle || m.state == ChArmed)) begin
         m.state = ChArmed;
-        if ((r - longint'(m.commit_cfg.start_index)) >= 0) start_channel(m, r);
+        if (index_reached(r, m.commit_cfg.start_index)) start_channel(m, r);
       end
 
       if (m.state == ChIdle || m.state == ChArmed) begin
@@ -2560,7 +2561,7 @@ package csh_model_pkg;
       m.epoch_next = 1'b0;
       if (epoch) begin
         // an epoch at sample r takes a commit that the pass of sample r - 1 saw
-        code_epoch(m, r, m.commit_valid && taken(m, r - 1));
+        code_epoch(m, r, m.commit_valid && taken(m, round_count - 1));
         if (arrive_late) take_arrivals(m, r);
         // idle from this epoch on, so this pass discards every waiting record
         if (m.state == ChIdle) begin
@@ -2641,10 +2642,10 @@ package csh_model_pkg;
         probe = m.clone("");
         probe.probe = 1'b1;
         probe.epoch_next = 1'b0;
-        code_epoch(probe, r, probe.commit_valid && taken(probe, r - 1));
+        code_epoch(probe, r, probe.commit_valid && taken(probe, round_count - 1));
         // a successor taken before this pass arms the channel that the epoch stopped
         if (probe.state == ChIdle && probe.prev_valid && probe.prev_cmd == CmdCommit &&
-            r >= probe.prev_take_round) begin
+            round_count >= probe.prev_take_round) begin
           probe.state = ChArmed;
         end
         x.entry = probe.entry_now(r);

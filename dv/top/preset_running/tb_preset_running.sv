@@ -28,12 +28,6 @@ module tb_preset_running;
     // places a record by its index, which the 48-bit wrap takes back to 0
     longint       wrap_count;
     int           meas_skipped;
-    // prompt records of one channel that neither side compares, around a known design fault,
-    // so that the records after it are still compared
-    int           excl_chan;
-    longint       excl_lo;
-    longint       excl_hi;
-    int           excluded;
     int           after_wrap[int];
 
     function new(virtual csh_axil_if axil, virtual csh_axi_wr_if axi, int band_count,
@@ -43,8 +37,6 @@ module tb_preset_running;
       meas_seen = 0;
       wrap_count = 64'h7FFF_FFFF_FFFF_FFFF;
       meas_skipped = 0;
-      excl_chan = -1;
-      excluded = 0;
     endfunction
 
     function longint count_now();
@@ -60,19 +52,6 @@ module tb_preset_running;
         longint read_count;
         read_count = held_count.pop_front();
         p = held.pop_front();
-        if (int'(p.chan) == excl_chan && longint'(p.index) >= excl_lo && longint'(p.index) <= excl_hi) begin
-          excluded++;
-          continue;
-        end
-        if (int'(p.chan) == excl_chan && longint'(p.index) > excl_hi) begin
-          csh_chan_model m;
-          m = model.cand[excl_chan][0];
-          while (m.prompt_q.size() > 0 && longint'(m.prompt_q[0].index) >= excl_lo &&
-                 longint'(m.prompt_q[0].index) <= excl_hi) begin
-            void'(m.prompt_q.pop_front());
-            excluded++;
-          end
-        end
         if (read_count > wrap_count + 400 && longint'(p.index) < 64'h0000_0100_0000_0000) after_wrap[int'(p.chan)]++;
         board.compare_prompt(p);
       end
@@ -130,6 +109,15 @@ module tb_preset_running;
       cfg.coef_k[set] = '{2803, 600, 40, 300, 20, 840, 0};
       cfg.coef_s[set] = '{0, 4, 8, 4, 8, 0, 0};
     end
+    return cfg;
+  endfunction
+
+  // a 255-sample code period: 15 chips at just under 1/17 chip per sample, so that a
+  // two-period dump's integration-control record applies after the next epoch
+  function automatic chan_cfg_t row_255(longint start);
+    chan_cfg_t cfg;
+    cfg = short_row(start);
+    cfg.code_freq = 32'd252_645_135;
     return cfg;
   endfunction
 
@@ -391,15 +379,6 @@ module tb_preset_running;
     check(env.count_now() > x - 512 + 20 && env.count_now() < x - 10,
           $sformatf("INTCFG write at round count %0d for the dump at %0d", env.count_now(), x));
     env.set_intcfg(ShortChan, 1, 0, 1'b1);
-    if (at_zero) begin
-      // a record applied at another epoch would leave the model one record apart from the
-      // block, and its lock windows apart too, so the records from the apply index to the
-      // disable now are left out of the comparison, and the channel stops before it closes
-      // another dump; the block's own records are checked below
-      env.excl_chan = ShortChan;
-      env.excl_lo = target;
-      env.excl_hi = target + 512;
-    end
     env.poll_rings = 1'b1;
     env.wait_round(target + 300);
     if (at_zero) env.commit(ShortChan, short_row(0), CmdDisableNow);
@@ -497,6 +476,92 @@ module tb_preset_running;
     env.poll_rings = 1'b1;
   endtask
 
+  // A second jump to just below 2^48. Channel 9 runs three-period integrations of a
+  // 255-sample code, and its dump at index 2^48 - 128 posts one period with apply index 128,
+  // past its next epoch at 127, so the new length takes effect at the epoch after that
+  // (index 382), which closes the integration early. An armed channel committed before the
+  // wrap with start index 300 starts at index 300.
+  task automatic intctl_wrap();
+    count_q_t list;
+    csh_chan_model m;
+    longint x;
+    longint n;
+    longint value;
+    longint dump_index;
+    longint next_index;
+    longint full_index;
+    int at;
+    bit late_seen;
+    bit full_seen;
+    logic [31:0] late_start;
+    env.set_intcfg(ShortChan, 3, 0, 1'b1);
+    env.commit(ShortChan, row_255(round_now() + 600));
+    env.run_rounds(4000);
+    env.pause_polling();
+    m = env.model.cand[ShortChan][0];
+    check(m.int_periods == 3, $sformatf("channel %0d integrates %0d periods, not 3", ShortChan, m.int_periods));
+    list = epochs_ahead(env.model, ShortChan, env.model.next_count + 4000);
+    x = -1;
+    at = -1;
+    foreach (list[k]) begin
+      if ((m.periods_in_int + k + 1) % 3 == 0 && list[k] > env.count_now() + 1500 && k + 2 < list.size()) begin
+        x = list[k];
+        at = k;
+        break;
+      end
+    end
+    if (x < 0) $fatal(1, "no 3-period dump of channel %0d ahead", ShortChan);
+    n = quiet_round(env.model, env.count_now() + 60, 0);
+    if (n > x - 700) $fatal(1, "no quiet round well before the dump at count %0d", x);
+    dump_index = Wrap - 128;
+    value = dump_index - (x - n);
+    // the next epoch lies before the apply index and the one after it past it
+    next_index = (dump_index + list[at + 1] - x) & Index48;
+    full_index = (dump_index + list[at + 2] - x) & Index48;
+    check(next_index < 128 && full_index > 128, $sformatf("channel %0d: epochs at %0d and %0d after the dump at %0d",
+                                                          ShortChan, next_index, full_index, dump_index));
+    env.wrap_count = n;
+    preset_at_slot(n, 9, value, 1'b1);
+    env.poll_rings = 1'b1;
+    env.wait_round(csh_round_map::index_of(n + 2));
+    env.commit(ArmedForward, short_row(300));
+    check(env.count_now() < x - 520, "the armed channel was committed after the dump before the wrap");
+    env.wait_round(csh_round_map::index_of(x - 40));
+    env.pause_polling();
+    check(env.count_now() > list[at - 1] + 20 && env.count_now() < x - 10,
+          $sformatf("INTCFG write at round count %0d for the dump at %0d", env.count_now(), x));
+    env.set_intcfg(ShortChan, 1, 0, 1'b1);
+    env.poll_rings = 1'b1;
+    $display("channel %0d: 3-period dump at index %0d posts one period for index 128, epochs at %0d and %0d",
+             ShortChan, dump_index, next_index, full_index);
+    env.run_rounds(2000);
+    late_seen = 1'b0;
+    full_seen = 1'b0;
+    foreach (env.chan_prompts[ShortChan][k]) begin
+      prompt_rec_t r;
+      r = env.chan_prompts[ShortChan][k];
+      if (longint'(r.index) >= Wrap - 1000 || longint'(r.index) < 2000) begin
+        $display("channel %0d: prompt record index %0d samples %0d flags %b", ShortChan, r.index, r.samples, r.flags);
+      end
+      if (longint'(r.index) == next_index) late_seen = 1'b1;
+      if (longint'(r.index) == full_index && r.flags.truncated &&
+          longint'(r.samples) == list[at + 2] - x) full_seen = 1'b1;
+    end
+    check(!late_seen && full_seen, $sformatf("channel %0d: the one-period record did not wait for the epoch at index %0d",
+                                             ShortChan, full_index));
+    env.host.read_ok(20'(CSH_LATE_START), late_start);
+    check(late_start == 1, $sformatf("LATE_START %0d after a start at index 300 armed before the wrap", late_start));
+    foreach (env.chan_prompts[ArmedForward][k]) begin
+      prompt_rec_t r;
+      r = env.chan_prompts[ArmedForward][k];
+      if (longint'(r.index) < 2000) begin
+        $display("channel %0d: prompt record index %0d samples %0d flags %b", ArmedForward, r.index, r.samples, r.flags);
+      end
+    end
+    env.commit(ArmedForward, short_row(0), CmdDisableNow);
+    env.commit(ShortChan, short_row(0), CmdDisableNow);
+  endtask
+
   initial begin
     #1;
     env = new(u_harness.axil, u_harness.axi, 2, u_harness.misc, Channels);
@@ -564,6 +629,8 @@ module tb_preset_running;
     intctl_trial(1'b1);
     across_wrap();
     env.run_rounds(2000);
+    intctl_wrap();
+    env.run_rounds(500);
     env.pause_polling();
     check_errors("across the 48-bit wrap", 0);
     check_pps();
@@ -571,7 +638,7 @@ module tb_preset_running;
     env.run_rounds(300);
     env.poll();
     env.service();
-    check(presets_done == 2 * SLOTS + 2, $sformatf("%0d presets made", presets_done));
+    check(presets_done == 2 * SLOTS + 3, $sformatf("%0d presets made", presets_done));
     foreach (closed_loop[k]) begin
       int c;
       c = closed_loop[k];
@@ -590,8 +657,6 @@ module tb_preset_running;
     $display("compared: %0d prompt records, %0d measurement entries", env.board.prompt_compared,
              env.board.meas_compared);
     $display("%0d measurement records read after the wrap, not compared", env.meas_skipped);
-    $display("%0d prompt records of channel %0d left out around the integration-control record", env.excluded,
-             ShortChan);
     env.report(200, Channels * 15);
     finish_test();
     $finish;

@@ -201,16 +201,17 @@ assumptions allow traffic (`make formal`, `doc/formal.rst`).
 - A backward preset of the round index while a slew waits holds every later
   slew of that kind for as many rounds as the jump, so the specification
   allows a backward preset only while no slew waits (Preset of the round
-  index). The reference model follows forward presets only, and its
-  integration-control timing and armed starts do not take the wrap of the
-  48-bit index into account, so `preset_running` checks neither across the
-  wrap.
-- The environment's host slew task, used by `main_path`, `random_mix`,
-  `sync_loss` and `slew_mix`, places a host slew at its lane without the
-  model's arbiter, so those tests keep host slews away from other records'
-  grants. Only `update_delivery` sweeps host slews across grants, and it does
-  not reach the loop engine's forward limit, its credit limit or a
-  replacement inside the lock and integration-control queues.
+  index).
+- No top-level test reaches the loop engine's forward limit or a replacement
+  inside the lock or integration-control queue. The forward limit needs code
+  periods below 255 samples, where the loop engine chapter has its
+  `ForwardNeverHeld` assertion fail (Input queue), so the interface
+  specification's rule for a held forward cannot be checked at the top level
+  without that assertion firing. A queue replacement needs two records of one
+  channel within the few cycles that a record waits in its queue, which only
+  a disable now one round after an epoch dump, in a burst that backs up the
+  queue, could bring about. `full_load` reaches the credit limit, and it and
+  `update_delivery` print the model's count of all three.
 - A loop-engine update cannot be made late at the top level without failing
   the engine's own assertion, so only host slews (`late_update`) and a lock
   record (`late_lock`) are forced late.
