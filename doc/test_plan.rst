@@ -220,8 +220,13 @@ FLOOR write in the first core cycle after each
 ==============================================================  ==========================
 
 Each band is stopped for 45 band clocks before its reset, so that the model
-knows every sample that the band delivered. A reset that cuts off a band while
-it delivers samples is covered by the unit tests and ``reset_domains`` only.
+knows every sample that the band delivered. ``reset_domains`` resets band A 24
+band clocks after stopping it and compares every record over the reset with
+the model. It cuts band B off while it delivers samples and leaves out that
+band's samples from two rounds before the reset to the new start, because the
+band interface chapter gives the close of the FIFO's read side only as within
+two clock edges (Resets). A reset that cuts off a band while it delivers
+samples is otherwise covered by the unit tests only.
 
 Synchronization
 ---------------
@@ -608,10 +613,9 @@ following. Each row names what the tests check.
 ==========================================  ======================================================
 Question                                    Assumption in the tests
 ==========================================  ======================================================
-Which sample is the first one stored        The band interface chapter: the samples on the first
-after a band reset                          three band clock edges after the release are lost and
-                                            the fourth is stored. ``reset_domains`` ties the model
-                                            to the fourth, and a tie to the third fails it.
+Which sample is the first one stored        The band interface chapter (Resets): the sample of the
+after a band reset                          eighth band clock edge after the release.
+                                            ``reset_domains`` ties the model to it.
 What ``band_agc_o[b]`` shows after a band   0x20 while the reset is asserted, and the AGC register
 reset ends                                  value within 40 band clocks of the release.
 When an access presented with the rise of   Accepted at the fourth core clock edge after ``rst_ni``

@@ -723,6 +723,7 @@ package csh_model_pkg;
     byte    data[];
     longint seg_round[$];
     longint seg_file[$];
+    longint seg_end[$];
     longint known_until;
     bit     missing[longint];
     longint invalid_from[$];
@@ -747,6 +748,13 @@ package csh_model_pkg;
     function void add_segment(longint start_round, longint file_pos);
       seg_round.push_back(start_round);
       seg_file.push_back(file_pos);
+      seg_end.push_back(64'h7FFF_FFFF_FFFF_FFFF);
+    endfunction
+
+    // the last segment carries no file sample from file_pos on, because the band stopped
+    // there; its later rounds get invalid samples until the next segment
+    function void end_segment(longint file_pos);
+      seg_end[seg_end.size() - 1] = file_pos;
     endfunction
 
     // rounds whose validity the testbench cannot predict (around a band reset)
@@ -772,7 +780,7 @@ package csh_model_pkg;
       // a later fuzzy region ends the segment
       foreach (fuzzy_from[f]) if (fuzzy_from[f] > seg_round[s] && r >= fuzzy_from[f]) return;
       pos = seg_file[s] + (r - seg_round[s]);
-      if (pos < 0 || pos >= samples() || missing.exists(pos)) return;
+      if (pos < 0 || pos >= samples() || pos >= seg_end[s] || missing.exists(pos)) return;
       valid = 1'b1;
       i = data[2*pos];
       q = data[2*pos+1];

@@ -11,6 +11,7 @@ module tb_reset_domains;
   localparam longint BandResetAt = 18000;
   localparam int CoreResetCycles = 60;
   localparam int BandResetEdges = 8;
+  localparam int StopEdges = 24;
   localparam logic [5:0] AgcReset = 6'h20;
   localparam logic [5:0] AgcValue[2] = '{6'h11, 6'h2B};
   localparam logic [19:0] AddrAgc = 20'(CSH_BAND_AGC(0));
@@ -284,17 +285,30 @@ module tb_reset_domains;
     int guard;
 
     other = 1 - b;
+
+    // Band A stops first and its FIFO empties into the rounds of its samples, so every
+    // round from the stop to the new start gets an invalid sample, whichever round takes
+    // the reset fault, and the model compares them all. Band B is cut off while it delivers.
+    // The read side closes within two core clock edges of the reset, which the chapter
+    // does not pin down, so the samples from two rounds before the reset to the new start
+    // are not compared there. The model waits for the new start.
+    if (b == 0) begin
+      env.bands[b].stop();
+      env.model.bands[b].end_segment(env.bands[b].file_pos);
+      env.model.bands[b].known_until = round_now() + 4;
+      wait_band_edges(b, StopEdges);
+    end
     for (int k = 0; k < 2; k++) begin
       env.host.read_ok(csh_regs::band_fault_count(k), count_before[k]);
       env.host.read_ok(AddrFaultCause + 20'(32'h100 * k), cause_before[k]);
     end
     env.host.write_ok(csh_regs::irq_pending(), 32'h3FFF);
-
-    // the model stops before the reset and learns the new start afterwards
     r0 = round_now();
-    env.model.bands[b].known_until = r0 + 4;
-    env.model.bands[b].add_fuzzy(r0 - 2, 64'h7FFF_FFFF_FFFF);
-    env.bands[b].stop();
+    if (b != 0) begin
+      env.model.bands[b].known_until = r0 + 4;
+      env.model.bands[b].add_fuzzy(r0 - 2, 64'h7FFF_FFFF_FFFF);
+      env.bands[b].stop();
+    end
     wait_band_edges(b, 1);
     #(SAMPLE_PERIOD_NS / 4);
     if (b == 0) u_harness.band_io[0].rst_n = 1'b0;
@@ -335,8 +349,8 @@ module tb_reset_domains;
     check(new_start > r0, $sformatf("band %0d start index %0d after its reset in round %0d", b,
                                     new_start, r0));
 
-    // the first three band edges after the release fall in the write side's synchronizer
-    env.model.bands[b].fuzzy_to[env.model.bands[b].fuzzy_to.size() - 1] = new_start - 1;
+    // the first sample stored after a band reset is that of the eighth band clock edge
+    if (b != 0) env.model.bands[b].fuzzy_to[env.model.bands[b].fuzzy_to.size() - 1] = new_start - 1;
     env.model.bands[b].add_segment(new_start, env.bands[b].seg_start[seg] + 7);
     env.model.bands[b].known_until = 64'h7FFF_FFFF_FFFF;
     env.start_index[b] = new_start;

@@ -218,7 +218,13 @@ assumptions allow traffic (`make formal`, `doc/formal.rst`).
 - With a band clock faster than the core clock, two late entries can stand
   before the entry of a round, which then rides its round as a substitute
   (`doc/band_if.rst`). The top and bottom recentring counts cannot be made to
-  run apart at the top level, and the band model has no band or core reset.
+  run apart at the top level, and the cycle model of the band interface has no
+  band or core reset, because the band interface chapter gives the close of
+  the FIFO's other side after a reset only as within two of its clock edges
+  and does not give when the read side opens again (Resets). `reset_domains`
+  compares every record over the reset of band A, which it stops first, and
+  leaves out band B's samples from two rounds before its reset, which cuts it
+  off while it delivers, to its new start.
 - The specification does not give the cycle of the event-mark interrupt, the
   timing of a refused slew register access, or the cycle of the event that
   each statistics counter counts. `reg_timing` checks the read and write
