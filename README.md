@@ -172,7 +172,10 @@ assumptions allow traffic (`make formal`, `doc/formal.rst`).
   test). `commit_epoch` and `commit_epoch_late`, and `sync_secondary` and
   `sync_seg_wrap`, passed in Verilator on the RTL before this round of
   changes. So every top-level test has passed in Verilator at least once, but
-  most not on the present RTL.
+  most not on the present RTL. With the present testbench and model,
+  `random_mix`, `preset_running`, `reset_domains`, `full_load` and
+  `update_delivery` passed in Verilator, and `slew_mix` on the testbench
+  before the model's preset and band-map changes.
 - The CI run takes about 34 minutes on an 8-core machine, against an aim of
   ten. The test step alone needs about 33 minutes of its eight cores, and the
   longest tests (`sync_bits`, `sync_e6`, `sync_loss`, `sync_secondary`) each
