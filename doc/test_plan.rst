@@ -223,8 +223,13 @@ FLOOR write in the first core cycle after each
 ==============================================================  ==========================
 
 Each band is stopped for 45 band clocks before its reset, so that the model
-knows every sample that the band delivered. A reset that cuts off a band while
-it delivers samples is covered by the unit tests and ``reset_domains`` only.
+knows every sample that the band delivered. ``reset_domains`` resets band A 24
+band clocks after stopping it and compares every record over the reset with
+the model. It cuts band B off while it delivers samples and leaves out that
+band's samples from two rounds before the reset to the new start, because the
+band interface chapter gives the close of the FIFO's read side only as within
+two clock edges (Resets). A reset that cuts off a band while it delivers
+samples is otherwise covered by the unit tests only.
 
 Synchronization
 ---------------
@@ -386,11 +391,13 @@ not late
 The model runs the delivery of loop, lock, integration-control and host
 records cycle by cycle, as the interface chapter gives it (Delivery of update
 records), so the pass that first sees each record follows from the rules.
-``update_delivery`` sends its host slews through the model's arbiter and
-sweeps them and disables across record grants. The environment's slew task,
-which ``main_path``, ``random_mix``, ``sync_loss`` and ``slew_mix`` use, still
-places a host slew at its lane without the arbiter, so those tests keep their
-host slews 40 rounds or more from a dump whose record could meet them.
+Every host slew written by the environment's slew task goes through the
+model's arbiter, with the handshake cycle that the bus gave it, so
+``main_path``, ``random_mix``, ``sync_loss`` and ``slew_mix`` write their
+slews at any cycle, and ``random_mix`` and ``slew_mix`` place them at random
+slots. ``update_delivery`` also sweeps host slews and disables across record
+grants. ``late_update`` and ``slew_stale`` place their host slews at a first
+pass that they give themselves.
 ``late_lock`` relies on the lower bound that the chapters give. The lane offers a dump 12 cycles after the
 head of its pass and the lock unit queues its record 20 cycles after the dump,
 so a preset that takes effect in the round after the dump's pass precedes the
@@ -463,20 +470,23 @@ backward preset delays
 An integration-control record posted by a two-period dump for   ``preset_running``
 the epoch one period later, once at an index whose low 16 bits
 are not 0 and once, after a preset, at 327,680 (5 * 2^16): the
-dump closed there must be truncated with 256 samples. Known
-failure, the block applies the second one an epoch later
+dump closed there must be truncated with 256 samples
 A forward preset that puts a closed loop's dump 100 rounds      ``preset_running``
 before the 48-bit wrap. ``UPDATES`` must equal the model's
 records across the wrap, every loop's records after the wrap
 must match the model, and ``LATE_COUNT``, ``ERROR.LATE`` and
 ``loop_late`` must stay clear
+A second jump to just below the wrap, backward as a 48-bit      ``preset_running``
+difference, with a channel on a 255-sample code integrating
+three periods. Its dump at index 2^48 - 128 posts one period
+with apply index 128, past its next epoch at 127, so no dump
+may close at 127 and the dump at the epoch after it must be
+truncated with two periods. A channel armed before the wrap
+with start index 300 starts there, not late
 ==============================================================  ==========================
 
 Measurement records written after the jump to the wrap are read but not
-compared, because the scoreboard places a record by its index. The prompt
-records of the 256-sample channel from the second integration-control record's
-apply index to its disable now are left out of the comparison with the model
-and checked against the rule instead.
+compared, because the scoreboard places a record by its index.
 
 Band drift
 ----------
@@ -606,10 +616,9 @@ following. Each row names what the tests check.
 ==========================================  ======================================================
 Question                                    Assumption in the tests
 ==========================================  ======================================================
-Which sample is the first one stored        The band interface chapter: the samples on the first
-after a band reset                          three band clock edges after the release are lost and
-                                            the fourth is stored. ``reset_domains`` ties the model
-                                            to the fourth, and a tie to the third fails it.
+Which sample is the first one stored        The band interface chapter (Resets): the sample of the
+after a band reset                          eighth band clock edge after the release.
+                                            ``reset_domains`` ties the model to it.
 What ``band_agc_o[b]`` shows after a band   0x20 while the reset is asserted, and the AGC register
 reset ends                                  value within 40 band clocks of the release.
 When an access presented with the rise of   Accepted at the fourth core clock edge after ``rst_ni``

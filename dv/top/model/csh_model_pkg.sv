@@ -364,8 +364,8 @@ package csh_model_pkg;
     endfunction
   endclass
 
-  // first_pass is the index of the first pass that the record reaches, -1 when it reaches
-  // the lane well before its apply pass
+  // first_pass is the round count of the first pass that the record reaches, -1 when it
+  // reaches the lane well before its apply pass
   typedef struct {
     bit     valid;
     update_t upd;
@@ -380,7 +380,8 @@ package csh_model_pkg;
     int          records;
     index_t      apply_index;
     bit          host;
-    // first pass that examines a host record, -1 when it is examined from its own round on
+    // round count of the first pass that examines the record, -1 when it is examined from
+    // its own round on
     longint      first_pass;
     logic [31:0] host_value;
     int          host_records;
@@ -391,6 +392,15 @@ package csh_model_pkg;
     // passes every loop record of the sum at once.
     logic [7:0]  gen;
   } slew_wait_t;
+
+  // a host slew as its channel's pass took it, with the sum of its kind that it left waiting
+  typedef struct {
+    int          chan;
+    bit          carrier;
+    longint      grant;
+    longint      pass_index;
+    slew_wait_t  wait_after;
+  } host_arrival_t;
 
   // code RAM page of a channel: 8,192 chips in 256 words, chip k in bit k mod 32 of word k / 32
   localparam int CODE_RAM_CHIPS = 8192;
@@ -713,6 +723,7 @@ package csh_model_pkg;
     byte    data[];
     longint seg_round[$];
     longint seg_file[$];
+    longint seg_end[$];
     longint known_until;
     bit     missing[longint];
     longint invalid_from[$];
@@ -737,6 +748,13 @@ package csh_model_pkg;
     function void add_segment(longint start_round, longint file_pos);
       seg_round.push_back(start_round);
       seg_file.push_back(file_pos);
+      seg_end.push_back(64'h7FFF_FFFF_FFFF_FFFF);
+    endfunction
+
+    // the last segment carries no file sample from file_pos on, because the band stopped
+    // there; its later rounds get invalid samples until the next segment
+    function void end_segment(longint file_pos);
+      seg_end[seg_end.size() - 1] = file_pos;
     endfunction
 
     // rounds whose validity the testbench cannot predict (around a band reset)
@@ -762,7 +780,7 @@ package csh_model_pkg;
       // a later fuzzy region ends the segment
       foreach (fuzzy_from[f]) if (fuzzy_from[f] > seg_round[s] && r >= fuzzy_from[f]) return;
       pos = seg_file[s] + (r - seg_round[s]);
-      if (pos < 0 || pos >= samples() || missing.exists(pos)) return;
+      if (pos < 0 || pos >= samples() || pos >= seg_end[s] || missing.exists(pos)) return;
       valid = 1'b1;
       i = data[2*pos];
       q = data[2*pos+1];
@@ -872,6 +890,11 @@ package csh_model_pkg;
     bit            keep_log;
     int            max_in_q;
     int            max_credits;
+    // cycles in which the forward limit held a dump, issue cycles lost to the credit limit
+    // alone, and records replaced in place in the lock (0) and integration-control (1) queues
+    int            forward_holds;
+    int            credit_holds;
+    int            queue_replaced[2];
 
     function new(int lanes);
       num_lanes = lanes;
@@ -890,6 +913,9 @@ package csh_model_pkg;
       keep_log = 1'b1;
       max_in_q = 0;
       max_credits = 0;
+      forward_holds = 0;
+      credit_holds = 0;
+      queue_replaced = '{0, 0};
     endfunction
 
     static function longint head_cycle(int chan, longint count);
@@ -1061,6 +1087,7 @@ package csh_model_pkg;
           // the record takes the place of the older one, which never leaves the queue
           w.join_cycle = queue_q[q][at].join_cycle;
           queue_q[q][at].replaced = 1'b1;
+          queue_replaced[q]++;
           queue_q[q][at] = w;
         end else begin
           w.join_cycle = t;
@@ -1098,6 +1125,10 @@ package csh_model_pkg;
       if (t >= 2 && ((t % SLOTS) % 2) == 0 && in_q.size() > 0) begin
         csh_dlv_dump d;
         d = in_q[0];
+        if (t >= d.forward + 3 && credits(t) >= 16 &&
+            (d.truncated || !(last_issue.exists(d.chan) && t - last_issue[d.chan] <= 48))) begin
+          credit_holds++;
+        end
         if (t >= d.forward + 3 && credits(t) < 16 &&
             (d.truncated || !(last_issue.exists(d.chan) && t - last_issue[d.chan] <= 48))) begin
           void'(in_q.pop_front());
@@ -1115,6 +1146,7 @@ package csh_model_pkg;
 
       // forward of the output register
       forwarded_chan = -1;
+      if (out_reg != null && t >= out_from && unissued >= FORWARD_LIMIT) forward_holds++;
       if (out_reg != null && t >= out_from && unissued < FORWARD_LIMIT) begin
         out_reg.forward = t;
         in_q.push_back(out_reg);
@@ -1212,6 +1244,7 @@ package csh_model_pkg;
     int              slew_alone[2];
     code_ram_write_t code_ram_q[$];
     int              code_ram_writes;
+    host_arrival_t   host_arrivals[$];
 
     function new(int channels, int band_count);
       real angle;
@@ -1317,7 +1350,7 @@ package csh_model_pkg;
         m.commit_cmd = cmd;
         m.commit_cfg = cfg;
         m.commit_hs = hs_cycle;
-        m.take_round = csh_round_map::index_of(take_round_of(c, hs_cycle));
+        m.take_round = take_round_of(c, hs_cycle);
       end
     endfunction
 
@@ -1344,6 +1377,7 @@ package csh_model_pkg;
     // themselves: first_pass is the index of the channel's first pass that can see the
     // record, or -1 when it sees it from the round of the request on
     function void host_update(int c, update_t u, longint first_pass = -1);
+      if (first_pass >= 0) first_pass = csh_round_map::count_of(first_pass);
       for (int h = 0; h < cand[c].size(); h++) begin
         csh_chan_model m = cand[c][h];
         if (u.code_slew_vld) wait_slew(m, m.code_wait, u, u.code_slew, first_pass);
@@ -1395,26 +1429,35 @@ package csh_model_pkg;
                             m.chan, rec.source, rec.dump_index, rec.grant, r);
       case (rec.source)
         SRC_LOOP: begin
-          if (u.code_slew_vld) wait_slew(m, m.code_wait, u, u.code_slew, r);
+          if (u.code_slew_vld) wait_slew(m, m.code_wait, u, u.code_slew, round_count);
           if (u.carr_freq_vld || u.code_freq_vld) begin
             m.upd_loop.valid = 1'b1;
             m.upd_loop.upd = u;
-            m.upd_loop.first_pass = r;
+            m.upd_loop.first_pass = round_count;
           end
         end
         SRC_LOCK: begin
           m.upd_lock.valid = 1'b1;
           m.upd_lock.upd = u;
-          m.upd_lock.first_pass = r;
+          m.upd_lock.first_pass = round_count;
         end
         SRC_INTCTL: begin
           m.upd_int.valid = 1'b1;
           m.upd_int.upd = u;
-          m.upd_int.first_pass = r;
+          m.upd_int.first_pass = round_count;
         end
         default: begin
-          if (u.code_slew_vld) wait_slew(m, m.code_wait, u, u.code_slew, r);
-          if (u.carr_slew_vld) wait_slew(m, m.carr_wait, u, u.carr_slew, r);
+          host_arrival_t a;
+          if (u.code_slew_vld) wait_slew(m, m.code_wait, u, u.code_slew, round_count);
+          if (u.carr_slew_vld) wait_slew(m, m.carr_wait, u, u.carr_slew, round_count);
+          if (m == cand[m.chan][0]) begin
+            a.chan = m.chan;
+            a.carrier = u.carr_slew_vld;
+            a.grant = rec.grant;
+            a.pass_index = r;
+            a.wait_after = u.carr_slew_vld ? m.carr_wait : m.code_wait;
+            host_arrivals.push_back(a);
+          end
         end
       endcase
     endfunction
@@ -1466,9 +1509,10 @@ package csh_model_pkg;
       return 1'b1;
     endfunction
 
-    // the pending commit has been seen by the pass of round r
-    function bit taken(csh_chan_model m, longint r);
-      return r >= m.take_round;
+    // the pending commit has been seen by the pass of round count n; counts, because a
+    // backward preset repeats indices
+    function bit taken(csh_chan_model m, longint n);
+      return n >= m.take_round;
     endfunction
 
     function bit band_known(longint r);
@@ -1607,7 +1651,7 @@ package csh_model_pkg;
       m.reseed_gen = m.gen;
       m.reseed_flag = 1'b1;
       m.slew_rem = 0;
-      if (r != longint'(m.active.start_index)) m.flags_seen.late_start = 1'b1;
+      if (INDEX_W'(r) != m.active.start_index) m.flags_seen.late_start = 1'b1;
       discard_waiting(m);
       m.commit_valid = 1'b0;
       m.integrating = 1'b0;
@@ -1832,7 +1876,7 @@ package csh_model_pkg;
     // update records at the pass of their apply index (step 4)
     function void intctl_due(csh_chan_model m, longint r);
       byte age;
-      if (!m.upd_int.valid || (r - longint'(m.upd_int.upd.apply_index)) < 0) return;
+      if (!m.upd_int.valid || !index_reached(r, m.upd_int.upd.apply_index)) return;
       age = byte'(m.upd_int.upd.gen - m.reseed_gen);
       m.upd_int.valid = 1'b0;
       if (age < 0) begin
@@ -1875,7 +1919,7 @@ package csh_model_pkg;
     // a sum of slews applies at the pass of the record that started it, and every record
     // left in the sum counts once
     function void apply_slew(csh_chan_model m, longint r, ref slew_wait_t w, input bit carrier);
-      if (!w.valid || (w.first_pass >= 0 && r < w.first_pass) || !index_reached(r, w.apply_index)) return;
+      if (!w.valid || (w.first_pass >= 0 && round_count < w.first_pass) || !index_reached(r, w.apply_index)) return;
       if (m.state == ChIdle || m.state == ChArmed) begin
         w.valid = 1'b0;
         note_discard(m);
@@ -1890,7 +1934,7 @@ package csh_model_pkg;
         if (!w.valid) return;
       end
       w.valid = 1'b0;
-      if (w.first_pass >= 0 && r == w.first_pass && INDEX_W'(r) != w.apply_index) begin
+      if (w.first_pass >= 0 && round_count == w.first_pass && INDEX_W'(r) != w.apply_index) begin
         m.flags_seen.late_update = 1'b1;
         m.late_passes++;
         if (verbose) $display("model: channel %0d applies a late host slew at %0d (apply index %0d)",
@@ -1905,7 +1949,7 @@ package csh_model_pkg;
     function void apply_one(csh_chan_model m, longint r, ref pending_update_t pending);
       update_t u;
       byte age;
-      if (!pending.valid || (pending.first_pass >= 0 && r < pending.first_pass) ||
+      if (!pending.valid || (pending.first_pass >= 0 && round_count < pending.first_pass) ||
           !index_reached(r, pending.upd.apply_index)) return;
       u = pending.upd;
       pending.valid = 1'b0;
@@ -1916,7 +1960,7 @@ package csh_model_pkg;
                               m.chan, u.gen, r, m.reseed_gen);
         return;
       end
-      if (pending.first_pass >= 0 && r == pending.first_pass && INDEX_W'(r) != u.apply_index) begin
+      if (pending.first_pass >= 0 && round_count == pending.first_pass && INDEX_W'(r) != u.apply_index) begin
         m.flags_seen.late_update = 1'b1;
         m.late_passes++;
         if (verbose) $display("model: channel %0d applies a late record at %0d (apply index %0d)",
@@ -2444,8 +2488,8 @@ package csh_model_pkg;
       // The pass of sample r - 1 ended a code period after it saw the first commit, so the
       // first applies at this epoch and a successor taken since is a commit of its own.
       bound = m.prev_valid && m.prev_cmd == CmdCommit && m.epoch_next &&
-              (m.state == ChPreroll || m.state == ChTracking) && r - 1 >= m.prev_take_round;
-      if (m.commit_valid && m.prev_valid && taken(m, r) && !bound) m.prev_valid = 1'b0;
+              (m.state == ChPreroll || m.state == ChTracking) && round_count - 1 >= m.prev_take_round;
+      if (m.commit_valid && m.prev_valid && taken(m, round_count) && !bound) m.prev_valid = 1'b0;
       swapped = 1'b0;
       m.stopped_at_epoch = 1'b0;
       m.pass_discard = 1'b0;
@@ -2458,7 +2502,7 @@ package csh_model_pkg;
       if (swapped) swap_commits(m);
       // The channel is idle from the epoch of this pass, which sees the idle state at its
       // start, so a successor seen by this pass arms the channel here and can start it.
-      if (m.stopped_at_epoch && m.commit_valid && taken(m, r)) begin
+      if (m.stopped_at_epoch && m.commit_valid && taken(m, round_count)) begin
         csh_chan_model again[$];
         pass_body(m, r, samples, again, 1'b1);
       end
@@ -2484,7 +2528,7 @@ package csh_model_pkg;
       longint extra;
       longint reduce;
 
-      if (m.commit_valid && taken(m, r) && m.state == ChIdle && m.commit_cmd == CmdCommit) begin
+      if (m.commit_valid && taken(m, round_count) && m.state == ChIdle && m.commit_cmd == CmdCommit) begin
         m.state = ChArmed;
       end
 
@@ -2494,10 +2538,10 @@ package csh_model_pkg;
       // The pass that ended the code period made the decisions of an epoch at this pass, so
       // records that this pass sees come after them.
       arrive_late = !again && m.epoch_next && (m.state == ChPreroll || m.state == ChTracking) &&
-                    !(m.commit_valid && taken(m, r) && m.commit_cmd == CmdDisableNow);
+                    !(m.commit_valid && taken(m, round_count) && m.commit_cmd == CmdDisableNow);
       if (!again && !arrive_late) take_arrivals(m, r);
 
-      if (m.commit_valid && taken(m, r) && m.commit_cmd == CmdDisableNow) begin
+      if (m.commit_valid && taken(m, round_count) && m.commit_cmd == CmdDisableNow) begin
         if (m.state == ChTracking && m.integrating) begin
           close_dump(m, r, 1'b1, round_count);
         end
@@ -2509,10 +2553,10 @@ package csh_model_pkg;
         discard_waiting(m);
       end
 
-      if (m.commit_valid && taken(m, r) && m.commit_cmd == CmdCommit &&
+      if (m.commit_valid && taken(m, round_count) && m.commit_cmd == CmdCommit &&
           (m.state == ChIdle || m.state == ChArmed)) begin
         m.state = ChArmed;
-        if ((r - longint'(m.commit_cfg.start_index)) >= 0) start_channel(m, r);
+        if (index_reached(r, m.commit_cfg.start_index)) start_channel(m, r);
       end
 
       if (m.state == ChIdle || m.state == ChArmed) begin
@@ -2525,7 +2569,7 @@ package csh_model_pkg;
       m.epoch_next = 1'b0;
       if (epoch) begin
         // an epoch at sample r takes a commit that the pass of sample r - 1 saw
-        code_epoch(m, r, m.commit_valid && taken(m, r - 1));
+        code_epoch(m, r, m.commit_valid && taken(m, round_count - 1));
         if (arrive_late) take_arrivals(m, r);
         // idle from this epoch on, so this pass discards every waiting record
         if (m.state == ChIdle) begin
@@ -2606,10 +2650,10 @@ package csh_model_pkg;
         probe = m.clone("");
         probe.probe = 1'b1;
         probe.epoch_next = 1'b0;
-        code_epoch(probe, r, probe.commit_valid && taken(probe, r - 1));
+        code_epoch(probe, r, probe.commit_valid && taken(probe, round_count - 1));
         // a successor taken before this pass arms the channel that the epoch stopped
         if (probe.state == ChIdle && probe.prev_valid && probe.prev_cmd == CmdCommit &&
-            r >= probe.prev_take_round) begin
+            round_count >= probe.prev_take_round) begin
           probe.state = ChArmed;
         end
         x.entry = probe.entry_now(r);

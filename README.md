@@ -188,6 +188,14 @@ assumptions allow traffic (`make formal`, `doc/formal.rst`).
   machine. The four synchronization tests (`sync_bits`, `sync_e6`,
   `sync_loss`, `sync_secondary`) alone take 1,830 CPU seconds, because each
   needs its full simulated time to reach synchronization.
+  most not on the present RTL. With the present testbench and model,
+  `random_mix`, `preset_running`, `reset_domains`, `full_load` and
+  `update_delivery` passed in Verilator, and `slew_mix` on the testbench
+  before the model's preset and band-map changes.
+- The CI run takes about 34 minutes on an 8-core machine, against an aim of
+  ten. The test step alone needs about 33 minutes of its eight cores, and the
+  longest tests (`sync_bits`, `sync_e6`, `sync_loss`, `sync_secondary`) each
+  need their full simulated time to reach synchronization.
 - Single 2,000-update jitter runs range from -1.92 to +1.36 dB around the
   formula, so several single runs miss the 1 dB target, while the pooled
   figure of six runs meets it (`make test-loop_accuracy`).
@@ -228,16 +236,17 @@ assumptions allow traffic (`make formal`, `doc/formal.rst`).
 - A backward preset of the round index while a slew waits holds every later
   slew of that kind for as many rounds as the jump, so the specification
   allows a backward preset only while no slew waits (Preset of the round
-  index). The reference model follows forward presets only, and its
-  integration-control timing and armed starts do not take the wrap of the
-  48-bit index into account, so `preset_running` checks neither across the
-  wrap.
-- The environment's host slew task, used by `main_path`, `random_mix`,
-  `sync_loss` and `slew_mix`, places a host slew at its lane without the
-  model's arbiter, so those tests keep host slews away from other records'
-  grants. Only `update_delivery` sweeps host slews across grants, and it does
-  not reach the loop engine's forward limit, its credit limit or a
-  replacement inside the lock and integration-control queues.
+  index).
+- No top-level test reaches the loop engine's forward limit or a replacement
+  inside the lock or integration-control queue. The forward limit needs code
+  periods below 255 samples, where the loop engine chapter has its
+  `ForwardNeverHeld` assertion fail (Input queue), so the interface
+  specification's rule for a held forward cannot be checked at the top level
+  without that assertion firing. A queue replacement needs two records of one
+  channel within the few cycles that a record waits in its queue, which only
+  a disable now one round after an epoch dump, in a burst that backs up the
+  queue, could bring about. `full_load` reaches the credit limit, and it and
+  `update_delivery` print the model's count of all three.
 - A loop-engine update cannot be made late at the top level without failing
   the engine's own assertion, so only host slews (`late_update`) and a lock
   record (`late_lock`) are forced late.
@@ -249,6 +258,16 @@ assumptions allow traffic (`make formal`, `doc/formal.rst`).
   requirement and was not traced, so the sweep runs 1.05 and 1.1. The top
   and bottom recentring counts cannot be made to
   run apart at the top level, and the band model has no band or core reset.
+- With a band clock faster than the core clock, two late entries can stand
+  before the entry of a round, which then rides its round as a substitute
+  (`doc/band_if.rst`). The top and bottom recentring counts cannot be made to
+  run apart at the top level, and the cycle model of the band interface has no
+  band or core reset, because the band interface chapter gives the close of
+  the FIFO's other side after a reset only as within two of its clock edges
+  and does not give when the read side opens again (Resets). `reset_domains`
+  compares every record over the reset of band A, which it stops first, and
+  leaves out band B's samples from two rounds before its reset, which cuts it
+  off while it delivers, to its new start.
 - The specification does not give the cycle of the event-mark interrupt, the
   timing of a refused slew register access, or the cycle of the event that
   each statistics counter counts. `reg_timing` checks the read and write
