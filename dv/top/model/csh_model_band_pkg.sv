@@ -154,6 +154,7 @@ package csh_model_band_pkg;
     bit             started;
     longint         start_index;
     longint         slip;
+    bit             slip_saturated;
     int             recentres;
     longint         faults;
     longint         causes[4];
@@ -200,6 +201,7 @@ package csh_model_band_pkg;
       started = 1'b0;
       start_index = 0;
       slip = 0;
+      slip_saturated = 1'b0;
       recentres = 0;
       faults = 0;
       causes = '{0, 0, 0, 0};
@@ -267,7 +269,9 @@ package csh_model_band_pkg;
     endfunction
 
     function logic [31:0] slip_at(longint c);
-      return {8'(value_at(RegRecentres, c)), 8'd0, 16'(value_at(RegSlip, c))};
+      longint value;
+      value = value_at(RegSlip, c);
+      return {8'(value_at(RegRecentres, c)), 7'd0, 1'(value >>> 16), 16'(value)};
     endfunction
 
     // every core cycle up to and including last
@@ -525,12 +529,14 @@ package csh_model_band_pkg;
               start_index = r + BAND_LATENCY;
               set_reg(RegStart, cycle_of(r + 1, SLOT_START_FIRST), start_index);
             end else begin
-              shift = longint'(shortint'(16'(head.tag - expected)));
+              shift = longint'($signed(48'(head.tag - expected)));
               slip = slip + shift;
+              if (slip > 32767 || slip < -32768) slip_saturated = 1'b1;
               if (slip > 32767) slip = 32767;
               if (slip < -32768) slip = -32768;
               start_index = start_index - shift;
-              set_reg(RegSlip, cycle_of(r, SLOT_SLIP), slip);
+              // SATURATED rides above the 16-bit sum
+              set_reg(RegSlip, cycle_of(r, SLOT_SLIP), {47'd0, slip_saturated, 16'(slip)});
               set_reg(RegStart, cycle_of(r, SLOT_START_MOVED), start_index);
               moves[$].wait_end = r;
               moves[$].shift = shift;
