@@ -161,6 +161,9 @@ package csh_tb_pkg;
     static function logic [19:0] late_update();
       return 20'(CSH_LATE_UPDATE);
     endfunction
+    static function logic [19:0] refused();
+      return 20'(CSH_REFUSED);
+    endfunction
 
     // shadow rows
     static function logic [19:0] shadow(int c, int word);

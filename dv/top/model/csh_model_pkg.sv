@@ -372,6 +372,8 @@ package csh_model_pkg;
     longint first_pass;
   } pending_update_t;
 
+  localparam int LOOP_GROUPS = 8;
+
   // waiting slew of one kind: the first record's apply index and source, and the host and
   // loop parts of the sum, each with its own total and record count
   typedef struct {
@@ -386,10 +388,13 @@ package csh_model_pkg;
     int          host_records;
     logic [31:0] loop_value;
     int          loop_records;
-    // Generation of the newest loop record. Within the T_APPLY rounds that a record waits,
-    // only a re-seeding commit can move the reseed generation past it, and that commit
-    // passes every loop record of the sum at once.
+    // generation of the newest loop record
     logic [7:0]  gen;
+    // loop part by generation, so that each loop record is judged by its own
+    logic [7:0]  group_gen[LOOP_GROUPS];
+    logic [31:0] group_value[LOOP_GROUPS];
+    int          group_records[LOOP_GROUPS];
+    int          groups;
   } slew_wait_t;
 
   // code RAM page of a channel: 8,192 chips in 256 words, chip k in bit k mod 32 of word k / 32
@@ -526,6 +531,9 @@ package csh_model_pkg;
     // passes that discarded a record, as the lanes count them
     bit          pass_discard;
     int          discard_passes;
+    // passes that refused a code word or a code slew sum
+    bit          pass_refuse;
+    int          refuse_passes;
     // a copy that works out an entry, whose dumps go nowhere
     bit          probe;
 
@@ -597,6 +605,8 @@ package csh_model_pkg;
       late_passes = 0;
       pass_discard = 1'b0;
       discard_passes = 0;
+      pass_refuse = 1'b0;
+      refuse_passes = 0;
       probe = 1'b0;
       dm_known = 1'b0;
       dm_gen = '0;
@@ -648,6 +658,7 @@ package csh_model_pkg;
       c.flags_seen = flags_seen; c.upd_lock = upd_lock; c.upd_loop = upd_loop; c.upd_int = upd_int;
       c.code_wait = code_wait; c.carr_wait = carr_wait; c.late_passes = late_passes;
       c.pass_discard = pass_discard; c.discard_passes = discard_passes; c.probe = probe;
+      c.pass_refuse = pass_refuse; c.refuse_passes = refuse_passes;
       c.dm_known = dm_known; c.dm_gen = dm_gen; c.dm_len = dm_len; c.dm_phase = dm_phase;
       c.loop_state = loop_state.clone();
       c.prompt_q = prompt_q; c.dump_q = dump_q; c.meas_q = meas_q;
@@ -1359,6 +1370,19 @@ package csh_model_pkg;
       return total;
     endfunction
 
+    // passes of all channels that refused a code word or sum, as the REFUSED register counts them
+    function int refuse_events();
+      int total;
+      total = 0;
+      for (int c = 0; c < num_chan; c++) if (cand[c].size() > 0) total += cand[c][0].refuse_passes;
+      return total;
+    endfunction
+
+    // len * 2^32 < MIN_CODE_PERIOD * x, a code period below the bound
+    static function bit short_period(longint len, longint x);
+      return (len <<< 32) < longint'(csh_corr_lane_pkg::MIN_CODE_PERIOD) * x;
+    endfunction
+
     function void note_discard(csh_chan_model m);
       m.flags_seen.discarded = 1'b1;
       m.pass_discard = 1'b1;
@@ -1441,29 +1465,62 @@ package csh_model_pkg;
         w.loop_value = '0;
         w.loop_records = 0;
         w.gen = u.gen;
+        w.groups = 0;
       end
       if (u.host) begin
         w.host_value = w.host_value + value;
         w.host_records++;
       end else begin
+        int g;
         w.loop_value = w.loop_value + value;
         w.loop_records++;
         w.gen = u.gen;
+        g = 0;
+        while (g < w.groups && w.group_gen[g] != u.gen) g++;
+        if (g == LOOP_GROUPS) begin
+          $fatal(1, "model: channel %0d has loop slews of more than %0d generations waiting", m.chan, LOOP_GROUPS);
+        end
+        if (g == w.groups) begin
+          w.groups++;
+          w.group_gen[g] = u.gen;
+          w.group_value[g] = '0;
+          w.group_records[g] = 0;
+        end
+        w.group_value[g] = w.group_value[g] + value;
+        w.group_records[g]++;
       end
       w.value = w.host_value + w.loop_value;
       w.records = w.host_records + w.loop_records;
     endfunction
 
-    // drops the loop part of a waiting sum once the reseed generation has passed it; the
-    // host part still applies at the sum's pass
+    // drops each loop record of a waiting sum that the reseed generation has passed,
+    // whatever the order of arrival; the rest still applies at the sum's pass
     function bit drop_stale_loop(csh_chan_model m, ref slew_wait_t w);
-      if (!w.valid || w.loop_records == 0 || byte'(w.gen - m.reseed_gen) >= 0) return 1'b0;
+      int kept;
+      bit dropped;
+      if (!w.valid || w.loop_records == 0) return 1'b0;
+      kept = 0;
+      dropped = 1'b0;
       w.loop_value = '0;
       w.loop_records = 0;
-      w.value = w.host_value;
-      w.records = w.host_records;
-      w.valid = (w.host_records > 0);
-      return 1'b1;
+      for (int g = 0; g < w.groups; g++) begin
+        if (byte'(w.group_gen[g] - m.reseed_gen) < 0) begin
+          dropped = 1'b1;
+          continue;
+        end
+        w.group_gen[kept] = w.group_gen[g];
+        w.group_value[kept] = w.group_value[g];
+        w.group_records[kept] = w.group_records[g];
+        w.loop_value = w.loop_value + w.group_value[g];
+        w.loop_records += w.group_records[g];
+        kept++;
+      end
+      w.groups = kept;
+      if (kept > 0) w.gen = w.group_gen[kept - 1];
+      w.value = w.host_value + w.loop_value;
+      w.records = w.host_records + w.loop_records;
+      w.valid = (w.records > 0);
+      return dropped;
     endfunction
 
     // the pending commit has been seen by the pass of round r
@@ -1861,15 +1918,28 @@ package csh_model_pkg;
     // host records carry that pass, and loop and lock records only where a test sets it
     function void apply_updates(csh_chan_model m, longint r);
       int late_before;
+      bit rising_sum;
       late_before = m.late_passes;
       discard_stale(m);
       intctl_due(m, r);
-      apply_one(m, r, m.upd_lock);
-      apply_one(m, r, m.upd_loop);
+      // a code slew sum that is not negative and applies here bounds the code word too
+      rising_sum = slew_due(m, r, m.code_wait) && !m.code_wait.value[31];
+      apply_one(m, r, m.upd_lock, rising_sum);
+      apply_one(m, r, m.upd_loop, rising_sum);
       apply_slew(m, r, m.code_wait, 1'b0);
       apply_slew(m, r, m.carr_wait, 1'b1);
       // the lane counts a pass once, however many of its records are late
       if (m.late_passes > late_before + 1) m.late_passes = late_before + 1;
+    endfunction
+
+    // the sum is taken at this pass, applied or refused
+    function bit slew_due(csh_chan_model m, longint r, slew_wait_t w);
+      return w.valid && !(w.first_pass >= 0 && r < w.first_pass) && index_reached(r, w.apply_index) &&
+             m.state != ChIdle && m.state != ChArmed;
+    endfunction
+
+    function longint code_len(csh_chan_model m);
+      return longint'(m.active.code.len_m1) + 1;
     endfunction
 
     // a sum of slews applies at the pass of the record that started it, and every record
@@ -1896,13 +1966,21 @@ package csh_model_pkg;
         if (verbose) $display("model: channel %0d applies a late host slew at %0d (apply index %0d)",
                               m.chan, r, w.apply_index);
       end
+      // a code slew sum that is not negative and would shorten a period below the bound is
+      // taken and changes nothing
+      if (!carrier && !w.value[31] && short_period(code_len(m), longint'(m.code_freq) + (64'd1 << 30))) begin
+        m.pass_refuse = 1'b1;
+        if (verbose) $display("model: channel %0d refuses a code slew sum %h at %0d (code word %h)", m.chan,
+                              w.value, r, m.code_freq);
+        return;
+      end
       // slews arrive in 2^-24 chip and the remainder counts 2^-32 chip
       if (carrier) m.carr_phase = m.carr_phase + longint'($signed(w.value));
       else m.slew_rem = m.slew_rem + (longint'($signed(w.value)) <<< 8);
       m.slew_count = m.slew_count + 8'(w.records);
     endfunction
 
-    function void apply_one(csh_chan_model m, longint r, ref pending_update_t pending);
+    function void apply_one(csh_chan_model m, longint r, ref pending_update_t pending, input bit rising_sum);
       update_t u;
       byte age;
       if (!pending.valid || (pending.first_pass >= 0 && r < pending.first_pass) ||
@@ -1925,7 +2003,15 @@ package csh_model_pkg;
       if (u.cn0_vld) m.cn0 = u.cn0;
       if (u.lock_vld) m.lock = u.lock;
       if (u.carr_freq_vld) m.carr_freq = u.carr_freq;
-      if (u.code_freq_vld) m.code_freq = u.code_freq;
+      if (u.code_freq_vld) begin
+        if (short_period(code_len(m), longint'(u.code_freq)) ||
+            (short_period(code_len(m), longint'(u.code_freq) + (64'd1 << 30)) && (m.slew_rem > 0 || rising_sum))) begin
+          m.pass_refuse = 1'b1;
+          if (verbose) $display("model: channel %0d refuses the code word %h at %0d", m.chan, u.code_freq, r);
+        end else begin
+          m.code_freq = u.code_freq;
+        end
+      end
     endfunction
 
     // integration control of the dump manager; 1 when it posts a record
@@ -2449,6 +2535,7 @@ package csh_model_pkg;
       swapped = 1'b0;
       m.stopped_at_epoch = 1'b0;
       m.pass_discard = 1'b0;
+      m.pass_refuse = 1'b0;
       if (m.prev_valid) begin
         swap_commits(m);
         swapped = 1'b1;
@@ -2462,7 +2549,8 @@ package csh_model_pkg;
         csh_chan_model again[$];
         pass_body(m, r, samples, again, 1'b1);
       end
-      // the lane's discard event pulses once for a pass
+      // the lane's refused and discard events pulse once for a pass
+      if (m.pass_refuse) m.refuse_passes++;
       if (m.pass_discard) begin
         m.discard_passes++;
         if (!m.probe) begin

@@ -23,7 +23,9 @@ module tb_slew_stale;
   localparam int BumpCount = 3;
   localparam logic [31:0] BumpSlew = 32'h0080_0000;
   localparam logic [31:0] HostSlewLoopFirst = 32'hFFE0_0000;
-  localparam logic [31:0] HostSlewHostFirst = 32'h0010_0000;
+  // Both host slews are negative. A sum that is not negative is refused at this code word,
+  // because it would shorten a period below 255 samples.
+  localparam logic [31:0] HostSlewHostFirst = 32'hFFF0_0000;
   // Measurement epochs every ten code periods, half a period from the code epochs, so
   // that no entry falls within the rounds in which a record is on its way to its lane
   localparam longint EpochPeriod = 10 * Period;
@@ -449,6 +451,15 @@ module tb_slew_stale;
       check(count_then == 0 && env.model_count(ChHostFirst, k) == 0 && expected >= 0 && after == expected,
             $sformatf("channel %0d: slew count %0d then %0d, expected 0 then %0d", ChHostFirst, count_then, after,
                       expected));
+    end
+
+    // bump-jump slews that reach the lane alone are refused
+    begin
+      logic [31:0] refused;
+      env.host.read_ok(csh_regs::refused(), refused);
+      $display("REFUSED %0d, the model counts %0d", refused, env.model.refuse_events());
+      check(refused == 32'(env.model.refuse_events()) && refused > 0,
+            $sformatf("REFUSED %0d, the model counts %0d", refused, env.model.refuse_events()));
     end
 
     env.summary();

@@ -201,9 +201,7 @@ assumptions allow traffic (`make formal`, `doc/formal.rst`).
   applied (interface specification, Configuration banks and commits). The
   lane's unit test runs its short codes with the bound lowered to one sample,
   and `corr_lane_period` tests the design's bound. The top-level model
-  does not follow the refusal yet, so `slew_stale`, whose 25-chip channels
-  run at the bound and take positive code slews, fails and is listed in
-  `dv/known_failures.txt`.
+  follows the refusal, and `code_bound` drives it at the top.
 - A backward preset of the round index while a slew waits holds every later
   slew of that kind for as many rounds as the jump, so the specification
   allows a backward preset only while no slew waits (Preset of the round
