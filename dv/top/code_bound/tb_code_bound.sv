@@ -1,0 +1,165 @@
+module tb_code_bound;
+  import csh_pkg::*;
+  import csh_model_pkg::*;
+  import csh_tb_pkg::*;
+  import csh_tb_regs_pkg::*;
+  import csh_tb_env_pkg::*;
+
+  localparam int Channels = 28;
+  localparam int SatBoc = 0;
+  localparam int Chan = 4;
+
+  // 25 chips: the largest code word whose period is not below 255 samples
+  localparam longint Period = 255;
+  localparam logic [31:0] BoundWord = 32'd421_075_225;
+  localparam logic [31:0] StartWord = BoundWord - 32'd64;
+  localparam int RisingSlew = 32'h0010_0000;
+  localparam int FallingSlew = -32'sh0010_0000;
+  localparam longint EpochPeriod = 2 * Period;
+  localparam longint EpochPhase = Period / 2;
+
+  csh_tb_harness #(
+    .LargeBuild (1'b0)
+  ) u_harness ();
+
+  csh_env env;
+  csh_loop_cfg loop;
+
+  // loops open with the code loop on and no gains, so that every record carries NOM as
+  // its code word and nothing else
+  function automatic csh_loop_cfg word_loop();
+    csh_loop_cfg cfg;
+    cfg = new();
+    cfg.aid = 0;
+    cfg.nom = StartWord;
+    cfg.enable = 1'b1;
+    cfg.carr_mode = 0;
+    cfg.code_en = 1'b1;
+    cfg.costas = 1'b0;
+    cfg.set = 0;
+    cfg.bump_count = 0;
+    for (int s = 0; s < 4; s++) begin
+      cfg.coef_k[s] = '{0, 0, 0, 0, 0, 0, 0};
+      cfg.coef_s[s] = '{0, 0, 0, 0, 0, 0, 0};
+    end
+    return cfg;
+  endfunction
+
+  // round offset rounds after the channel's next code epoch
+  task automatic into_period(int offset);
+    longint epoch;
+    epoch = env.epoch_after(Chan, round_now() + 2);
+    check(epoch > 0, "the channel has no next code epoch");
+    env.wait_round(epoch + offset);
+  endtask
+
+  // The block reads NOM for the dumps issued after the write is answered and the model
+  // for the dumps it processes after this call. Mid-period both lie between two dumps.
+  task automatic write_nom(logic [31:0] value);
+    env.host.write_ok(csh_regs::loop_nom(Chan), value);
+    loop.nom = value;
+    $display("index %0d: NOM of channel %0d set to %0d", round_now(), Chan, value);
+  endtask
+
+  task automatic check_state(string step, logic [31:0] word, int refused, int slews);
+    logic [31:0] value;
+    csh_chan_model m;
+    env.host.read_ok(csh_regs::refused(), value);
+    m = env.model.cand[Chan][0];
+    $display("%s: REFUSED %0d, model %0d, code word %0d, slew count %0d", step, value,
+             env.model.refuse_events(), m.code_freq, m.slew_count);
+    check(value == 32'(env.model.refuse_events()),
+          $sformatf("%s: REFUSED %0d, the model counts %0d", step, value, env.model.refuse_events()));
+    check(env.model.refuse_events() == refused && m.code_freq == word && int'(m.slew_count) == slews,
+          $sformatf("%s: the model has %0d refusals, code word %0d and slew count %0d, not %0d, %0d and %0d",
+                    step, env.model.refuse_events(), m.code_freq, m.slew_count, refused, word, slews));
+  endtask
+
+  initial begin
+    chan_cfg_t cfg;
+    longint start_round;
+    longint grid;
+    int accepted;
+    sat_t s;
+
+    #1;
+    env = new(u_harness.axil, u_harness.axi, 2, u_harness.misc, Channels);
+    env.attach_band(0, u_harness.band_vif[0]);
+    env.attach_band(1, u_harness.band_vif[1]);
+    env.load_case();
+    env.watchdog_limit = 64'd572_880 * 4;
+
+    u_harness.rst_n = 1'b0;
+    env.power_up();
+    u_harness.rst_n = 1'b1;
+    env.wait_cycles(8);
+    env.start_band(0);
+    env.start_band(1);
+    env.start_background();
+    env.set_requant(0, 12, 26, 40);
+    env.set_lock(5, 3);
+    env.set_prompts(1'b1);
+    env.setup_ring(0, env.meas_ring);
+    env.setup_ring(1, env.prompt_ring);
+    env.host.write_ok(csh_regs::irq_enable(), 32'h3FFF);
+    env.tie_band(0, 0);
+    env.tie_band(1, 0);
+    env.start_plan();
+
+    // measurement epochs half a period from the code epochs
+    start_round = env.start_index[0] + 4000;
+    s = env.sats[SatBoc];
+    env.load_code_ram(Chan, env.code_chips[s.code], RESP_OKAY, accepted);
+    cfg = env.sat_config(SatBoc, start_round, '{128, 64, 0, -64, -128});
+    cfg.code_freq = StartWord;
+    cfg.loop_reset = 1'b1;
+    grid = start_round + (((longint'(cfg.code.len_m1) + 1) <<< 32) -
+                          ((longint'(cfg.start_chip) <<< 32) | longint'(cfg.start_frac)) +
+                          longint'(cfg.code_freq) - 1) / longint'(cfg.code_freq);
+    grid = grid + EpochPhase - ((grid - round_now() - 20) / Period) * Period;
+    env.set_epochs(grid, EpochPeriod);
+    loop = word_loop();
+    env.set_loop(Chan, loop);
+    env.commit(Chan, cfg);
+    env.poll_rings = 1'b1;
+    env.wait_round(start_round + 3 * Period);
+    into_period(Period / 2);
+    check_state("start", StartWord, 0, 0);
+
+    // a word exactly at the bound applies
+    write_nom(BoundWord);
+    into_period(Period / 2);
+    into_period(Period / 2);
+    check_state("word at the bound", BoundWord, 0, 0);
+
+    // one word above is refused once, and the word at the bound sent after it applies
+    write_nom(BoundWord + 32'd1);
+    into_period(Period / 2);
+    write_nom(BoundWord);
+    into_period(Period / 2);
+    into_period(Period / 2);
+    check_state("word above the bound", BoundWord, 1, 0);
+
+    // at the bound any slew that is not negative would shorten the period
+    into_period(60);
+    env.host_slew(Chan, 1'b0, RisingSlew);
+    env.wait_round(round_now() + 40);
+    check_state("rising slew", BoundWord, 2, 0);
+
+    // a negative slew lengthens it and applies
+    into_period(60);
+    env.host_slew(Chan, 1'b0, FallingSlew);
+    env.wait_round(round_now() + 40);
+    check_state("falling slew", BoundWord, 2, 1);
+
+    into_period(Period / 2);
+    into_period(Period / 2);
+    check_state("end", BoundWord, 2, 1);
+    env.drain();
+    env.check_no_late();
+    env.summary();
+    env.report(10, Channels * 4);
+    finish_test();
+    $finish;
+  end
+endmodule
