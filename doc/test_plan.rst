@@ -377,8 +377,10 @@ A loop code word exactly at the code period bound of 255        ``code_bound``
 samples on a 25-chip code, which applies, and one word above,
 which is refused while the word at the bound stays. At that
 word a rising host code slew is refused without a slew count
-and a falling one applies. ``REFUSED`` rises by one for each
-refusing pass and equals the model's count
+and a falling one applies. On a 100-chip code a rising slew
+applies at the largest word ``w`` with ``short(w + 2^30)``
+false and is refused one word above. ``REFUSED`` rises by one
+for each refusing pass and equals the model's count
 A lock record on its way to its lane when a forward preset of   ``late_lock``
 5,000 rounds lands. It applies late: ``LATE_UPDATE`` 1, the
 ``loop_late`` interrupt and ``late_update`` in one entry of

@@ -8,6 +8,7 @@ module tb_code_bound;
   localparam int Channels = 28;
   localparam int SatBoc = 0;
   localparam int Chan = 4;
+  localparam int ChanLong = 18;
 
   // 25 chips: the largest code word whose period is not below 255 samples
   localparam longint Period = 255;
@@ -17,6 +18,9 @@ module tb_code_bound;
   localparam int FallingSlew = -32'sh0010_0000;
   localparam longint EpochPeriod = 2 * Period;
   localparam longint EpochPhase = Period / 2;
+  // 100 chips: the largest code word w with short(w + 2^30) false, about 703 samples a period
+  localparam logic [31:0] SlewWord = 32'd610_559_076;
+  localparam longint LongPeriod = 704;
 
   csh_tb_harness #(
     .LargeBuild (1'b0)
@@ -61,11 +65,11 @@ module tb_code_bound;
     $display("index %0d: NOM of channel %0d set to %0d", round_now(), Chan, value);
   endtask
 
-  task automatic check_state(string step, logic [31:0] word, int refused, int slews);
+  task automatic check_state(string step, logic [31:0] word, int refused, int slews, int c = Chan);
     logic [31:0] value;
     csh_chan_model m;
     env.host.read_ok(csh_regs::refused(), value);
-    m = env.model.cand[Chan][0];
+    m = env.model.cand[c][0];
     $display("%s: REFUSED %0d, model %0d, code word %0d, slew count %0d", step, value,
              env.model.refuse_events(), m.code_freq, m.slew_count);
     check(value == 32'(env.model.refuse_events()),
@@ -80,6 +84,8 @@ module tb_code_bound;
     longint start_round;
     longint grid;
     int accepted;
+    int code_long;
+    code_cfg_t code;
     sat_t s;
 
     #1;
@@ -154,7 +160,40 @@ module tb_code_bound;
 
     into_period(Period / 2);
     into_period(Period / 2);
-    check_state("end", BoundWord, 2, 1);
+    check_state("end of the 25-chip code", BoundWord, 2, 1);
+
+    // On 100 chips a rising slew applies at the largest word that leaves room for it, and
+    // is refused one word above. The loops of the channel stay off.
+    code_long = -1;
+    foreach (env.codes[k]) if (env.codes[k].len_m1 == 99) code_long = k;
+    check(code_long >= 0, "the case has no 100-chip code");
+    env.load_code_ram(ChanLong, env.code_chips[code_long], RESP_OKAY, accepted);
+    cfg = env.sat_config(SatBoc, round_now() + 400, '{128, 64, 0, -64, -128});
+    code = env.codes[code_long];
+    code.boc = 1'b0;
+    code.tap_off = cfg.code.tap_off;
+    cfg.code = code;
+    cfg.start_chip = '0;
+    cfg.start_frac = '0;
+    cfg.code_freq = SlewWord;
+    env.commit(ChanLong, cfg);
+    env.wait_round(longint'(cfg.start_index) + 2 * LongPeriod);
+    check_state("100 chips", SlewWord, 2, 0, ChanLong);
+    env.host_slew(ChanLong, 1'b0, RisingSlew);
+    env.wait_round(round_now() + 40);
+    check_state("rising slew at the largest word", SlewWord, 2, 1, ChanLong);
+    cfg.code_freq = SlewWord + 32'd1;
+    cfg.loop_reset = 1'b0;
+    env.commit(ChanLong, cfg);
+    env.wait_round(round_now() + 2 * LongPeriod);
+    check_state("one word above", SlewWord + 32'd1, 2, 1, ChanLong);
+    env.host_slew(ChanLong, 1'b0, RisingSlew);
+    env.wait_round(round_now() + 40);
+    check_state("rising slew one word above", SlewWord + 32'd1, 3, 1, ChanLong);
+    env.host_slew(ChanLong, 1'b0, FallingSlew);
+    env.wait_round(round_now() + 40);
+    check_state("falling slew one word above", SlewWord + 32'd1, 3, 2, ChanLong);
+    env.wait_round(round_now() + LongPeriod);
     env.drain();
     env.check_no_late();
     env.summary();
