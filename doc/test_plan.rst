@@ -211,7 +211,7 @@ AGC loop closed through the front end: lockout, floor and AGC
 recovery
 The AGC step response of bands A and B, every word at           ``agc_step``
 ``band_agc_o`` against the model
-Band A channels identical with band B in bypass and in hybrid   ``mit_isolation``
+Band A channels identical with band B in bypass and in hybrid   ``isolation``
 mode (two copies of the block)
 
 A reset of band A and one of band B in mid traffic, with the    ``mit_band_reset``
@@ -266,9 +266,9 @@ quarter chip of the signal
 Handoffs to a tracking channel (busy), with a code frequency    ``acq_busy``
 word of 2^31 or more (refused) and with a margin of 0 (late),
 each reported with ``acq_handoff`` and nothing changed
-A windowed search on band A while six channels track, against   ``acq_isolation``
-a copy of the block without the search: every prompt record
-and measurement entry identical
+A windowed search on band A while eight channels track,         ``isolation``
+against a copy of the block without the search: every prompt
+record and measurement entry identical
 A full-period search of the 10,230-chip code made of 8,190-     ``acq_e6_full``
 and 2,040-chip segments at 10.23 Mcps, 1-bit snapshot storage
 A 10.23 Mcps code at +10 kHz over 20 noncoherent milliseconds   ``acq_drift``

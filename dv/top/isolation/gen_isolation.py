@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Writes the main-path sample files and code table into the test's build folder."""
+"""Writes the isolation test's sample files and the floating-point search of its capture."""
 
 import subprocess
 import sys
@@ -7,6 +7,6 @@ from pathlib import Path
 
 root = Path(sys.argv[1])
 seed = sys.argv[2]
-subprocess.run([sys.executable, str(root / "dv/top/gen/csh_siggen.py"),
-                "--case", str(root / "dv/tests/cases/main_path.json"),
-                "--seed", seed, "--out", "."], check=True)
+subprocess.run([sys.executable, str(root / "dv/top/gen/csh_acq_gen.py"),
+                "--case", str(root / "dv/tests/cases/isolation.json"),
+                "--seed", seed], check=True)
