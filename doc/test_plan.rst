@@ -233,10 +233,10 @@ A 2,046-chip code with the 20-bit secondary code starting in    ``sync_secondary
 the middle of the sequence with inverted polarity
 A 1,023-chip code with 50 bit/s data, bit sync, then 20 ms      ``sync_bits``
 integrations with the coefficient set switch and no cycle slip
-10,230-chip codes with a 10-bit and a 20-bit secondary code     ``sync_e6``
-The segment switch on the epoch wrap at the highest code rate   ``sync_seg_wrap``
+10,230-chip codes with a 10-bit and a 20-bit secondary code     ``sync_secondary``
+The segment switch on the epoch wrap at the highest code rate   ``sync_secondary``
 with a secondary code running
-Loss of sync by a half-cycle slew and its recovery, and a       ``sync_loss``
+Loss of sync by a half-cycle slew and its recovery, and a       ``sync_secondary``
 commit's restart, with ``LONG_SET`` given up and taken again
 ==============================================================  ==========================
 
@@ -385,7 +385,7 @@ records cycle by cycle, as the interface chapter gives it (Delivery of update
 records), so the pass that first sees each record follows from the rules.
 ``update_delivery`` sends its host slews through the model's arbiter and
 sweeps them and disables across record grants. The environment's slew task,
-which ``main_path``, ``random_mix``, ``sync_loss`` and ``slew_mix`` use, still
+which ``main_path``, ``random_mix``, ``sync_secondary`` and ``slew_mix`` use, still
 places a host slew at its lane without the arbiter, so those tests keep their
 host slews 40 rounds or more from a dump whose record could meet them.
 ``late_lock`` relies on the lower bound that the chapters give. The lane offers a dump 12 cycles after the
