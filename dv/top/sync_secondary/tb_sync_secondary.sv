@@ -6,8 +6,9 @@ module tb_sync_secondary;
 
   localparam int Channels = 28;
   // Channel 17 finds its 20-bit secondary code, waits for the start of a code cycle and
-  // ends its third 4 ms integration, the last that any check needs, at about 38 ms.
-  localparam int RunMs = 44;
+  // ends its third 4 ms integration, the last that any check needs, at round 1,563,533
+  // (38.2 ms). Its timing follows from the signal, not from the noise.
+  localparam int RunMs = 40;
   localparam int PeriodSamples = 40920;
   localparam int LossPeriods = 2;
   localparam int ChLoss = 1;
