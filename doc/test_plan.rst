@@ -214,7 +214,7 @@ AGC loop closed through the front end: lockout, floor and AGC
 recovery
 The AGC step response of bands A and B, every word at           ``agc_step``
 ``band_agc_o`` against the model
-Band A channels identical with band B in bypass and in hybrid   ``mit_isolation``
+Band A channels identical with band B in bypass and in hybrid   ``isolation``
 mode (two copies of the block)
 
 A reset of band A and one of band B in mid traffic, with the    ``mit_band_reset``
@@ -241,10 +241,10 @@ A 2,046-chip code with the 20-bit secondary code starting in    ``sync_secondary
 the middle of the sequence with inverted polarity
 A 1,023-chip code with 50 bit/s data, bit sync, then 20 ms      ``sync_bits``
 integrations with the coefficient set switch and no cycle slip
-10,230-chip codes with a 10-bit and a 20-bit secondary code     ``sync_e6``
-The segment switch on the epoch wrap at the highest code rate   ``sync_seg_wrap``
+10,230-chip codes with a 10-bit and a 20-bit secondary code     ``sync_secondary``
+The segment switch on the epoch wrap at the highest code rate   ``sync_secondary``
 with a secondary code running
-Loss of sync by a half-cycle slew and its recovery, and a       ``sync_loss``
+Loss of sync by a half-cycle slew and its recovery, and a       ``sync_secondary``
 commit's restart, with ``LONG_SET`` given up and taken again
 ==============================================================  ==========================
 
@@ -274,9 +274,9 @@ quarter chip of the signal
 Handoffs to a tracking channel (busy), with a code frequency    ``acq_busy``
 word of 2^31 or more (refused) and with a margin of 0 (late),
 each reported with ``acq_handoff`` and nothing changed
-A windowed search on band A while six channels track, against   ``acq_isolation``
-a copy of the block without the search: every prompt record
-and measurement entry identical
+A windowed search on band A while eight channels track,         ``isolation``
+against a copy of the block without the search: every prompt
+record and measurement entry identical
 A full-period search of the 10,230-chip code made of 8,190-     ``acq_e6_full``
 and 2,040-chip segments at 10.23 Mcps, 1-bit snapshot storage
 A 10.23 Mcps code at +10 kHz over 20 noncoherent milliseconds   ``acq_drift``
@@ -401,7 +401,7 @@ records cycle by cycle, as the interface chapter gives it (Delivery of update
 records), so the pass that first sees each record follows from the rules.
 Every host slew written by the environment's slew task goes through the
 model's arbiter, with the handshake cycle that the bus gave it, so
-``main_path``, ``random_mix``, ``sync_loss`` and ``slew_mix`` write their
+``main_path``, ``random_mix``, ``sync_secondary`` (its ``sync_loss`` case) and ``slew_mix`` write their
 slews at any cycle, and ``random_mix`` and ``slew_mix`` place them at random
 slots. ``update_delivery`` also sweeps host slews and disables across record
 grants. ``late_update`` and ``slew_stale`` place their host slews at a first
