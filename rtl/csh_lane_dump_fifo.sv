@@ -17,34 +17,56 @@ module csh_lane_dump_fifo
     input  logic  ready_i
 );
 
-  // The head entry sits in its own register, so that the dump manager's lane select reads flops
-  // and not the storage read mux. Head and storage together hold SLOTS dumps.
+  // The take of the dump manager is registered before it moves the buffer, so its lane select
+  // ends at one flop and not at the enables of the head register and the array. The buffer then
+  // pops one cycle late, and until it has, the entry behind the head is offered instead. Two
+  // registers, head and next, sit in front of the array, and the array keeps one more entry than
+  // the 14 the buffer offers, for the dump that is taken but not yet popped.
   localparam int unsigned Depth = SLOTS;
   localparam int unsigned StoreDepth = Depth - 1;
   localparam int unsigned PtrW = $clog2(StoreDepth);
   localparam int unsigned CountW = $clog2(StoreDepth + 1);
+  localparam int unsigned LevelW = $clog2(Depth + 2);
 
+  logic              take_q;
   logic              head_valid_q;
+  logic              next_valid_q;
   logic [  PtrW-1:0] wr_ptr_q;
   logic [  PtrW-1:0] rd_ptr_q;
   logic [CountW-1:0] count_q;
   logic              store_empty;
-  logic              store_full;
   logic              pop;
-  logic              head_load;
+  logic              head_from_next;
+  logic              head_from_push;
+  logic              next_from_store;
+  logic              next_from_push;
   logic              store_read;
-  logic              bypass;
   logic              store_write;
+  logic              store_advance;
+  logic [LevelW-1:0] stored_level;
+  logic              full;
 
+  // physical pop of the dump taken in the last cycle
+  assign pop = take_q;
   assign store_empty = count_q == '0;
-  assign store_full = count_q == CountW'(StoreDepth);
-  assign valid_o = head_valid_q;
-  assign pop = head_valid_q && ready_i;
-  assign head_load = !head_valid_q || pop;
-  assign store_read = head_load && !store_empty;
-  assign bypass = head_load && store_empty && push_i;
-  assign store_write = push_i && !bypass && (!store_full || store_read);
-  assign overflow_o = push_i && !bypass && !store_write;
+
+  // refill of head and next after the pop, from the next stage back or from the push
+  assign head_from_next = pop && next_valid_q;
+  assign head_from_push = push_i && (pop ? !next_valid_q : !head_valid_q);
+  assign next_from_store = pop && next_valid_q && !store_empty;
+  assign next_from_push = push_i && (pop ? next_valid_q && store_empty :
+                                           head_valid_q && !next_valid_q);
+  assign store_read = next_from_store;
+  assign store_write = push_i && !head_from_push && !next_from_push;
+
+  // fill as offered, without the dump taken but not yet popped
+  assign stored_level = LevelW'(head_valid_q) + LevelW'(next_valid_q) + LevelW'(count_q);
+  assign full = stored_level == LevelW'(Depth) + LevelW'(take_q);
+
+  // A dump that finds the buffer full without a take in the same cycle is dropped. Its row is
+  // still written, beyond the tail, so that only the pointer and count follow the take.
+  assign overflow_o = push_i && full && !ready_i;
+  assign store_advance = store_write && !overflow_o;
 
   function automatic logic [PtrW-1:0] next_ptr(logic [PtrW-1:0] ptr);
     return ptr == PtrW'(StoreDepth - 1) ? '0 : ptr + PtrW'(1);
@@ -52,23 +74,25 @@ module csh_lane_dump_fifo
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      take_q <= 1'b0;
       head_valid_q <= 1'b0;
+      next_valid_q <= 1'b0;
       wr_ptr_q <= '0;
       rd_ptr_q <= '0;
       count_q <= '0;
     end else begin
-      if (head_load) begin
-        head_valid_q <= store_read || bypass;
-      end
-      if (store_write) begin
+      take_q <= valid_o && ready_i;
+      head_valid_q <= (pop ? next_valid_q : head_valid_q) || push_i;
+      next_valid_q <= next_from_store || next_from_push || (!pop && next_valid_q);
+      if (store_advance) begin
         wr_ptr_q <= next_ptr(wr_ptr_q);
       end
       if (store_read) begin
         rd_ptr_q <= next_ptr(rd_ptr_q);
       end
-      if (store_write && !store_read) begin
+      if (store_advance && !store_read) begin
         count_q <= count_q + CountW'(1);
-      end else if (store_read && !store_write) begin
+      end else if (store_read && !store_advance) begin
         count_q <= count_q - CountW'(1);
       end
     end
@@ -125,10 +149,11 @@ module csh_lane_dump_fifo
       .rdata_o(rd_q)
   );
 
-  // head register, loaded from storage or straight from the push when storage is empty
+  // head and next registers
   dump_t pushed;
   dump_t stored;
   dump_t head_q;
+  dump_t next_q;
 
   always_comb begin
     pushed = '{
@@ -160,16 +185,26 @@ module csh_lane_dump_fifo
   end
 
   always_ff @(posedge clk_i) begin
-    if (store_read || bypass) begin
-      head_q <= bypass ? pushed : stored;
+    if (head_from_next || head_from_push) begin
+      head_q <= head_from_next ? next_q : pushed;
+    end
+    if (next_from_store || next_from_push) begin
+      next_q <= next_from_store ? stored : pushed;
     end
   end
 
-  assign dump_o = head_q;
+  // offered entry
+  assign valid_o = take_q ? next_valid_q : head_valid_q;
+  assign dump_o  = take_q ? next_q : head_q;
 
   `CSH_ASSERT_NEVER(DumpOverflow, overflow_o, clk_i, rst_ni)
   `CSH_ASSERT(CountInRange, 32'(count_q) <= StoreDepth, clk_i, rst_ni)
-  `CSH_ASSERT(HeadFilledFirst, !store_empty |-> head_valid_q, clk_i, rst_ni)
+  `CSH_ASSERT(OfferedInRange, 32'(stored_level) - 32'(take_q) <= Depth, clk_i, rst_ni)
+  `CSH_ASSERT(HeadFilledFirst, next_valid_q |-> head_valid_q, clk_i, rst_ni)
+  `CSH_ASSERT(NextFilledFirst, !store_empty |-> next_valid_q, clk_i, rst_ni)
+  `CSH_ASSERT(TakenIsHead, take_q |-> head_valid_q, clk_i, rst_ni)
+  `CSH_ASSERT(FullArrayRead, count_q == CountW'(StoreDepth) && store_write |-> store_read, clk_i,
+              rst_ni)
   `CSH_ASSERT_KNOWN(ValidKnown, valid_o, clk_i, rst_ni)
   `CSH_ASSERT_KNOWN(DumpKnown, valid_o ? dump_o : '0, clk_i, rst_ni)
   `CSH_ASSERT(DumpStable, valid_o && !ready_i |=> valid_o && $stable(dump_o), clk_i, rst_ni)
