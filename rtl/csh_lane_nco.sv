@@ -92,41 +92,32 @@ module csh_lane_nco
   localparam int unsigned CarrHalf = NCO_W / 2;
 
   // code step
-  // One add serves both signs of the remainder. For a remainder in (0, 2^30) it is the step
-  // code_freq + rem. For a negative one above -2^32 its carry tells whether code_freq + rem is
-  // still positive, and its low word is then the step. Larger remainders need no add.
+  // The fraction is added to every candidate step here, and stage 5 only picks one. For a
+  // remainder in (0, 2^30) the step is code_freq + rem. For a negative one above -2^32 the carry
+  // of code_freq + rem tells whether that step is still positive, and the sum with the fraction
+  // then carries one more. Larger remainders need no add.
   localparam int unsigned ExtraBit = SLEW_EXTRA_MAX_LOG2;
 
   logic [   NCO_W:0] s4_sum;
+  logic [ NCO_W+1:0] s4_frac_rem;
+  logic [   NCO_W:0] s4_frac_freq;
   logic              s4_rem_zero;
   logic              s4_rem_negative;
   logic              s4_rem_big;
   logic              s4_rem_near;
   logic              s4_back_positive;
-  logic [ NCO_W-1:0] s4_step;
   logic [CarrHalf:0] s4_carr_low;
 
   assign s4_sum = {1'b0, s4_code_freq_q} + {1'b0, s4_rem_q[NCO_W-1:0]};
+  assign s4_frac_rem = {2'b0, s4_code_frac_q} + {2'b0, s4_code_freq_q} +
+      {2'b0, s4_rem_q[NCO_W-1:0]};
+  assign s4_frac_freq = {1'b0, s4_code_frac_q} + {1'b0, s4_code_freq_q};
   assign s4_rem_zero = s4_rem_q == '0;
   assign s4_rem_negative = s4_rem_q[SLEW_REM_W-1];
   assign s4_rem_big = !s4_rem_negative && s4_rem_q[SLEW_REM_W-2:ExtraBit] != '0;
   assign s4_rem_near = s4_rem_q[SLEW_REM_W-1:NCO_W] == '1;
   assign s4_back_positive = s4_rem_near && s4_sum[NCO_W];
   assign s4_carr_low = {1'b0, s4_carr_frac_q[CarrHalf-1:0]} + {1'b0, s4_carr_inc_q[CarrHalf-1:0]};
-
-  always_comb begin
-    if (s4_hold_q) begin
-      s4_step = '0;
-    end else if (s4_rem_zero) begin
-      s4_step = s4_code_freq_q;
-    end else if (s4_rem_negative) begin
-      s4_step = s4_back_positive ? s4_sum[NCO_W-1:0] : '0;
-    end else if (s4_rem_big) begin
-      s4_step = {s4_code_freq_q[NCO_W-1:ExtraBit] + 1'b1, s4_code_freq_q[ExtraBit-1:0]};
-    end else begin
-      s4_step = s4_sum[NCO_W-1:0];
-    end
-  end
 
   logic        [            31:0] s5_carr_cycles_q;
   logic                           s5_carr_sign_q;
@@ -137,7 +128,8 @@ module csh_lane_nco
   logic        [      CHIP_W-1:0] s5_chip_next_q;
   logic                           s5_last_q;
   logic        [       NCO_W-1:0] s5_code_frac_q;
-  logic        [       NCO_W-1:0] s5_step_q;
+  logic        [       NCO_W+1:0] s5_frac_rem_q;
+  logic        [         NCO_W:0] s5_frac_freq_q;
   logic signed [  SLEW_REM_W-1:0] s5_rem_q;
   logic        [         NCO_W:0] s5_sum_q;
   logic                           s5_hold_q;
@@ -158,7 +150,8 @@ module csh_lane_nco
       s5_chip_next_q <= '0;
       s5_last_q <= 1'b0;
       s5_code_frac_q <= '0;
-      s5_step_q <= '0;
+      s5_frac_rem_q <= '0;
+      s5_frac_freq_q <= '0;
       s5_rem_q <= '0;
       s5_sum_q <= '0;
       s5_hold_q <= 1'b1;
@@ -177,7 +170,8 @@ module csh_lane_nco
       s5_chip_next_q <= s4_chip_next_q;
       s5_last_q <= s4_last_q;
       s5_code_frac_q <= s4_code_frac_q;
-      s5_step_q <= s4_step;
+      s5_frac_rem_q <= s4_frac_rem;
+      s5_frac_freq_q <= s4_frac_freq;
       s5_rem_q <= s4_rem_q;
       s5_sum_q <= s4_sum;
       s5_hold_q <= s4_hold_q;
@@ -229,7 +223,20 @@ module csh_lane_nco
   // code fraction, chip and carrier cycles
   logic [NCO_W:0] s5_code_sum;
 
-  assign s5_code_sum = {1'b0, s5_code_frac_q} + {1'b0, s5_step_q};
+  always_comb begin
+    if (s5_hold_q) begin
+      s5_code_sum = {1'b0, s5_code_frac_q};
+    end else if (s5_rem_zero_q) begin
+      s5_code_sum = s5_frac_freq_q;
+    end else if (s5_rem_negative_q) begin
+      s5_code_sum = s5_back_positive_q ? {s5_frac_rem_q[NCO_W+1], s5_frac_rem_q[NCO_W-1:0]} :
+          {1'b0, s5_code_frac_q};
+    end else if (s5_rem_big_q) begin
+      s5_code_sum = {s5_frac_freq_q[NCO_W:ExtraBit] + 1'b1, s5_frac_freq_q[ExtraBit-1:0]};
+    end else begin
+      s5_code_sum = s5_frac_rem_q[NCO_W:0];
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -254,8 +261,14 @@ module csh_lane_nco
   end
 
   // the step never carries past one chip
-  `CSH_ASSERT_NEVER(StepOverflow, !s4_hold_q && s4_rem_q > 0 && s4_step < s4_code_freq_q, clk_i,
-                    rst_ni)
-  `CSH_ASSERT(HoldNoAdvance, s4_hold_q |-> s4_step == '0 && s4_carr_inc_q == '0, clk_i, rst_ni)
+  `CSH_ASSERT_NEVER(
+      StepOverflow,
+      !s4_hold_q && s4_rem_q > 0 && (s4_rem_big ? s4_code_freq_q[NCO_W-1:ExtraBit] == '1 : s4_sum[NCO_W]),
+      clk_i, rst_ni)
+  `CSH_ASSERT(
+      BackStepCarries,
+      !s4_hold_q && !s4_rem_zero && s4_back_positive |-> s4_frac_rem[NCO_W+1:NCO_W] != 2'b00,
+      clk_i, rst_ni)
+  `CSH_ASSERT(HoldNoAdvance, s4_hold_q |-> s4_carr_inc_q == '0, clk_i, rst_ni)
 
 endmodule
