@@ -19,8 +19,9 @@ Submodule              Contents
 ``csh_acq_search``     Search core: snapshot, MAC array, FFTs, accumulation, peak search
 ``csh_acq_detect``     Detection decision
 ``csh_acq_handoff``    Handoff arithmetic and the request to the channel manager
-``csh_acq_mul``        Pipelined unsigned multiplier of 8-bit digits, one product or
-                       one 32-bit add per stage
+``csh_acq_mul``        Pipelined unsigned multiplier of 8-bit digits, one product (or
+                       two 8 by 4 bit products, then their add) or one 32-bit add per
+                       stage
 =====================  ==============================================================
 
 Ports
@@ -492,7 +493,8 @@ detects when
 as unsigned integers and ``cell_count`` is not 0, that is when the peak is at
 least ``t / 16`` times the mean of all cells. A search that reports no cells
 never detects. Both products are formed exactly by pipelined multipliers of
-8-bit digits and compared as 64-bit values, so no division is made. The
+8-bit digits, each digit product split into two 8 by 4 bit products, and
+compared as 64-bit values in one stage, so no division is made. The
 decision is made for every search, also when the capture was invalid.
 
 Record

@@ -19,7 +19,6 @@ module csh_acq_detect
   localparam int unsigned PeakW = ACQ_MAG_W + ACQ_CELLS_W;
   localparam int unsigned SumW = ACQ_THRESH_W + ACQ_SUM_W;
   localparam int unsigned CmpW = 64;
-  localparam int unsigned HalfW = CmpW / 2;
 
   // peak * count and threshold * sum, side by side
   logic             peak_valid;
@@ -28,9 +27,10 @@ module csh_acq_detect
   logic [ SumW-1:0] sum_prod;
 
   csh_acq_mul #(
-      .AW     (ACQ_CELLS_W),
-      .BW     (ACQ_MAG_W),
-      .ACopies(ACQ_CELLS_COPIES)
+      .AW        (ACQ_CELLS_W),
+      .BW        (ACQ_MAG_W),
+      .ACopies   (ACQ_CELLS_COPIES),
+      .SplitParts(1'b1)
   ) u_peak_mul (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -42,9 +42,10 @@ module csh_acq_detect
   );
 
   csh_acq_mul #(
-      .AW     (ACQ_THRESH_W),
-      .BW     (ACQ_SUM_W),
-      .ACopies(ACQ_THRESH_COPIES)
+      .AW        (ACQ_THRESH_W),
+      .BW        (ACQ_SUM_W),
+      .ACopies   (ACQ_THRESH_COPIES),
+      .SplitParts(1'b1)
   ) u_sum_mul (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -73,35 +74,18 @@ module csh_acq_detect
   assign left  = CmpW'({peak_prod, ACQ_THRESH_FRAC'(0)});
   assign right = CmpW'(sum_prod);
 
-  // compare by halves
-  logic high_greater_q;
-  logic high_equal_q;
-  logic low_not_less_q;
-  logic cmp_valid_q;
-  logic cells_q;
+  // one compare, in the stage that the split byte products leave free
   logic detected_q;
   logic valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      high_greater_q <= 1'b0;
-      high_equal_q   <= 1'b0;
-      low_not_less_q <= 1'b0;
-      cmp_valid_q    <= 1'b0;
-      cells_q        <= 1'b0;
-      detected_q     <= 1'b0;
-      valid_q        <= 1'b0;
+      detected_q <= 1'b0;
+      valid_q    <= 1'b0;
     end else begin
-      cmp_valid_q <= peak_valid;
-      valid_q     <= cmp_valid_q;
+      valid_q <= peak_valid;
       if (peak_valid) begin
-        high_greater_q <= left[CmpW-1:HalfW] > right[CmpW-1:HalfW];
-        high_equal_q   <= left[CmpW-1:HalfW] == right[CmpW-1:HalfW];
-        low_not_less_q <= left[HalfW-1:0] >= right[HalfW-1:0];
-        cells_q        <= cell_count_held != '0;
-      end
-      if (cmp_valid_q) begin
-        detected_q <= (high_greater_q || (high_equal_q && low_not_less_q)) && cells_q;
+        detected_q <= left >= right && cell_count_held != '0;
       end
     end
   end

@@ -1,20 +1,21 @@
 `include "csh_assert.svh"
 
 module csh_acq_mul #(
-    parameter  int unsigned AW      = 32,
-    parameter  int unsigned BW      = 32,
-    parameter  int unsigned ACopies = 1,
-    parameter  int unsigned BCopies = 1,
-    localparam int unsigned ProdW   = AW + BW,
-    localparam int unsigned DigitW  = 16,
-    localparam int unsigned ADigs   = (AW + DigitW - 1) / DigitW,
-    localparam int unsigned BDigs   = (BW + DigitW - 1) / DigitW,
-    localparam int unsigned ByteW   = DigitW / 2,
-    localparam int unsigned ABytes  = (AW + ByteW - 1) / ByteW,
-    localparam int unsigned BBytes  = (BW + ByteW - 1) / ByteW,
-    localparam int unsigned Cols    = ADigs + BDigs,
-    localparam int unsigned Chunks  = (Cols + 1) / 2,
-    localparam int unsigned Lat     = 2 + Chunks
+    parameter  int unsigned AW         = 32,
+    parameter  int unsigned BW         = 32,
+    parameter  int unsigned ACopies    = 1,
+    parameter  int unsigned BCopies    = 1,
+    parameter  bit          SplitParts = 1'b0,
+    localparam int unsigned ProdW      = AW + BW,
+    localparam int unsigned DigitW     = 16,
+    localparam int unsigned ADigs      = (AW + DigitW - 1) / DigitW,
+    localparam int unsigned BDigs      = (BW + DigitW - 1) / DigitW,
+    localparam int unsigned ByteW      = DigitW / 2,
+    localparam int unsigned ABytes     = (AW + ByteW - 1) / ByteW,
+    localparam int unsigned BBytes     = (BW + ByteW - 1) / ByteW,
+    localparam int unsigned Cols       = ADigs + BDigs,
+    localparam int unsigned Chunks     = (Cols + 1) / 2,
+    localparam int unsigned Lat        = 2 + Chunks + int'(SplitParts)
 ) (
     input  logic                       clk_i,
     input  logic                       rst_ni,
@@ -51,10 +52,38 @@ module csh_acq_mul #(
   // operand over registered copies.
   part_t [ABytes-1:0][BBytes-1:0] part_q;
 
-  always_ff @(posedge clk_i) begin
-    for (int i = 0; i < ABytes; i++) begin
-      for (int j = 0; j < BBytes; j++) begin
-        part_q[i][j] <= a_byte[j%ACopies][i] * b_byte[i%BCopies][j];
+  if (SplitParts) begin : g_split
+    // each byte product as two 8 x 4 products and their add, a stage each
+    localparam int unsigned NibbleW = ByteW / 2;
+    localparam int unsigned HalfW = ByteW + NibbleW;
+
+    typedef logic [HalfW-1:0] half_t;
+
+    half_t [ABytes-1:0][BBytes-1:0] low_q;
+    half_t [ABytes-1:0][BBytes-1:0] high_q;
+
+    always_ff @(posedge clk_i) begin
+      for (int i = 0; i < ABytes; i++) begin
+        for (int j = 0; j < BBytes; j++) begin
+          low_q[i][j]  <= a_byte[j%ACopies][i] * b_byte[i%BCopies][j][NibbleW-1:0];
+          high_q[i][j] <= a_byte[j%ACopies][i] * b_byte[i%BCopies][j][ByteW-1:NibbleW];
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      for (int i = 0; i < ABytes; i++) begin
+        for (int j = 0; j < BBytes; j++) begin
+          part_q[i][j] <= PartW'(low_q[i][j]) + (PartW'(high_q[i][j]) << NibbleW);
+        end
+      end
+    end
+  end else begin : g_whole
+    always_ff @(posedge clk_i) begin
+      for (int i = 0; i < ABytes; i++) begin
+        for (int j = 0; j < BBytes; j++) begin
+          part_q[i][j] <= a_byte[j%ACopies][i] * b_byte[i%BCopies][j];
+        end
       end
     end
   end
