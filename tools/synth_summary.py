@@ -22,6 +22,8 @@ RESULTS_KEYS = {
     "cpu": "cpu",
     "peak memory": "memory",
 }
+# tops that hold the whole design, whose paths are given by unit; csh_gnss_small is the small build
+WHOLE_DESIGNS = ("csh_gnss", "csh_gnss_small")
 TIMING_KEYS = ("data_endpoints", "data_failing", "data_worst_slack", "data_total_negative_slack")
 MACRO_RE = re.compile(r"^\s*(\d+)\s+([\d.]+)\s+(fakeram\w+|fakeregfile\w+)\s*$")
 ESTIMATE_RE = re.compile(r"\[FLOW-040\] (\d+) cells, (\d+) of them registers, area ([\d.]+); (.*)$")
@@ -119,7 +121,7 @@ def parse_log(folder):
 
 def unit_of(top, name):
     """The unit that holds a register of the whole design, from its instance path."""
-    if top != "csh_gnss":
+    if top not in WHOLE_DESIGNS:
         return top
     for part in name.split("."):
         match = re.fullmatch(r"u_(\w+)", part)

@@ -22,3 +22,6 @@ SYNTH_RUN := $(ROOT)/tools/synth.sh
 SYNTH_SUMMARY := $(ROOT)/tools/synth_summary.py
 
 export SIM_TEMPLATE SIM_RANDOM_INIT SIM_RANDOM_MODULE SIM_LIBRARY_FILE SIM_ERROR_RE SIM_BUILD_ERROR_RE SYNTH
+
+# simulation of a synthesized netlist with the kit's cell models, from unknown values or a seed
+NETLIST_RUN := $(ROOT)/tools/netlist.sh
