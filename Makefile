@@ -26,11 +26,16 @@ SYN_MACRO_LIBS := $(sort $(wildcard $(SYN_LIB_DIR)/fakeram7_*.lib $(SYN_LIB_DIR)
 SYN_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYN_SDC := syn/csh_gnss.sdc
 SYN_LIST := rtl/csh_gnss_large.f
+SYN_SMALL_LIST := rtl/csh_gnss_small.f
 SYN_UNITS := csh_corr_lane csh_code_gen csh_loop_engine csh_lock_cn0 csh_dump_mgr csh_ring_dma csh_acq_search \
   csh_acq csh_mitigation csh_host_if csh_band_if csh_timebase csh_chan_mgr csh_update_arb
-SYN_TOPS := csh_gnss $(SYN_UNITS)
+# csh_gnss is the large build, and csh_gnss_small the same top with LargeBuild = 0
+SYN_TOPS := csh_gnss csh_gnss_small $(SYN_UNITS)
+syn_module = $(if $(filter csh_gnss_small,$(1)),csh_gnss,$(1))
+syn_list = $(if $(filter csh_gnss_small,$(1)),$(SYN_SMALL_LIST),$(SYN_LIST))
+syn_params = $(if $(filter csh_gnss_small,$(1)),LargeBuild=0)
 
-.PHONY: all ci lint test test-times elab synth mutants coverage venv clean list-tests $(addprefix test-,$(TESTS))
+.PHONY: all ci lint test test-times elab synth netlist mutants coverage venv clean list-tests $(addprefix test-,$(TESTS))
 
 all: ci
 
@@ -100,10 +105,26 @@ coverage: $(call result_files,$(TESTS),verilator)
 # every top is built even after a failure; the summary fails on any failed run or missed clock
 synth:
 	@export SYN_SLOW_LIBS="$(SYN_SLOW_LIBS)" SYN_MACRO_LIBS="$(SYN_MACRO_LIBS)" SYN_DONT_USE="$(SYN_DONT_USE)"; \
-	for top in $(SYN_TOPS); do \
-	  $(SYNTH_RUN) $(ROOT) build/syn/$$top $$top $(SYN_SDC) $(SYN_LIST); \
-	done; \
+	$(foreach top,$(SYN_TOPS),$(SYNTH_RUN) $(ROOT) build/syn/$(top) $(call syn_module,$(top)) $(SYN_SDC) \
+	  $(call syn_list,$(top)) $(call syn_params,$(top));) \
 	$(PYTHON) $(SYNTH_SUMMARY) build/syn $(SYN_TOPS)
+
+# gate-level checks of the small build's netlist (not in CI): a start from unknown values through
+# the reset, then the main path's sequence shortened; make synth writes the netlist, or this
+# target synthesizes it when it is missing
+NETLIST := build/syn/csh_gnss_small/synth.v
+NETLIST_CELLS := $(sort $(wildcard $(SYN_PLATFORM_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_*.v))
+NETLIST_SEED := 1
+
+netlist: $(NETLIST)
+	@export NETLIST_CELLS="$(NETLIST_CELLS)"; status=0; \
+	$(NETLIST_RUN) $(ROOT) build/netlist/reset_known dv/netlist/reset_known $(NETLIST) x || status=1; \
+	$(NETLIST_RUN) $(ROOT) build/netlist/main_short dv/netlist/main_short $(NETLIST) $(NETLIST_SEED) \
+	  || status=1; \
+	exit $$status
+
+$(NETLIST):
+	@$(MAKE) --no-print-directory synth SYN_TOPS=csh_gnss_small || [ -f $@ ]
 
 # python packages for the test generators, pinned in scripts/requirements.txt
 venv: build/venv/.done
@@ -114,6 +135,6 @@ build/venv/.done: scripts/requirements.txt
 	touch $@
 
 clean:
-	rm -rf build/test build/lint build/elab build/mutants build/syn build/coverage
+	rm -rf build/test build/lint build/elab build/mutants build/syn build/netlist build/coverage
 
 FORCE:
