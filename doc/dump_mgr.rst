@@ -54,7 +54,11 @@ A lane must hold its dump stable until it is taken. Nothing is taken from a
 lane in reset or in the first cycle after it. The lock unit sees every
 dump that the loop engine takes, so ``dump_ready_i`` alone decides the flow.
 A register request is registered before it is decoded and is answered in the
-second cycle after it is presented.
+second cycle after it is presented. The ``INTCFG`` or ``SYNCCFG`` row that it
+addresses is read in the cycle in which it is presented, so the merge and check
+of a write start at flops. The host holds a request until it is answered, so
+no write comes between that read and the access that uses it (assertion
+``ConfigReadAhead``).
 
 Collection
 ----------

@@ -190,6 +190,7 @@ module csh_dump_mgr
 
   logic sync_cfg_we;
   logic [ChanAddrW-1:0] sync_cfg_addr;
+  logic [ChanAddrW-1:0] sync_cfg_raddr;
   synccfg_t sync_cfg_wdata;
   synccfg_t sync_cfg_rdata;
   logic sync_code_we;
@@ -215,7 +216,7 @@ module csh_dump_mgr
       .cfg_we_i      (sync_cfg_we),
       .cfg_waddr_i   (sync_cfg_addr),
       .cfg_wdata_i   (sync_cfg_wdata),
-      .cfg_raddr_i   (sync_cfg_addr),
+      .cfg_raddr_i   (sync_cfg_raddr),
       .cfg_rdata_o   (sync_cfg_rdata),
       .code_we_i     (sync_code_we),
       .code_waddr_i  (sync_code_addr),
@@ -244,20 +245,20 @@ module csh_dump_mgr
   csh_dump_intctl #(
       .NumChannels(NumChannels)
   ) u_intctl (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .accept_i   (accept),
-      .taken_i    (taken),
-      .t0_valid_i (t0_valid_q),
-      .cfg_raddr_o(cfg_raddr[0]),
-      .cfg_i      (intcfg_t'(cfg_rdata[0])),
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .accept_i    (accept),
+      .taken_i     (taken),
+      .t0_valid_i  (t0_valid_q),
+      .cfg_raddr_o (cfg_raddr[0]),
+      .cfg_i       (intcfg_t'(cfg_rdata[0])),
       .sync_valid_i(sync_valid),
       .sync_i      (sync_result),
-      .upd_valid_o(upd_valid_o),
-      .upd_o      (upd_o),
-      .upd_ready_i(upd_ready_i),
-      .post_o     (post),
-      .replace_o  (replace)
+      .upd_valid_o (upd_valid_o),
+      .upd_o       (upd_o),
+      .upd_ready_i (upd_ready_i),
+      .post_o      (post),
+      .replace_o   (replace)
   );
 
   // register access
@@ -283,9 +284,13 @@ module csh_dump_mgr
   logic [31:0] mask_written;
   logic [1:0] mask_index;
   logic mask_hit;
+  logic [11:0] ahead_offset;
   logic [11:0] intcfg_offset;
   logic intcfg_hit;
+  logic intcfg_hit_q;
+  logic [ChanAddrW-1:0] intcfg_addr_q;
   intcfg_t intcfg_read;
+  intcfg_t intcfg_read_q;
   logic [31:0] intcfg_value;
   logic [31:0] intcfg_written;
   logic intcfg_legal;
@@ -295,6 +300,9 @@ module csh_dump_mgr
   intcfg_t intcfg_wdata;
   logic [11:0] synccfg_offset;
   logic synccfg_hit;
+  logic synccfg_hit_q;
+  logic [ChanAddrW-1:0] sync_cfg_addr_q;
+  synccfg_t sync_cfg_read_q;
   logic [31:0] synccfg_value;
   logic [31:0] synccfg_written;
   logic synccfg_legal;
@@ -332,31 +340,58 @@ module csh_dump_mgr
   assign mask_word = mask_wide[32*mask_index+:32];
   assign mask_written = (mask_word & ~write_mask) | (req_q.wdata & write_mask);
 
-  assign intcfg_offset = offset - OffIntcfg;
-  assign intcfg_hit = offset >= OffIntcfg && offset < OffIntcfg + 12'(4 * NumChannels);
+  // The INTCFG and SYNCCFG windows are decoded and their files read from the request at the port,
+  // a cycle ahead of its access, so that the merge and legality check of a write start at flops.
+  // The host holds a request until it is answered and a write is made in its access cycle, so a
+  // row read ahead is never one that a write changes before the access that uses it.
+  assign ahead_offset = reg_req_i.addr[11:0];
+  assign intcfg_offset = ahead_offset - OffIntcfg;
+  assign intcfg_hit = ahead_offset >= OffIntcfg && ahead_offset < OffIntcfg + 12'(4 * NumChannels);
   assign cfg_raddr[1] = ChanAddrW'(intcfg_offset[11:2]);
   assign intcfg_read = intcfg_t'(cfg_rdata[1]);
+  assign synccfg_offset = ahead_offset - OffSyncCfg;
+  assign synccfg_hit = ahead_offset >= OffSyncCfg &&
+      ahead_offset < OffSyncCfg + 12'(4 * NumChannels);
+  assign sync_cfg_raddr = ChanAddrW'(synccfg_offset[11:2]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      intcfg_hit_q <= 1'b0;
+      synccfg_hit_q <= 1'b0;
+      intcfg_addr_q <= '0;
+      sync_cfg_addr_q <= '0;
+    end else begin
+      intcfg_hit_q <= intcfg_hit;
+      synccfg_hit_q <= synccfg_hit;
+      intcfg_addr_q <= cfg_raddr[1];
+      sync_cfg_addr_q <= sync_cfg_raddr;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    intcfg_read_q   <= intcfg_read;
+    sync_cfg_read_q <= sync_cfg_rdata;
+  end
+
   assign intcfg_value = {
-    15'b0, intcfg_read.enable, 3'b0, intcfg_read.phase, 3'b0, intcfg_read.periods_m1 + 1'b1
+    15'b0, intcfg_read_q.enable, 3'b0, intcfg_read_q.phase, 3'b0, intcfg_read_q.periods_m1 + 1'b1
   };
   assign intcfg_written = (intcfg_value & ~write_mask) | (req_q.wdata & write_mask);
   assign intcfg_legal = intcfg_written[4:0] >= 5'd1 && intcfg_written[4:0] <= 5'(MAX_PERIODS) &&
       intcfg_written[12:8] < intcfg_written[4:0];
 
   // synchronization settings, status flags and secondary codes
-  assign synccfg_offset = offset - OffSyncCfg;
-  assign synccfg_hit = offset >= OffSyncCfg && offset < OffSyncCfg + 12'(4 * NumChannels);
-  assign sync_cfg_addr = ChanAddrW'(synccfg_offset[11:2]);
+  assign sync_cfg_addr = sync_cfg_addr_q;
   assign synccfg_value = {
-    sync_cfg_rdata.thresh,
-    sync_cfg_rdata.bits,
-    sync_cfg_rdata.loss,
+    sync_cfg_read_q.thresh,
+    sync_cfg_read_q.bits,
+    sync_cfg_read_q.loss,
     1'b0,
-    sync_cfg_rdata.len_m1,
-    sync_cfg_rdata.confirm,
+    sync_cfg_read_q.len_m1,
+    sync_cfg_read_q.confirm,
     1'b0,
-    sync_cfg_rdata.data,
-    sync_cfg_rdata.mode
+    sync_cfg_read_q.data,
+    sync_cfg_read_q.mode
   };
   assign synccfg_written = (synccfg_value & ~write_mask) | (req_q.wdata & write_mask);
 
@@ -408,22 +443,22 @@ module csh_dump_mgr
       rsp_d.ready = 1'b1;
       if (offset[1:0] != 2'b00) begin
         rsp_d.err = 1'b1;
-      end else if (intcfg_hit) begin
+      end else if (intcfg_hit_q) begin
         if (req_q.write) begin
           rsp_d.err = !intcfg_legal;
           write_intcfg = intcfg_legal;
         end else begin
           rsp_d.rdata = intcfg_value;
         end
-      end else if (synccfg_hit) begin
+      end else if (synccfg_hit_q) begin
         if (req_q.write) begin
-          rsp_d.err = !synccfg_legal;
+          rsp_d.err   = !synccfg_legal;
           sync_cfg_we = synccfg_legal;
         end else begin
           rsp_d.rdata = synccfg_value;
         end
       end else if (status_hit) begin
-        rsp_d.err   = req_q.write;
+        rsp_d.err = req_q.write;
         rsp_d.rdata = req_q.write ? '0 : {30'b0, pol_padded[status_chan], synced_padded[status_chan]};
       end else if (seccode_hit) begin
         // the codes are write-only, their read port belongs to the synchronization pipeline
@@ -481,7 +516,7 @@ module csh_dump_mgr
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .we_i   (write_intcfg),
-      .waddr_i(ChanAddrW'(intcfg_offset[11:2])),
+      .waddr_i(intcfg_addr_q),
       .wdata_i(intcfg_wdata),
       .raddr_i(cfg_raddr),
       .rdata_o(cfg_rdata)
@@ -570,6 +605,7 @@ module csh_dump_mgr
         clk_i, rst_ni)
   end
   `CSH_COVER(AllLanesBusy, &lane_dump_valid_i, clk_i, rst_ni)
+  `CSH_ASSERT(ConfigReadAhead, write_intcfg || sync_cfg_we |=> !access, clk_i, rst_ni)
   `CSH_ASSERT(DumpSyncHeld, dump_valid_o && !dump_ready_i |=> $stable(dump_sync_o), clk_i, rst_ni)
 
 endmodule
