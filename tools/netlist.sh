@@ -17,6 +17,8 @@ name=$(basename "$test_dir")
 
 rm -rf "$out"
 mkdir -p "$out"
+out=$(cd "$out" && pwd)
+netlist=$(realpath -m "$netlist")
 
 verdict() {
   echo "$1 $2" > "$out/result"
