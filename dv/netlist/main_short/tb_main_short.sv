@@ -38,6 +38,15 @@ module tb_main_short;
     return cfg;
   endfunction
 
+  // progress of the slow netlist run
+  initial begin
+    forever begin
+      repeat (50_000) @(posedge u_harness.clk);
+      $display("cycle %0d, round %0d", csh_tb_pkg::cycle, csh_tb_pkg::round_now());
+      $fflush();
+    end
+  end
+
   initial begin
     longint first_epoch;
     int index;
