@@ -102,7 +102,8 @@ make test        # every test in the simulator, and every unit test in Verilator
 make test-NAME   # one test in the simulator; SIMULATOR=verilator runs it in Verilator
 make elab        # synthesis read of both builds: no latch, loop, undriven or multiply driven net
 make ci          # lint, test, elab and the deliberate test bugs (mutants)
-make synth       # synthesis and timing of the large build and every unit (not in CI)
+make synth       # synthesis and timing of both builds and every unit (not in CI)
+make netlist     # the small build's netlist in the simulator, from unknown values and a shortened main path (not in CI)
 make formal      # formal proofs (not in CI)
 make coverage    # every test in Verilator, then line and branch coverage (not in CI)
 ```
@@ -130,7 +131,8 @@ requirements' figures.
 | Cycle slips in 1,000 bandwidth switches at 40 dB-Hz | at most 2 | 0 | `make test-loop_accuracy` |
 | Loop updates when 84 channels dump in one round | all within 256 rounds | worst margin 218 rounds beyond the 16-round reserve | `make test-loop_engine` |
 | Dump collection, 84 dumps ready at once | 84 cycles | 84 cycles | `make test-dump_mgr` |
-| Core clock 572.88 MHz, ASAP7 slow corner, large build | met | missed: -86.0 ps worst slack on 684 endpoints by netlist timing, -32 ps by the synthesis layout estimate; every unit alone meets | `make synth` |
+| Core clock 572.88 MHz, ASAP7 slow corner, large build | met | met: +102.0 ps worst slack by netlist timing, +195 ps by the synthesis layout estimate; every unit alone meets | `make synth SYN_TOPS=csh_gnss` |
+| Core clock 572.88 MHz, ASAP7 slow corner, small build | met | missed: -418.0 ps on 49 endpoints by netlist timing (channel manager); met with +138 ps by the layout estimate | `make synth SYN_TOPS=csh_gnss_small` |
 
 The acquisition and mitigation figures are long runs on the units (the search
 core with the large build's 32 hypotheses and 4 FFT pipelines, and one
@@ -150,15 +152,22 @@ assumptions allow traffic (`make formal`, `doc/formal.rst`).
 ## Known issues
 
 - Timing comes from synthesis alone. On the present RTL the whole large build
-  misses 572.88 MHz at the slow corner by 86.0 ps on 684 endpoints by netlist
-  timing and by 32 ps by the layout estimate (`make synth SYN_TOPS=csh_gnss`),
-  in the dump manager's lane select into the lanes' dump buffers, the
-  acquisition detector's peak product and the lane's code NCO step. The run
-  just before the lane's last change missed by 1.4 ps. Every unit meets the
-  clock alone (`make synth`, `syn/README.rst`). The
-  netlist is built for 92 % of the period and timed against the full period.
-  Place and route, hold timing, equivalence of netlists and the small build's
-  synthesis have not been run.
+  meets 572.88 MHz at the slow corner with 102.0 ps to spare by netlist timing
+  and 195 ps by the layout estimate (`make synth SYN_TOPS=csh_gnss`), and
+  every unit meets it alone (`make synth`, `syn/README.rst`). The small build
+  misses it by netlist timing by 418.0 ps on 49 endpoints in the channel
+  manager's state decode into its shadow RAM macros, behind a driver that
+  synthesis left undersized, while its layout estimate meets it with 138 ps
+  (`make synth SYN_TOPS=csh_gnss_small`, on the RTL before the dump
+  manager's last change). The netlist is built for 92 % of the period and
+  timed against the full period. Place and route, hold timing and
+  equivalence of netlists have not been run.
+- `make netlist` fails: the small build's netlist leaves reset with every
+  control output known from a start at unknown values (`reset_known`), but
+  the shortened main path (`main_short`) runs at fewer than 50 core cycles
+  per second on the netlist and cannot finish within the target's limit of
+  7,200 s, so no record has been compared with the model on a netlist
+  (`syn/README.rst`, Netlist checks).
 - Top-level tests run in Verilator only under `make coverage`, outside CI,
   because each builds for four to twelve minutes there and runs three to
   twenty times its simulator time. `make coverage` has not completed on the
