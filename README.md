@@ -132,7 +132,7 @@ requirements' figures.
 | Loop updates when 84 channels dump in one round | all within 256 rounds | worst margin 218 rounds beyond the 16-round reserve | `make test-loop_engine` |
 | Dump collection, 84 dumps ready at once | 84 cycles | 84 cycles | `make test-dump_mgr` |
 | Core clock 572.88 MHz, ASAP7 slow corner, large build | met | met: +102.0 ps worst slack by netlist timing, +195 ps by the synthesis layout estimate; every unit alone meets | `make synth SYN_TOPS=csh_gnss` |
-| Core clock 572.88 MHz, ASAP7 slow corner, small build | met | missed: -418.0 ps on 49 endpoints by netlist timing (channel manager); met with +138 ps by the layout estimate | `make synth SYN_TOPS=csh_gnss_small` |
+| Core clock 572.88 MHz, ASAP7 slow corner, small build | met | missed: -409.9 ps on 49 endpoints by netlist timing (channel manager); met with +227 ps by the layout estimate | `make synth SYN_TOPS=csh_gnss_small` |
 
 The acquisition and mitigation figures are long runs on the units (the search
 core with the large build's 32 hypotheses and 4 FFT pipelines, and one
@@ -155,16 +155,15 @@ assumptions allow traffic (`make formal`, `doc/formal.rst`).
   meets 572.88 MHz at the slow corner with 102.0 ps to spare by netlist timing
   and 195 ps by the layout estimate (`make synth SYN_TOPS=csh_gnss`), and
   every unit meets it alone (`make synth`, `syn/README.rst`). The small build
-  misses it by netlist timing by 418.0 ps on 49 endpoints in the channel
+  misses it by netlist timing by 409.9 ps on 49 endpoints in the channel
   manager's state decode into its shadow RAM macros, behind a driver that
-  synthesis left undersized, while its layout estimate meets it with 138 ps
-  (`make synth SYN_TOPS=csh_gnss_small`, on the RTL before the dump
-  manager's last change). The netlist is built for 92 % of the period and
+  synthesis left undersized, while its layout estimate meets it with 227 ps
+  (`make synth SYN_TOPS=csh_gnss_small`). The netlist is built for 92 % of the period and
   timed against the full period. Place and route, hold timing and
   equivalence of netlists have not been run.
 - `make netlist` fails: the small build's netlist leaves reset with every
   control output known from a start at unknown values (`reset_known`), but
-  the shortened main path (`main_short`) runs at fewer than 50 core cycles
+  the shortened main path (`main_short`) runs at fewer than 30 core cycles
   per second on the netlist and cannot finish within the target's limit of
   7,200 s, so no record has been compared with the model on a netlist
   (`syn/README.rst`, Netlist checks).
