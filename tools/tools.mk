@@ -22,3 +22,9 @@ SYNTH_RUN := $(ROOT)/tools/synth.sh
 SYNTH_SUMMARY := $(ROOT)/tools/synth_summary.py
 
 export SIM_TEMPLATE SIM_RANDOM_INIT SIM_RANDOM_MODULE SIM_LIBRARY_FILE SIM_ERROR_RE SIM_BUILD_ERROR_RE SYNTH
+
+# layout of one run of the list on laypnr, from a netlist with the stages kept, then its
+# equivalence check against the RTL; the routed netlist uses the slow-corner cells
+PNR_RUN := $(ROOT)/tools/pnr.sh
+EQ_LIBS = $(SYN_SLOW_LIBS)
+export EQ_LIBS
