@@ -30,7 +30,7 @@ SYN_UNITS := csh_corr_lane csh_code_gen csh_loop_engine csh_lock_cn0 csh_dump_mg
   csh_acq csh_mitigation csh_host_if csh_band_if csh_timebase csh_chan_mgr csh_update_arb
 SYN_TOPS := csh_gnss $(SYN_UNITS)
 
-.PHONY: all ci lint test test-times elab synth mutants coverage venv clean list-tests $(addprefix test-,$(TESTS))
+.PHONY: all ci lint test test-times elab synth pnr mutants coverage venv clean list-tests $(addprefix test-,$(TESTS))
 
 all: ci
 
@@ -105,6 +105,20 @@ synth:
 	done; \
 	$(PYTHON) $(SYNTH_SUMMARY) build/syn $(SYN_TOPS)
 
+# layout of every run of syn/layout/runs.txt (PNR_RUNS picks some), one after another and each
+# to the end even after a failure; the summary fails on any failed run or missing figure
+PNR_RUN_FILE := syn/layout/runs.txt
+PNR_RUNS ?= $(shell awk '{ sub(/\#.*/, "") } NF { print $$1 }' $(PNR_RUN_FILE))
+NUM_CORES ?= 3
+
+pnr:
+	@export SYN_SLOW_LIBS="$(SYN_SLOW_LIBS)" SYN_MACRO_LIBS="$(SYN_MACRO_LIBS)" SYN_DONT_USE="$(SYN_DONT_USE)" \
+	  NUM_CORES=$(NUM_CORES) SYN_THREADS=$(NUM_CORES); \
+	for run in $(PNR_RUNS); do \
+	  $(PNR_RUN) $(ROOT) build/pnr $(PNR_RUN_FILE) $$run; \
+	done; \
+	$(PYTHON) syn/layout/report.py build/pnr $(PNR_RUN_FILE) $(PNR_RUNS)
+
 # python packages for the test generators, pinned in scripts/requirements.txt
 venv: build/venv/.done
 
@@ -114,6 +128,6 @@ build/venv/.done: scripts/requirements.txt
 	touch $@
 
 clean:
-	rm -rf build/test build/lint build/elab build/mutants build/syn build/coverage
+	rm -rf build/test build/lint build/elab build/mutants build/syn build/pnr build/coverage
 
 FORCE:
