@@ -36,7 +36,7 @@ syn_module = $(if $(filter csh_gnss_small,$(1)),csh_gnss,$(1))
 syn_list = $(if $(filter csh_gnss_small,$(1)),$(SYN_SMALL_LIST),$(SYN_LIST))
 syn_params = $(if $(filter csh_gnss_small,$(1)),LargeBuild=0)
 
-.PHONY: all ci ci-runs $(addprefix ci-,$(CI_STEPS)) lint test test-times test-verilator elab synth netlist mutants coverage venv clean list-tests $(addprefix test-,$(TESTS))
+.PHONY: all ci ci-runs $(addprefix ci-,$(CI_STEPS)) lint test test-times test-verilator elab synth netlist pnr mutants coverage venv clean list-tests $(addprefix test-,$(TESTS))
 
 all: ci
 
@@ -137,6 +137,20 @@ netlist: $(NETLIST)
 $(NETLIST):
 	@$(MAKE) --no-print-directory synth SYN_TOPS=csh_gnss_small || [ -f $@ ]
 
+# layout of every run of syn/layout/runs.txt (PNR_RUNS picks some), one after another and each
+# to the end even after a failure; the summary fails on any failed run or missing figure
+PNR_RUN_FILE := syn/layout/runs.txt
+PNR_RUNS ?= $(shell awk '{ sub(/\#.*/, "") } NF { print $$1 }' $(PNR_RUN_FILE))
+NUM_CORES ?= 3
+
+pnr:
+	@export SYN_SLOW_LIBS="$(SYN_SLOW_LIBS)" SYN_MACRO_LIBS="$(SYN_MACRO_LIBS)" SYN_DONT_USE="$(SYN_DONT_USE)" \
+	  NUM_CORES=$(NUM_CORES) SYN_THREADS=$(NUM_CORES); \
+	for run in $(PNR_RUNS); do \
+	  $(PNR_RUN) $(ROOT) build/pnr $(PNR_RUN_FILE) $$run; \
+	done; \
+	$(PYTHON) syn/layout/report.py build/pnr $(PNR_RUN_FILE) $(PNR_RUNS)
+
 # python packages for the test generators, pinned in scripts/requirements.txt
 venv: build/venv/.done
 
@@ -146,7 +160,7 @@ build/venv/.done: scripts/requirements.txt
 	touch $@
 
 clean:
-	rm -rf build/test build/lint build/elab build/mutants build/syn build/netlist build/coverage build/ci build/gen_cache build/formal
+	rm -rf build/test build/lint build/elab build/mutants build/syn build/netlist build/pnr build/coverage build/ci build/gen_cache build/formal
 
 # Every run of every step (the lint and elab steps, each test, each coverage run, proof task and
 # mutant) is one target of a single make graph, started longest first, so the cores stay busy to the

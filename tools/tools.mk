@@ -26,3 +26,9 @@ export SIM_TEMPLATE SIM_RANDOM_INIT SIM_RANDOM_MODULE SIM_LIBRARY_FILE SIM_ERROR
 
 # simulation of a synthesized netlist with the kit's cell models, from unknown values or a seed
 NETLIST_RUN := $(ROOT)/tools/netlist.sh
+
+# layout of one run of the list on laypnr, from a netlist with the stages kept, then its
+# equivalence check against the RTL; the routed netlist uses the slow-corner cells
+PNR_RUN := $(ROOT)/tools/pnr.sh
+EQ_LIBS = $(SYN_SLOW_LIBS)
+export EQ_LIBS
