@@ -10,6 +10,8 @@ package csh_tb_acq_pkg;
   localparam int ACQ_IRQ_GROUP = 2;
   localparam int IRQ_ACQ_DONE = 4;
   localparam int IRQ_ACQ_HANDOFF = 14;
+  localparam int ACQ_WORDS = int'(csh_tb_regs_pkg::CSH_ACQ_WORDS);
+  localparam int ACQ_RECORD_BYTES = 8 * ACQ_WORDS;
 
   // acquisition register offsets
   localparam int ACQ_CMD = 'h000;
@@ -86,7 +88,11 @@ package csh_tb_acq_pkg;
       env = e;
       amodel = new(e.model);
       core = new();
-      ring = new("acquisition", 40'h30_0000_0000, 4 * 1024, 32);
+      if ($bits(acq_rec_t) != 64 * ACQ_WORDS) begin
+        $fatal(1, "acq_rec_t has %0d bits, the register header gives %0d words", $bits(acq_rec_t),
+               ACQ_WORDS);
+      end
+      ring = new("acquisition", 40'h30_0000_0000, 4 * 1024, ACQ_RECORD_BYTES);
     endfunction
 
     // after a core reset: a new model, no search, an empty ring
@@ -312,15 +318,33 @@ package csh_tb_acq_pkg;
                         enable | (32'd1 << IRQ_ACQ_DONE) | (32'd1 << IRQ_ACQ_HANDOFF));
     endtask
 
+    // WR moves by whole records. A distance from RD that is not whole records, or a record
+    // of another type, is a misread, and the reads stop there instead of looping.
     task automatic read_ring();
       logic [31:0] wr;
+      longint pending;
       env.host.read_ok(csh_regs::ring(ACQ_RING, 'h0C), wr);
-      while (ring.rd != longint'(wr)) begin
-        logic [63:0] w[4];
+      pending = (longint'(wr) - ring.rd + ring.size_bytes) % ring.size_bytes;
+      if (ring.record_bytes != ACQ_RECORD_BYTES || longint'(wr) >= ring.size_bytes ||
+          pending % ring.record_bytes != 0) begin
+        fail($sformatf("acquisition ring WR %0d is not whole %0d-byte records from RD %0d (size %0d)",
+                       wr, ring.record_bytes, ring.rd, ring.size_bytes));
+        stop = 1'b1;
+        return;
+      end
+
+      repeat (pending / ring.record_bytes) begin
+        logic [ACQ_WORDS-1:0][63:0] words;
         acq_rec_t rec;
-        for (int k = 0; k < 4; k++) w[k] = env.ring_word(ring, ring.rd, k);
-        rec = {w[3], w[2], w[1], w[0]};
-        ring.rd = (ring.rd + 32) % ring.size_bytes;
+        for (int k = 0; k < ACQ_WORDS; k++) words[k] = env.ring_word(ring, ring.rd, k);
+        rec = acq_rec_t'(words);
+        if (rec.rtype != RecAcq || rec.rsvd4 != '0) begin
+          fail($sformatf("acquisition ring offset %0d holds type %h and word 4 %h", ring.rd,
+                         rec.rtype, words[ACQ_WORDS-1]));
+          stop = 1'b1;
+          return;
+        end
+        ring.rd = (ring.rd + ring.record_bytes) % ring.size_bytes;
         ring.records++;
         take(rec);
       end

@@ -55,7 +55,7 @@ module tb_acq_ring;
     env.load_case();
     env.watchdog_limit = 64'd572_880 * (RunMs + 4);
     acq = new(env);
-    acq.ring = new("acquisition", 40'h30_0000_0000, 64, 32);
+    acq.ring = new("acquisition", 40'h30_0000_0000, 64, ACQ_RECORD_BYTES);
     acq.load_searches();
 
     u_harness.rst_n = 1'b0;

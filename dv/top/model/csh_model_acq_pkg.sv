@@ -94,6 +94,7 @@ package csh_model_acq_pkg;
     int              peak_bin;
     longint unsigned second_mag;
     int              second_hyp;
+    int              second_bin;
     longint unsigned cell_count;
     longint unsigned cell_sum;
   } acq_core_result_t;
@@ -263,6 +264,7 @@ package csh_model_acq_pkg;
       rec.noncoh_m1 = ACQ_REC_MS_W'(cfg.noncoh_m1);
       rec.cell_sum = ACQ_REC_SUM_W'(core.cell_sum);
       rec.second_hyp = ACQ_REC_HYP_W'(core.second_hyp);
+      rec.second_bin = ACQ_REC_BIN_W'(core.second_bin);
       return rec;
     endfunction
 
@@ -291,10 +293,11 @@ package csh_model_acq_pkg;
   endclass
 
   function automatic string acq_rec_str(acq_rec_t r);
-    return $sformatf({"index %0d flags %b peak %0d hyp %0d bin %0d second %0d hyp %0d cells %0d ",
-                      "sum %0d ho %0d chan %0d noncoh_m1 %0d"}, r.index, r.flags, r.peak_mag,
-                     r.peak_hyp, $signed(r.peak_bin), r.second_mag, r.second_hyp, r.cell_count,
-                     r.cell_sum, r.ho_result, r.ho_chan, r.noncoh_m1);
+    return $sformatf({"index %0d flags %b peak %0d hyp %0d bin %0d second %0d hyp %0d bin %0d ",
+                      "cells %0d sum %0d ho %0d chan %0d noncoh_m1 %0d word4 %h"}, r.index, r.flags,
+                     r.peak_mag, r.peak_hyp, $signed(r.peak_bin), r.second_mag, r.second_hyp,
+                     $signed(r.second_bin), r.cell_count, r.cell_sum, r.ho_result, r.ho_chan,
+                     r.noncoh_m1, {r.rsvd4, r.second_bin});
   endfunction
   // search core: MAC partials, 128-point FFT, noncoherent sums with the drift shift, peak search
   class csh_acq_core_model;
@@ -533,6 +536,7 @@ package csh_model_acq_pkg;
               found = 1'b1;
               res.second_mag = cells[pos][b+40];
               res.second_hyp = hyp_of[pos];
+              res.second_bin = b;
             end
           end
         end
