@@ -188,15 +188,6 @@ assumptions allow traffic (`make formal`, `doc/formal.rst`).
   example bit edges that moved one period earlier). With whole-cycle integrations
   such a check runs once in every 8 long dumps (interface specification,
   Synchronization).
-- The acquisition record has grown to five words, and the top-level
-  testbench still reads four words at a 32-byte stride. `acq_ring` then
-  misreads the second record and loops on the ring in zero simulated time,
-  so the cycle watchdog never ends it (listed in `dv/known_failures.txt`).
-  The other tests that read the acquisition ring (`acq_accuracy`, `acq_boc`,
-  `acq_busy`, `acq_drift`, `acq_e6_full`, `acq_handoff`, `acq_isolation`,
-  `acq_reset`, `acq_secondary`, `handoff_disable`) were not run on this
-  tree and are expected to fail the same way until the testbench follows
-  the record.
 - A lane still applies an old loop slew together with a current one when both
   arrive before the write-back of the pass that moves the reseed generation
   past the old one. This needs a record 64 generations stale and no test
