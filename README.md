@@ -230,15 +230,6 @@ assumptions allow traffic (`make formal`, `doc/formal.rst`).
   example bit edges that moved one period earlier). With whole-cycle integrations
   such a check runs once in every 8 long dumps (interface specification,
   Synchronization).
-- The acquisition record has grown to five words, and the top-level
-  testbench still reads four words at a 32-byte stride. `acq_ring` then
-  misreads the second record and loops on the ring in zero simulated time,
-  so the cycle watchdog never ends it (listed in `dv/known_failures.txt`).
-  The other tests that read the acquisition ring (`acq_accuracy`, `acq_boc`,
-  `acq_busy`, `acq_drift`, `acq_e6_full`, `acq_handoff`, `acq_isolation`,
-  `acq_reset`, `acq_secondary`, `handoff_disable`) were not run on this
-  tree and are expected to fail the same way until the testbench follows
-  the record.
 - A backward preset of the round index while a slew waits holds every later
   slew of that kind for as many rounds as the jump, so the specification
   allows a backward preset only while no slew waits (Preset of the round
