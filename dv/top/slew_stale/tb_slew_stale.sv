@@ -180,10 +180,11 @@ module tb_slew_stale;
     cfg.loop_reset = 1'b1;
     env.commit(c, cfg);
     m = env.model.cand[c][0];
-    check(m.commit_valid && m.take_round <= epoch - 1,
-          $sformatf("channel %0d: the re-seeding commit is seen by the pass of %0d, not before %0d", c,
-                    m.take_round, epoch));
-    $display("index %0d: re-seeding commit of channel %0d for the epoch at %0d, seen by the pass of %0d",
+    // the model takes commits by round count, and the epoch is an index
+    check(m.commit_valid && m.take_round <= csh_round_map::count_of(epoch) - 1,
+          $sformatf("channel %0d: the re-seeding commit is seen by the pass of count %0d, not before %0d", c,
+                    m.take_round, csh_round_map::count_of(epoch)));
+    $display("index %0d: re-seeding commit of channel %0d for the epoch at %0d, seen by the pass of count %0d",
              round_now(), c, epoch, m.take_round);
   endtask
 
@@ -341,6 +342,13 @@ module tb_slew_stale;
              ChLoopFirst, loop_dump_index, apply_index);
     env.wait_round(loop_dump_index + 40);
     env.host_slew(ChLoopFirst, 1'b0, int'($signed(HostSlewLoopFirst)));
+    // The host slew goes through the update arbiter, and a record that is not late is
+    // seen by the pass of its own apply index.
+    host_apply = longint'(env.host_slew_record(ChLoopFirst, 1'b0, int'($signed(HostSlewLoopFirst)),
+                                               env.host.last_hs_cycle - round0_cycle).apply_index);
+    check(host_apply < apply_index, $sformatf("channel %0d: the host slew's index %0d is not before the sum's %0d",
+                                              ChLoopFirst, host_apply, apply_index));
+    model_through(csh_round_map::count_of(host_apply));
     expect_waiting(ChLoopFirst, HostSlewLoopFirst, 1, BumpSlew, 1, 1'b0, gen);
     reseed_commit(ChLoopFirst, loop_cfg, epoch);
     check(epoch == loop_dump_index + Period && apply_index == epoch + 1,
