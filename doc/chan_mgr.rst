@@ -56,6 +56,10 @@ Cycle       Step
 3           Response on ``reg_rsp_o``
 ==========  ==================================================================
 
+The write enable of cycle 2 is decoded in cycle 1 and registered, so the
+write enable pins of the RAM macros are driven from a flop and the next state
+does not wait for their load (assertion ``RamWriteAhead``).
+
 A flag per channel, cleared by reset, records whether the row has been
 written since reset. Until it is set the row reads as 0 and a write merges
 into zeros, so the contents of the RAM after power-up are never seen.

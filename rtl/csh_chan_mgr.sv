@@ -175,6 +175,8 @@ module csh_chan_mgr
   // shadow ram, one row per channel
   logic                                       ram_en;
   logic                                       ram_we;
+  logic                                       ram_we_q;
+  logic                                       fetch_start;
   chan_t                                      ram_addr;
   chan_cfg_t                                  ram_wdata;
   chan_cfg_t                                  ram_rdata;
@@ -278,8 +280,7 @@ module csh_chan_mgr
 
   // sequencer
   always_comb begin
-    ram_en       = 1'b0;
-    ram_we       = 1'b0;
+    fetch_start  = 1'b0;
     ram_addr     = chan_q;
     respond      = 1'b0;
     respond_err  = 1'b0;
@@ -301,7 +302,7 @@ module csh_chan_mgr
               respond     = 1'b1;
               respond_err = is_write;
             end else begin
-              ram_en = 1'b1;
+              fetch_start = 1'b1;
             end
           end else if (in_chan_page) begin
             if (off == OffCommit) begin
@@ -309,7 +310,7 @@ module csh_chan_mgr
                 respond     = 1'b1;
                 respond_err = 1'b1;
               end else begin
-                ram_en = 1'b1;
+                fetch_start = 1'b1;
               end
             end else if (off[11:10] == SlewPage && reg_chan_ok) begin
               // slews are write-only, a write is answered once the update is taken
@@ -341,16 +342,12 @@ module csh_chan_mgr
             respond_err = 1'b1;
           end
         end else if (handoff_valid_i) begin
-          ram_en   = 1'b1;
-          ram_addr = handoff_i.chan;
+          fetch_start = 1'b1;
+          ram_addr    = handoff_i.chan;
         end
       end
 
       StApply: begin
-        if (op_q == OpShadowWrite) begin
-          ram_en = 1'b1;
-          ram_we = 1'b1;
-        end
         if (op_q == OpShadowRead || op_q == OpShadowWrite) begin
           respond      = 1'b1;
           respond_data = op_q == OpShadowRead ? row_word : '0;
@@ -375,7 +372,7 @@ module csh_chan_mgr
     state_d = state_q;
     unique case (state_q)
       StIdle: begin
-        if (ram_en) begin
+        if (fetch_start) begin
           state_d = StFetch;
         end else if (slew_start) begin
           state_d = StIndex;
@@ -415,6 +412,19 @@ module csh_chan_mgr
       index_q <= state_d == StIndex;
     end
   end
+
+  // The write of the row back in StApply is decoded in StFetch. The write enable reaches every
+  // macro of the row, so it starts at a flop of its own and the next state never waits for it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ram_we_q <= 1'b0;
+    end else begin
+      ram_we_q <= state_q == StFetch && op_q == OpShadowWrite;
+    end
+  end
+
+  assign ram_we = ram_we_q;
+  assign ram_en = fetch_start | ram_we_q;
 
   // request fields are taken in every idle cycle and used only once the state moves on
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -680,7 +690,7 @@ module csh_chan_mgr
   // the specification bounds a commit write at 40 cycles, the lane's wait included
   localparam int unsigned CommitBound = 40;
   logic commit_start;
-  assign commit_start = state_q == StIdle && req_new && ram_en && !in_shadow_page;
+  assign commit_start = state_q == StIdle && req_new && fetch_start && !in_shadow_page;
   `CSH_ASSERT(CommitAnsweredInBound, commit_start |-> ##[1:CommitBound] reg_rsp_o.ready, clk_i,
               rst_ni)
 `endif
@@ -696,6 +706,8 @@ module csh_chan_mgr
               clk_i, rst_ni)
   `CSH_ASSERT(RspOnlyOnRequest, reg_rsp_o.ready |-> reg_req_i.valid, clk_i, rst_ni)
   `CSH_ASSERT(RspPulse, reg_rsp_o.ready |=> !reg_rsp_o.ready, clk_i, rst_ni)
+  `CSH_ASSERT(RamWriteAhead, ram_we_q == (state_q == StApply && op_q == OpShadowWrite), clk_i,
+              rst_ni)
   `CSH_ASSERT(RamAddrInRange, ram_en |-> 32'(ram_addr) < NumChannels, clk_i, rst_ni)
   `CSH_ASSERT(HandoffChanInRange, handoff_valid_i |-> 32'(handoff_i.chan) < NumChannels, clk_i,
               rst_ni)
