@@ -103,7 +103,7 @@ module tb_irq_and_regs;
 
     unused = '{20'h00028, 20'h00100, 20'h00FFC, 20'h01044, 20'h01FFC, 20'h02050, 20'h020FC,
                20'h02150, 20'h040C4, 20'h04FFC, 20'h0502C, 20'h05170, 20'h0601C,
-               20'h06170, 20'h08020, 20'h08470, 20'h088E0, 20'h08FFC, 20'h2000C, 20'h2011C,
+               20'h06170, 20'h08024, 20'h08470, 20'h088E0, 20'h08FFC, 20'h2000C, 20'h2011C,
                20'h201FC, 20'h2F020, 20'h2FFFC};
     foreach (unused[k]) begin
       env.expect_read(unused[k], RESP_SLVERR, data, "unused offset");
