@@ -8,16 +8,32 @@ module csh_cover_chan
     input logic            commit_refused_i
 );
 
+  // hits of each cover point
+  int unsigned handoff_started_seen_hits = 0;
+  int unsigned handoff_busy_seen_hits = 0;
+  int unsigned handoff_refused_seen_hits = 0;
+  int unsigned commit_refused_hits = 0;
+
   HandoffStartedSeen :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) handoff_done_i && handoff_status_i == HandoffStarted);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) handoff_done_i && handoff_status_i == HandoffStarted)
+      handoff_started_seen_hits++;
 
   HandoffBusySeen :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) handoff_done_i && handoff_status_i == HandoffBusy);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) handoff_done_i && handoff_status_i == HandoffBusy)
+      handoff_busy_seen_hits++;
 
   HandoffRefusedSeen :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) handoff_done_i && handoff_status_i == HandoffRefused);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) handoff_done_i && handoff_status_i == HandoffRefused)
+      handoff_refused_seen_hits++;
 
-  CommitRefused : cover property (@(posedge clk_i) disable iff (!rst_ni) commit_refused_i);
+  CommitRefused : cover property (@(posedge clk_i) disable iff (!rst_ni) commit_refused_i) commit_refused_hits++;
+
+  final begin
+    $display("cover: csh_cover_chan.HandoffStartedSeen %0d %m", handoff_started_seen_hits);
+    $display("cover: csh_cover_chan.HandoffBusySeen %0d %m", handoff_busy_seen_hits);
+    $display("cover: csh_cover_chan.HandoffRefusedSeen %0d %m", handoff_refused_seen_hits);
+    $display("cover: csh_cover_chan.CommitRefused %0d %m", commit_refused_hits);
+  end
 
 endmodule
 

@@ -75,34 +75,60 @@ module csh_cover_lane
   assign commit_neighbour_dump = (same_round_commit && dump_before)
       || (wb_i.valid && wb_i.dump && commit_before);
 
+  // hits of each cover point
+  int unsigned commit_epoch_neighbour_dump_hits = 0;
+  int unsigned segment_at_wrap_fast_code_hits = 0;
+  int unsigned commit_replaced_hits = 0;
+  int unsigned commit_in_preroll_hits = 0;
+  int unsigned disable_now_tracking_hits = 0;
+  int unsigned late_start_hits = 0;
+  int unsigned late_update_hits = 0;
+  int unsigned record_discarded_hits = 0;
+
   CommitEpochNeighbourDump :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) commit_neighbour_dump);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) commit_neighbour_dump)
+      commit_epoch_neighbour_dump_hits++;
 
   // the generator's stage 1 holds the pass that the NCO write-back stage holds
   SegmentAtWrapFastCode :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       seg_at_wrap_i && nco_wb_i.valid && nco_wb_i.slot == seg_slot_i
-      && nco_wb_i.code_freq >= FastCodeWord && !nco_wb_i.code_freq[NCO_W-1]);
+      && nco_wb_i.code_freq >= FastCodeWord && !nco_wb_i.code_freq[NCO_W-1])
+      segment_at_wrap_fast_code_hits++;
 
   // commits against the slot state
   CommitReplaced :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-      commit_take && commit_i.cmd == CmdCommit && slot_status_i[commit_i.slot].commit_pending);
+      commit_take && commit_i.cmd == CmdCommit && slot_status_i[commit_i.slot].commit_pending)
+      commit_replaced_hits++;
 
   CommitInPreroll :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-      commit_take && commit_i.cmd == CmdCommit && slot_status_i[commit_i.slot].state == ChPreroll);
+      commit_take && commit_i.cmd == CmdCommit && slot_status_i[commit_i.slot].state == ChPreroll)
+      commit_in_preroll_hits++;
 
   DisableNowTracking :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-      commit_take && commit_i.cmd == CmdDisableNow && slot_status_i[commit_i.slot].state == ChTracking);
+      commit_take && commit_i.cmd == CmdDisableNow && slot_status_i[commit_i.slot].state == ChTracking)
+      disable_now_tracking_hits++;
 
   // lane events
-  LateStart : cover property (@(posedge clk_i) disable iff (!rst_ni) event_i.late_start);
+  LateStart : cover property (@(posedge clk_i) disable iff (!rst_ni) event_i.late_start) late_start_hits++;
 
-  LateUpdate : cover property (@(posedge clk_i) disable iff (!rst_ni) event_i.late_update);
+  LateUpdate : cover property (@(posedge clk_i) disable iff (!rst_ni) event_i.late_update) late_update_hits++;
 
-  RecordDiscarded : cover property (@(posedge clk_i) disable iff (!rst_ni) event_i.discarded);
+  RecordDiscarded : cover property (@(posedge clk_i) disable iff (!rst_ni) event_i.discarded) record_discarded_hits++;
+
+  final begin
+    $display("cover: csh_cover_lane.CommitEpochNeighbourDump %0d %m", commit_epoch_neighbour_dump_hits);
+    $display("cover: csh_cover_lane.SegmentAtWrapFastCode %0d %m", segment_at_wrap_fast_code_hits);
+    $display("cover: csh_cover_lane.CommitReplaced %0d %m", commit_replaced_hits);
+    $display("cover: csh_cover_lane.CommitInPreroll %0d %m", commit_in_preroll_hits);
+    $display("cover: csh_cover_lane.DisableNowTracking %0d %m", disable_now_tracking_hits);
+    $display("cover: csh_cover_lane.LateStart %0d %m", late_start_hits);
+    $display("cover: csh_cover_lane.LateUpdate %0d %m", late_update_hits);
+    $display("cover: csh_cover_lane.RecordDiscarded %0d %m", record_discarded_hits);
+  end
 
 endmodule
 

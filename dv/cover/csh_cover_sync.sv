@@ -19,17 +19,33 @@ module csh_cover_sync
 
   assign mid_sequence = position_i != gidx_i && position_i <= len_m1_i;
 
+  // hits of each cover point
+  int unsigned secondary_sync_mid_inverted_hits = 0;
+  int unsigned secondary_sync_upright_hits = 0;
+  int unsigned bit_sync_declared_hits = 0;
+  int unsigned sync_lost_hits = 0;
+
   SecondarySyncMidInverted :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-      declare_i && mode_i == SyncSecondary && pol_i && mid_sequence);
+      declare_i && mode_i == SyncSecondary && pol_i && mid_sequence)
+      secondary_sync_mid_inverted_hits++;
 
   SecondarySyncUpright :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) declare_i && mode_i == SyncSecondary && !pol_i);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) declare_i && mode_i == SyncSecondary && !pol_i)
+      secondary_sync_upright_hits++;
 
   BitSyncDeclared :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) declare_i && mode_i == SyncBit);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) declare_i && mode_i == SyncBit)
+      bit_sync_declared_hits++;
 
-  SyncLost : cover property (@(posedge clk_i) disable iff (!rst_ni) lost_i);
+  SyncLost : cover property (@(posedge clk_i) disable iff (!rst_ni) lost_i) sync_lost_hits++;
+
+  final begin
+    $display("cover: csh_cover_sync.SecondarySyncMidInverted %0d %m", secondary_sync_mid_inverted_hits);
+    $display("cover: csh_cover_sync.SecondarySyncUpright %0d %m", secondary_sync_upright_hits);
+    $display("cover: csh_cover_sync.BitSyncDeclared %0d %m", bit_sync_declared_hits);
+    $display("cover: csh_cover_sync.SyncLost %0d %m", sync_lost_hits);
+  end
 
 endmodule
 

@@ -110,13 +110,24 @@ module csh_tb_cover
     straddle = swap_seen_q && epoch_seen_q && flags_index_q == last + index_t'(1) && all_flagged;
   end
 
+  // hits of each cover point
+  int unsigned pulse_straddles_epoch_at_swap_hits = 0;
+  int unsigned handoff_onto_boc_side_peak_hits = 0;
+
   PulseStraddlesEpochAtSwap :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) straddle);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) straddle)
+      pulse_straddles_epoch_at_swap_hits++;
 
   // a BPSK search peaks half a chip off a BOC(1,1) signal, and the handoff starts the BOC replica there
   HandoffOntoBocSidePeak :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-      handoff_done_i && handoff_status_i == HandoffStarted && handoff_boc_i && !search_boc_i);
+      handoff_done_i && handoff_status_i == HandoffStarted && handoff_boc_i && !search_boc_i)
+      handoff_onto_boc_side_peak_hits++;
+
+  final begin
+    $display("cover: csh_tb_cover.PulseStraddlesEpochAtSwap %0d %m", pulse_straddles_epoch_at_swap_hits);
+    $display("cover: csh_tb_cover.HandoffOntoBocSidePeak %0d %m", handoff_onto_boc_side_peak_hits);
+  end
 
 endmodule
 
