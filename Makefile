@@ -96,13 +96,13 @@ build/mutants/%/outcome: $(RESULT_PREREQ)
 mutants: $(call longest_first,$(MUTANT_OUTCOMES))
 	@$(PYTHON) scripts/mutants.py summary --table $(MUTANT_TABLE)
 
-# line and branch coverage and the cover points, from every unit test and these top-level tests under
-# Verilator; the unit results of make test are reused, summary in build/coverage
-COVERAGE_TOP_TESTS := corners mit_swap acq_boc
+# line and branch coverage from every unit test and these top-level tests under Verilator, and the
+# cover points from those runs and the simulator log of every test; summary in build/coverage
+COVERAGE_TOP_TESTS := irq_and_regs
 COVERAGE_TESTS := $(UNIT_TESTS) $(COVERAGE_TOP_TESTS)
 
-coverage: $(call result_files,$(COVERAGE_TESTS),verilator)
-	@$(PYTHON) scripts/coverage.py $(COVERAGE_TESTS)
+coverage: $(call longest_first,$(call result_files,$(TESTS),$(SIM)) $(call result_files,$(COVERAGE_TESTS),verilator))
+	@$(PYTHON) scripts/coverage.py --logs "$(TESTS)" $(COVERAGE_TESTS)
 
 # every top-level test under Verilator from a random start state, two at a time with make -j2
 test-verilator: $(call longest_first,$(call result_files,$(TOP_TESTS),verilator))

@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 """Line and branch coverage of rtl/ and the test plan's cover points, from the Verilator runs of make test.
 
-usage: coverage.py [--goal PERCENT] NAME...
+usage: coverage.py [--goal PERCENT] [--logs "NAME..."] NAME...
 
 Every named test must have passed under Verilator and written coverage.dat in
 build/test/<name>/verilator/ (make coverage runs them first; TEST_OUT moves that folder,
@@ -16,9 +16,13 @@ branch points. The run fails on a missing test result, a census that does not
 build, an exclusion that is malformed or matches nothing, or a figure under the goal.
 
 The cover points are the labelled cover properties of the testbench's cover files
-(COVER_FILES). Each must be in the merged data with a count above zero and must be
-named in the cover point table of doc/test_plan.rst. The tests that hit each point
-are written to cover_points.txt.
+(COVER_FILES), and each prints "cover: MODULE.LABEL COUNT INSTANCE" at the end of a run.
+A point's count is the sum of its user points in the merged Verilator data and of its
+lines in build/test/<name>/sim.log of every test of --logs that passed in the simulator.
+The run fails when a point is missing from both, its count is 0, it is not in the cover
+point table of doc/test_plan.rst or the table names a point without a cover property, or
+when a passed test's log lacks a line of a cover file in its file list or holds an
+unparsed one. The runs that hit each point are written to cover_points.txt.
 """
 import argparse
 import os
@@ -59,8 +63,8 @@ def points(path):
             yield keys, int(raw[raw.rindex("'") + 1:].strip() or 0)
 
 
-def cover_points():
-    """(module, label) of every cover property in the cover files."""
+def cover_points(with_files=False):
+    """(module, label) of every cover property in the cover files, or (file, (module, label))."""
     found = []
     for path in COVER_FILES:
         if not path.is_file():
@@ -70,47 +74,92 @@ def cover_points():
         for match in re.finditer(r"^\s*(\w+)\s*:\s*cover\s+property\b", text, re.M):
             owner = [name for start, name in modules if start < match.start()]
             if owner:
-                found.append((owner[-1], match.group(1)))
+                found.append((path, (owner[-1], match.group(1))) if with_files else (owner[-1], match.group(1)))
     if not found:
         sys.exit("coverage: FAILED: no cover property in the cover files")
     return found
 
 
-def check_cover(expected, runs, merged):
-    """Problems of the cover points, and the tests that hit each into cover_points.txt."""
+def plan_points():
+    """Labels of the cover point table of the test plan."""
+    text = TEST_PLAN.read_text()
+    match = re.search(r"^Cover points\n-+\n(.*?)(?=^\S[^\n]*\n[-=~]+\n|\Z)", text, re.M | re.S)
+    labels = re.findall(r"^``(\w+)`` {2,}\S", match.group(1), re.M) if match else []
+    if not labels:
+        sys.exit(f"coverage: FAILED: no cover point table in {TEST_PLAN.name}")
+    return labels
+
+
+def log_points(test, problems):
+    """Counts of the cover lines in the simulator log of a passed test, by (module, label)."""
+    folder = run_test.TEST_OUT / test
+    result = (folder / "result").read_text().strip() if (folder / "result").is_file() else ""
+    if not result.startswith("PASS"):
+        if not result:
+            problems.append(f"{test} has no simulator result")
+        else:
+            print(f"note: {test} did not pass in the simulator ({result}), its log is left out")
+        return {}
+    counts = {}
+    for line in (folder / "sim.log").read_text(errors="replace").splitlines():
+        if line.startswith("cover:"):
+            match = re.fullmatch(r"cover: (\w+)\.(\w+) (\d+) (\S+)", line.strip())
+            if not match:
+                problems.append(f"{test}: unparsed cover line in the simulator log: {line.strip()}")
+                continue
+            name = (match.group(1), match.group(2))
+            counts[name] = counts.get(name, 0) + int(match.group(3))
+    test_dir = next(d for d in (ROOT / "dv/unit" / test, ROOT / "dv/top" / test) if (d / "files.f").is_file())
+    listed = set(run_test.expand(test_dir / "files.f", set()))
+    for path, point in cover_points(with_files=True):
+        if str(path) in listed and point not in counts:
+            problems.append(f"{test}: the simulator log lacks the cover line of {point[0]}.{point[1]}")
+    return counts
+
+
+def check_cover(expected, runs, merged, log_tests):
+    """Problems of the cover points, and the runs that hit each into cover_points.txt."""
     def key(keys):
         page = re.sub(r"__.*$", "", keys.get("page", ""))
         return (page[len("v_user/"):], keys.get("o", "")) if page.startswith("v_user/") else None
 
-    totals = {}
+    problems = []
+    found = {}
+    totals = {"Verilator": {}, "simulator": {}}
+    hitters = {name: [] for name in expected}
     for keys, count in points(merged):
         name = key(keys)
         if name:
-            totals[name] = totals.get(name, 0) + count
-    hitters = {name: [] for name in expected}
+            totals["Verilator"][name] = totals["Verilator"].get(name, 0) + count
     for test, data in runs:
-        hit = set()
-        for keys, count in points(data):
-            name = key(keys)
+        hit = {key(keys) for keys, count in points(data) if count > 0}
+        for name in expected:
+            if name in hit:
+                hitters[name].append(f"{test} (Verilator)")
+    for test in log_tests:
+        for name, count in log_points(test, problems).items():
+            totals["simulator"][name] = totals["simulator"].get(name, 0) + count
             if name in hitters and count > 0:
-                hit.add(name)
-        for name in hit:
-            hitters[name].append(test)
-    table = TEST_PLAN.read_text()
-    problems = []
-    lines = [f"{'cover point':42} {'count':>9}  tests that hit it"]
+                hitters[name].append(f"{test} (simulator)")
+    plan = plan_points()
+    problems += [f"cover point {label} of the test plan has no cover property"
+                 for label in plan if label not in [name[1] for name in expected]]
+    lines = [f"{'cover point':42} {'Verilator':>9} {'simulator':>9}  runs that hit it"]
     for name in expected:
         label = f"{name[0]}.{name[1]}"
-        if name not in totals:
-            problems.append(f"cover point {label} is missing from the coverage data")
-        elif totals[name] == 0:
+        counts = [totals[source].get(name) for source in ("Verilator", "simulator")]
+        if counts == [None, None]:
+            problems.append(f"cover point {label} is missing from the Verilator data and the simulator logs")
+        elif sum(c or 0 for c in counts) == 0:
             problems.append(f"cover point {label} is not hit")
-        if f"``{name[1]}``" not in table:
+        else:
+            found[name] = True
+        if name[1] not in plan:
             problems.append(f"cover point {label} is not in the cover point table of {TEST_PLAN.name}")
-        lines.append(f"{label:42} {totals.get(name, 'missing')!s:>9}  {' '.join(hitters[name]) or '-'}")
+        shown = ["missing" if c is None else str(c) for c in counts]
+        lines.append(f"{label:42} {shown[0]:>9} {shown[1]:>9}  {' '.join(hitters[name]) or '-'}")
     (OUT / "cover_points.txt").write_text("\n".join(lines) + "\n")
-    hit = sum(1 for name in expected if totals.get(name, 0) > 0)
-    return problems, hit
+    return problems, len(found)
 
 
 def census():
@@ -165,6 +214,7 @@ def by_file(rtl_data):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--goal", type=float, default=90.0)
+    parser.add_argument("--logs", default="", help="tests whose simulator logs add their cover lines")
     parser.add_argument("names", nargs="+")
     args = parser.parse_args()
     OUT.mkdir(parents=True, exist_ok=True)
@@ -200,7 +250,7 @@ def main():
         point = re.sub("\x01h\x02[^\x01']*", "", raw)
         kept.append(re.sub("(\x01page\x02[^\x01/]*/[^\x01']*?)__[^\x01']*", r"\1", point))
     problems += [f"{EXCLUSIONS.name}:{r[4]}: the exclusion matches no point" for r in rules if r[3] == 0]
-    cover_problems, cover_hit = check_cover(expected, runs, merged)
+    cover_problems, cover_hit = check_cover(expected, runs, merged, args.logs.split())
     problems += cover_problems
     rtl_data = OUT / "rtl.dat"
     rtl_data.write_text("# SystemC::Coverage-3\n" + "\n".join(kept) + "\n")
