@@ -9,14 +9,24 @@ timing, line coverage and user coverage, and writes ``coverage.dat`` into
 ``build/test/<name>/verilator/``.
 
 ``make coverage`` merges the data of every unit test and of the top-level tests
-in ``COVERAGE_TOP_TESTS`` of the Makefile (the coverage set) and checks it
-against the specification's goal of 90% of the lines and 90% of the branches of
-``rtl/``, and against the cover points of the test plan. It depends on the
-Verilator results of those tests. Every result target is remade on each make
-call, so ``make test coverage`` runs the unit tests once and adds only the
-top-level tests of the set, while a separate ``make coverage`` runs the unit
-tests again. The set is chosen by measurement, as the cheapest tests that reach
-the goal with a margin and hit every cover point that no unit test hits.
+in ``COVERAGE_TOP_TESTS`` of the Makefile (the coverage set, at present
+``pps_event`` alone) and checks it against the specification's goal of 90%
+of the lines and 90% of the branches of ``rtl/``. It then checks the cover
+points of the test plan over the Verilator runs of the coverage set and the
+simulator runs of every test of ``make test``. It depends on the Verilator
+results of the coverage set and on the simulator result of every test, because
+it reads their logs. Every result target is remade on each make call, so
+``make test coverage`` runs each test once and adds only the Verilator run of
+``pps_event``, while a separate ``make coverage`` runs every test again.
+``make ci`` makes all of these runs in its one graph, and its coverage step
+then reads the finished results (``REUSE_RESULTS``).
+
+The set holds one short top-level test, so the step adds one Verilator build
+to the runs that ``make test`` makes anyway. ``irq_and_regs`` would be cheaper,
+but it fails in both simulators on the present tree (a read of the unused
+offset 0x8020 answers 0 where the testbench expects 2), so ``pps_event`` is used. The unit tests alone reach the
+goal with a wide margin, and no cover point needs a top-level Verilator run,
+because every top-level test runs in the simulator.
 
 Measurement
 -----------
@@ -74,21 +84,42 @@ in ``dv/cover/`` bind to a unit (``csh_corr_lane``, ``csh_dump_sync`` and
 ``chan_mgr``, ``chan_handoff`` and ``dump_mgr``, but not ``formal_sva``) and in
 every top-level test. ``csh_tb_cover.sv`` binds to ``csh_gnss`` and is listed in the
 top-level tests. The test plan's cover point table says what each one observes
-and which test of the set hits it.
+and which tests hit it in each simulator.
 
-Verilator 5.052 with ``--coverage-user`` writes a cover property as a point of
-type ``user`` whose page is ``v_user/`` and the module name and whose ``o`` key
-is the label, one point per instance, with the count of cycles in which the
-property matched. A point is written at a count of 0 when it was built and never
-matched, and is absent when its file was not in the build. Covergroup bins are
-written as type ``covergroup`` keyed by the group and bin names without the
-instance, so the points are cover properties only.
+Every cover property has an action block that counts its matches, and a
+``final`` block of the cover module prints one line per point and instance at
+the end of the run, in both simulators::
 
-``scripts/coverage.py`` reads the labels from the cover files themselves. A
-point fails the run when it is absent from the merged data, when its count
-summed over all tests and instances is 0, or when the test plan's table does
-not name it. ``build/coverage/cover_points.txt`` lists the count of every point
-and every test of the set whose data hits it.
+    cover: csh_cover_lane.LateStart 12 tb_corr_lane.u_dut.u_cover_lane
+
+The fields are the module and label, the count and the instance. The counters
+start at 0 by their declaration, because the cover modules are testbench code
+and Verilator would otherwise start them from a random value.
+
+Verilator 5.052 with ``--coverage-user`` also writes each cover property as a
+point of type ``user`` whose page is ``v_user/`` and the module name and whose
+``o`` key is the label, one point per instance, with the count of cycles in
+which the property matched. A point is written at a count of 0 when it was
+built and never matched, and is absent when its file was not in the build.
+Covergroup bins are written as type ``covergroup`` keyed by the group and bin
+names without the instance, so the points are cover properties only.
+
+``scripts/coverage.py`` reads the labels from the cover files and takes the
+union of two sources:
+
+- the user points of the merged Verilator data of the coverage set, and
+- the ``cover:`` lines of ``build/test/<name>/sim.log`` of every test of
+  ``make test`` that passed in the simulator.
+
+A point fails the run when it is absent from both sources, when its count
+summed over both is 0, or when the test plan's table does not name it. A row
+of the table without a cover property fails it too. A log of a passed test
+fails the run when it lacks the line of a point whose cover file is in the
+test's file list, or holds a ``cover:`` line that does not parse, and a test
+without a simulator result fails it as well. A test that failed in the
+simulator is left out with a note, because the test step reports it.
+``build/coverage/cover_points.txt`` gives the Verilator and simulator counts of
+every point and each run that hits it, as the test name and the simulator.
 
 Verilator runs
 --------------
@@ -145,52 +176,53 @@ csh_ram_1r1w.sv lines 21-80     The same functions of the 1R1W wrapper
 Results
 -------
 
-The figures below were taken on the present tree by ``scripts/coverage.py``
-with the arguments of the ``coverage`` rule, after each test's result had been
-made by its own result target (``build/test/<name>/verilator/result``, the
-prerequisites of ``make coverage``), with the runner's options and a random
-start state.
+The line and branch figure comes from the Verilator runs of the 29 unit tests
+and of ``pps_event``. The cover points come from those runs and from the
+simulator runs of every test of ``make test``.
+
+With the earlier coverage set (``corners``, ``mit_swap`` and ``acq_boc``),
+``make coverage`` measured these figures on an earlier tree, before the cover
+counters were added. The unit tests alone gave the second row, so any set that
+holds every unit test reaches at least those figures.
 
 ==========================================  ==========================  ==========================
 Tests merged                                Lines                       Branches
 ==========================================  ==========================  ==========================
 29 unit tests, ``corners``, ``mit_swap``,   97.9% (1,860 of 1,900)      98.5% (2,029 of 2,060)
 ``acq_boc``
+29 unit tests                               97.7% (1,856 of 1,900)      98.4% (2,027 of 2,060)
 ==========================================  ==========================  ==========================
 
-Both figures are over the goal of 90%, and every cover point is hit
-(``build/coverage/cover_points.txt``, and the test plan's cover point table).
-The unit tests alone reach 97.7% of the lines (1,856 of 1,900) and 98.4% of
-the branches (2,027 of 2,060), so the top-level tests of the set are chosen by
-the cover points that no unit test hits: ``SegmentAtWrapFastCode`` and
-``CommitInPreroll`` (``corners``), ``PulseStraddlesEpochAtSwap``
-(``mit_swap``) and ``HandoffOntoBocSidePeak`` (``acq_boc``), each the test
-that the test plan gives for its case. ``irq_and_regs``, the cheapest
-top-level run, adds two lines and one branch to the units and these tests, so
-it is left out.
+``make coverage`` with ``pps_event`` as the set has not yet completed on the
+present tree, so its figure is not given here. The runs listed below were made
+on the present tree, each by its own result target.
 
-The coverage step after ``make test`` costs these CPU seconds, from the
-``times`` files of the runs above and of the census. The runs shared a machine
-that carried a load of 35 to 50 on eight cores, so their wall-clock times were
-about three times their CPU times.
+==================  =========  =========================================================
+Test                Simulator  Result
+==================  =========  =========================================================
+``corr_lane``       both       Passed. The counts printed in the Verilator log equal
+                               its user points, and differ from the simulator's in
+                               ``LateUpdate`` and ``RecordDiscarded`` only, because the
+                               random start state is drawn per simulator
+``corners``         simulator  Passed, with ``SegmentAtWrapFastCode`` hit 24 times and
+                               ``CommitInPreroll`` 3 times
+``chan_handoff``    simulator  Passed
+``pps_event``       simulator  Passed, and hits no cover point
+``irq_and_regs``    both       Failed in both, as on the tree before the cover counters
+                               (a read of offset 0x8020 answers 0, expected 2)
+``acq_boc``         simulator  Reported an acquisition record that no search explains,
+                               then restarted after an internal out-of-memory fault of
+                               the simulator and was stopped by hand
+==================  =========  =========================================================
 
-=====================  =====  =====  =====
-Step                   Build  Run    Total
-=====================  =====  =====  =====
-Census                               234
-``corners``            280    499    779
-``mit_swap``           267    644    911
-``acq_boc``            271    967    1,238
-Merge and annotation                 5
-All                                  3,167
-=====================  =====  =====  =====
+The coverage step after ``make test`` now adds the census and one top-level
+Verilator run to the runs of ``make test``. The census cost 234 CPU seconds
+when built from nothing and about a second on an unchanged tree, and the build
+of a top-level testbench costs about 270 CPU seconds. The earlier set cost
+3,167 CPU seconds in all.
 
-The top-level runs are independent, so on eight cores the step takes about as
-long as its longest run, and on two cores about half its CPU time (26
-minutes).
-
-The files with the most missed points are these
-(``build/coverage/by_file.txt``).
+With the earlier set on the earlier tree, the files with the most missed
+points were these (``build/coverage/by_file.txt``).
 
 ======================  ===========  ===========
 File                    Lines        Branches
@@ -208,13 +240,15 @@ Top-level tests in Verilator
 ----------------------------
 
 ``make test-verilator`` runs every top-level test under Verilator from a random
-start state, through the same result targets as ``make coverage``. On the
-present tree these targets were started one by one, the coverage set and
-``irq_and_regs`` first and then the others in order of their simulator times,
+start state, through the same result targets as ``make coverage``. On an
+earlier tree, before the cover counters were added, these targets were started
+one by one, the coverage set of the time and ``irq_and_regs`` first and then the others in order of their simulator times,
 shortest first, two to four at a time on the loaded machine, until the tree
 was handed over. Every run that was started finished, 11 of the 55 tests. The
 result of each test is given below, with the CPU seconds of its build and its
-run. A test that was not run has no result on this tree, and none failed.
+run. A test that was not run had no result on that tree, and none failed. On
+the present tree ``irq_and_regs`` fails under Verilator (218 + 1) as it does in
+the simulator, and the other Verilator runs made are given under Results.
 
 =====================  =======  ===================
 Test                   Result   CPU s, build + run

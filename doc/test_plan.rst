@@ -763,39 +763,42 @@ testbench, in ``dv/cover/`` (each bound to the unit it watches and listed in
 the unit tests ``corr_lane``, ``chan_mgr``, ``chan_handoff`` and ``dump_mgr``
 and in every top-level test) and in ``dv/top/csh_tb_cover.sv`` (bound to
 ``csh_gnss`` and listed in the top-level tests). They watch the design's ports
-and internal signals and change nothing. ``make coverage`` fails when a point
-is missing from the merged Verilator data, when its count is 0, or when it is
-missing from this table. The first five are the corner cases of the
-requirements. The test named is the one in the coverage set whose data hits
-the point (``build/coverage/cover_points.txt`` lists every test that does).
+and internal signals and change nothing. Each counts its hits and prints the
+count at the end of a run in either simulator. ``make coverage`` adds the
+Verilator data of the coverage set to the printed counts of every test that
+passed in the simulator, and fails when a point is missing from both, when its
+count is 0, or when it is missing from this table. The first five are the
+corner cases of the requirements. The columns name the test whose run hits the
+point in each simulator, where a dash means that no run of the coverage set
+hits it there (``build/coverage/cover_points.txt`` lists every run that does).
 
-=============================  =================================================================  ================
-Cover point                    Hit when                                                           Test
-=============================  =================================================================  ================
-``CommitEpochNeighbourDump``   A lane applies a commit at a channel's code epoch in the round in  ``corr_lane``
+=============================  =================================================================  ================  ================
+Cover point                    Hit when                                                           Simulator         Verilator
+=============================  =================================================================  ================  ================
+``CommitEpochNeighbourDump``   A lane applies a commit at a channel's code epoch in the round in  ``corr_lane``     ``corr_lane``
                                which the lane took that commit, and a neighbouring slot dumps in
                                the same round
-``PulseStraddlesEpochAtSwap``  A band B pulse flagged by the blanker covers the code epoch of a   ``mit_swap``
+``PulseStraddlesEpochAtSwap``  A band B pulse flagged by the blanker covers the code epoch of a   ``mit_swap``      -
                                band B channel and the sample of a coefficient swap, with two
                                flagged samples before the earlier and after the later of the two
-``SegmentAtWrapFastCode``      The code generator loads the second segment on the last chip of    ``corners``
+``SegmentAtWrapFastCode``      The code generator loads the second segment on the last chip of    ``corners``       -
                                the code, so that the next chip wraps to the epoch, for a channel
                                whose code word is within 2^20 of the largest, 2^31 - 1
-``HandoffOntoBocSidePeak``     A handoff from a BPSK search starts a channel whose replica is     ``acq_boc``
+``HandoffOntoBocSidePeak``     A handoff from a BPSK search starts a channel whose replica is     ``acq_boc``       -
                                BOC(1,1)
-``SecondarySyncMidInverted``   Secondary sync is declared with inverted polarity at a position    ``dump_mgr``
+``SecondarySyncMidInverted``   Secondary sync is declared with inverted polarity at a position    ``dump_mgr``      ``dump_mgr``
                                other than the replica's secondary index, which starts at 0
-``SecondarySyncUpright``       Secondary sync is declared with upright polarity                   ``dump_mgr``
-``BitSyncDeclared``            Bit sync is declared                                               ``dump_mgr``
-``SyncLost``                   A channel in sync loses it                                         ``dump_mgr``
-``CommitReplaced``             A lane takes a commit for a slot whose earlier commit still waits  ``chan_mgr``
-``CommitInPreroll``            A lane takes a commit for a slot in pre-roll                       ``corners``
-``DisableNowTracking``         A lane takes a disable now for a tracking slot                     ``corr_lane``
-``LateStart``                  A lane reports a late start                                        ``corr_lane``
-``LateUpdate``                 A lane reports a late update record                                ``corr_lane``
-``RecordDiscarded``            A lane discards an update record                                   ``corr_lane``
-``HandoffStartedSeen``         The channel manager answers a handoff as started                   ``chan_handoff``
-``HandoffBusySeen``            The channel manager answers a handoff as busy                      ``chan_handoff``
-``HandoffRefusedSeen``         The channel manager answers a handoff as refused                   ``chan_handoff``
-``CommitRefused``              The channel manager refuses a commit of an illegal row             ``chan_mgr``
-=============================  =================================================================  ================
+``SecondarySyncUpright``       Secondary sync is declared with upright polarity                   ``dump_mgr``      ``dump_mgr``
+``BitSyncDeclared``            Bit sync is declared                                               ``dump_mgr``      ``dump_mgr``
+``SyncLost``                   A channel in sync loses it                                         ``dump_mgr``      ``dump_mgr``
+``CommitReplaced``             A lane takes a commit for a slot whose earlier commit still waits  ``chan_mgr``      ``chan_mgr``
+``CommitInPreroll``            A lane takes a commit for a slot in pre-roll                       ``corners``       -
+``DisableNowTracking``         A lane takes a disable now for a tracking slot                     ``corr_lane``     ``corr_lane``
+``LateStart``                  A lane reports a late start                                        ``corr_lane``     ``corr_lane``
+``LateUpdate``                 A lane reports a late update record                                ``corr_lane``     ``corr_lane``
+``RecordDiscarded``            A lane discards an update record                                   ``corr_lane``     ``corr_lane``
+``HandoffStartedSeen``         The channel manager answers a handoff as started                   ``chan_handoff``  ``chan_handoff``
+``HandoffBusySeen``            The channel manager answers a handoff as busy                      ``chan_handoff``  ``chan_handoff``
+``HandoffRefusedSeen``         The channel manager answers a handoff as refused                   ``chan_handoff``  ``chan_handoff``
+``CommitRefused``              The channel manager refuses a commit of an illegal row             ``chan_mgr``      ``chan_mgr``
+=============================  =================================================================  ================  ================
