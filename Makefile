@@ -98,7 +98,7 @@ mutants: $(call longest_first,$(MUTANT_OUTCOMES))
 
 # line and branch coverage from every unit test and these top-level tests under Verilator, and the
 # cover points from those runs and the simulator log of every test; summary in build/coverage
-COVERAGE_TOP_TESTS := irq_and_regs
+COVERAGE_TOP_TESTS := pps_event
 COVERAGE_TESTS := $(UNIT_TESTS) $(COVERAGE_TOP_TESTS)
 
 coverage: $(call longest_first,$(call result_files,$(TESTS),$(SIM)) $(call result_files,$(COVERAGE_TESTS),verilator))
