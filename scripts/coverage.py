@@ -101,14 +101,15 @@ def log_points(test, problems):
             print(f"note: {test} did not pass in the simulator ({result}), its log is left out")
         return {}
     counts = {}
-    for line in (folder / "sim.log").read_text(errors="replace").splitlines():
-        if line.startswith("cover:"):
-            match = re.fullmatch(r"cover: (\w+)\.(\w+) (\d+) (\S+)", line.strip())
-            if not match:
-                problems.append(f"{test}: unparsed cover line in the simulator log: {line.strip()}")
-                continue
-            name = (match.group(1), match.group(2))
-            counts[name] = counts.get(name, 0) + int(match.group(3))
+    with open(folder / "sim.log", errors="replace") as log:
+        lines = [line for line in log if line.startswith("cover:")]
+    for line in lines:
+        match = re.fullmatch(r"cover: (\w+)\.(\w+) (\d+) (\S+)", line.strip())
+        if not match:
+            problems.append(f"{test}: unparsed cover line in the simulator log: {line.strip()}")
+            continue
+        name = (match.group(1), match.group(2))
+        counts[name] = counts.get(name, 0) + int(match.group(3))
     test_dir = next(d for d in (ROOT / "dv/unit" / test, ROOT / "dv/top" / test) if (d / "files.f").is_file())
     listed = set(run_test.expand(test_dir / "files.f", set()))
     for path, point in cover_points(with_files=True):
@@ -124,7 +125,7 @@ def check_cover(expected, runs, merged, log_tests):
         return (page[len("v_user/"):], keys.get("o", "")) if page.startswith("v_user/") else None
 
     problems = []
-    found = {}
+    found = set()
     totals = {"Verilator": {}, "simulator": {}}
     hitters = {name: [] for name in expected}
     for keys, count in points(merged):
@@ -153,7 +154,7 @@ def check_cover(expected, runs, merged, log_tests):
         elif sum(c or 0 for c in counts) == 0:
             problems.append(f"cover point {label} is not hit")
         else:
-            found[name] = True
+            found.add(name)
         if name[1] not in plan:
             problems.append(f"cover point {label} is not in the cover point table of {TEST_PLAN.name}")
         shown = ["missing" if c is None else str(c) for c in counts]
