@@ -207,6 +207,12 @@ Test                Simulator  Result
 ``corners``         simulator  Passed, with ``SegmentAtWrapFastCode`` hit 24 times and
                                ``CommitInPreroll`` 3 times
 ``chan_handoff``    simulator  Passed
+``chan_mgr``        both       Passed
+``dump_mgr``        simulator  Passed
+``mit_swap``        simulator  Passed, with ``PulseStraddlesEpochAtSwap`` hit 28 times
+``acq``             Verilator  Passed
+``acq_detect``      Verilator  Passed
+``pps_event``       Verilator  Passed, in 292 CPU seconds of build and run
 ``pps_event``       simulator  Passed, and hits no cover point
 ``irq_and_regs``    both       Failed in both, as on the tree before the cover counters
                                (a read of offset 0x8020 answers 0, expected 2)
@@ -215,10 +221,12 @@ Test                Simulator  Result
                                the simulator and was stopped by hand
 ==================  =========  =========================================================
 
-The coverage step after ``make test`` now adds the census and one top-level
-Verilator run to the runs of ``make test``. The census cost 234 CPU seconds
-when built from nothing and about a second on an unchanged tree, and the build
-of a top-level testbench costs about 270 CPU seconds. The earlier set cost
+Over these runs every cover point but ``HandoffOntoBocSidePeak`` was hit,
+which only ``acq_boc`` hits. The coverage step after ``make test`` now adds the
+census and the Verilator run of ``pps_event`` to the runs of ``make test``.
+On the present tree the census cost 228 CPU seconds when built from nothing
+and 1.1 s on an unchanged tree, and ``pps_event`` cost 292, so the step costs
+about 520 CPU seconds after ``make test``. The earlier set cost
 3,167 CPU seconds in all.
 
 With the earlier set on the earlier tree, the files with the most missed
