@@ -412,7 +412,7 @@ def main():
 
     python = sys.executable
     check = Path(root) / "dv/unit/code_gen/check_bm.py"
-    (out / "bm_command").write_text(f"{python} {check} {out}\n")
+    (out / "bm_command").write_text(f"{python} {check} .\n")
     print(f"{len(names)} codes, {len(plan)} plan lines written to {out}")
 
 
