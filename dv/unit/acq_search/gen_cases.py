@@ -69,9 +69,8 @@ def cases(build, rng):
 
 def main():
     seed = int(sys.argv[2]) if len(sys.argv) > 2 else 1
-    # the Verilator run works in a folder of its own below the test's
-    folder = Path.cwd().parent if Path.cwd().name == "verilator" else Path.cwd()
-    build = "small" if folder.name.endswith("small") else "large"
+    # the build comes from the caller, because the generators may run in a cache folder
+    build = sys.argv[3] if len(sys.argv) > 3 else "large"
     rng = np.random.default_rng(seed)
     items, hyp = cases(build, rng)
     with open("cases.txt", "w") as handle:
