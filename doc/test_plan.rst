@@ -448,10 +448,10 @@ and CTRL.PRESET read around the preset round. PRESET_LO
 written with U in slot 11 and in slot 12 of the round before
 it, and a second arming write in slot 13 of that round
 PPS_EN written with U in slot 11 and slot 12, the 1PPS rises    ``reg_timing``
-that follow, IRQ_PENDING and IRQ_OUT read with U from one cycle
-before to three after the source pulse, a clearing write with
-U in the pulse's cycle and one cycle later, and ``irq_o`` after
-IRQ_SET, IRQ_ENABLE and IRQ_PENDING writes
+that follow, IRQ_PENDING and IRQ_OUT read with U from one
+cycle before to three after the source pulse, a clearing write
+with U in the pulse's cycle and one cycle later, and ``irq_o``
+after IRQ_SET, IRQ_ENABLE and IRQ_PENDING writes
 EPOCH_COUNT read with U from two cycles before to one after     ``reg_timing``
 slot 0 of an epoch round, after an EPOCH_EN write in slot 11.
 Four event marks raised in the middle of a cycle: EVENT_STATUS
@@ -578,7 +578,7 @@ Six times, every sample first seen in slot 0 of the round before its    ``band_p
 own, then one missing sample, so the next entry first reaches the FIFO
 in the missing sample's round start: a missing-sample fault, not an
 underflow
-Every record, the band registers every 500 rounds and on both sides    ``band_phase``
+Every record, the band registers every 500 rounds and on both sides     ``band_phase``
 of each change, and ``band_fault`` on ``irq_o[3]``, as in
 ``band_drift``, with band B and its channels unchanged
 ======================================================================  ==============
