@@ -482,8 +482,10 @@ not exist says so.
        of four.
      - ``make test-acq`` (word 4 of every record against the core's result and
        the bin range), ``make test-ring_dma`` (five-word acquisition records
-       written and wrapped at the ring end) and ``make test-acq_search`` (the
-       core's ``second_bin`` against the model)
+       written and wrapped at the ring end), ``make test-acq_search`` (the
+       core's ``second_bin`` against the model) and ``make test-acq_ring``
+       (every record's fifth word against the top-level model, a record
+       wrapped at the ring end)
    * - 44
      - The register header defined the record offsets of ``second_mag``,
        ``cell_count``, ``ho_result``, ``noncoh_m1`` and ``second_hyp`` with no
