@@ -41,7 +41,8 @@ mitigation. It is written in SystemVerilog for ASAP7 with a
 - One round of 14 core cycles per sample. Every band delivers one sample to
   every round, kept on its own round through missing, dropped and late samples
   by a per-sample tag, with re-centring only when a band really runs off and
-  the shift counted.
+  the shift counted (`START_INDEX` exact for any shift, `SLIP` saturating
+  with a flag).
 - Per-band asynchronous FIFO, power statistics, 3-bit requantizer and an AGC
   loop (target, gain, saturation, host override) whose word crosses into the
   band clock domain. Pulse-flagged samples stay out of its statistic except
@@ -66,11 +67,15 @@ mitigation. It is written in SystemVerilog for ASAP7 with a
 - Atomic commits through two configuration banks per channel, applied at the
   channel's next code epoch, with an 8-bit generation in every record and the
   cycle of the take stated in the specification; late starts and immediate
-  disables; host code and carrier slews through the NCOs.
+  disables; host code and carrier slews through the NCOs. Code words and code
+  slews that would shorten a code period below 255 samples are refused and
+  counted, so every queue keeps its stated bound.
 - Dump manager: round-robin collection, integration control from 1 to 20 code
   periods, secondary-code synchronization in both polarities and bit
   synchronization by sign-change histograms, after which integrations lengthen
-  on code or bit boundaries; prompt records that never back-pressure tracking.
+  on code or bit boundaries, with one cycle of one-period dumps in every eight
+  long dumps that checks the sync at every integration length; prompt records
+  that never back-pressure tracking.
 - Tracking-loop engine shared by all channels: CORDIC PLL and Costas
   discriminators, cross-product FLL, normalized early-minus-late DLL with a
   pipelined reciprocal, bump-jump, third-order PLL, FLL-assisted PLL and
@@ -84,7 +89,7 @@ mitigation. It is written in SystemVerilog for ASAP7 with a
   128 KiB snapshot, 32 segments by 32 hypotheses of MACs (32 by 8 on the small
   build), zero-padded 128-point FFTs in 4 pipelines (1), 250 Hz bins over
   ±10 kHz, up to 20 noncoherent ms with a per-bin code-drift shift, peak,
-  second peak and mean, detection by a ratio without a divide, full and
+  second peak with its Doppler bin and mean, detection by a ratio without a divide, full and
   windowed searches, and handoff of a detection to an idle channel with code
   phase and carrier propagated to a future start sample. The search core, the
   snapshot and the capture run on gated clocks that stop while the engine is
@@ -96,25 +101,29 @@ mitigation. It is written in SystemVerilog for ASAP7 with a
 ## Use
 
 ```
-make venv        # Python packages for the test generators, pinned
-make lint        # Verilator -Wall and slang on both builds
-make test        # every test in the simulator, and every unit test in Verilator too
-make test-NAME   # one test in the simulator; SIMULATOR=verilator runs it in Verilator
-make elab        # synthesis read of both builds: no latch, loop, undriven or multiply driven net
-make ci          # lint, test, elab, coverage, formal and mutants, every run in one make graph
-make synth       # synthesis and timing of both builds and every unit (not in CI)
-make netlist     # the small build's netlist in the simulator, from unknown values and a shortened main path (not in CI)
-make formal      # formal proofs
-make coverage    # unit tests and the listed top-level tests in Verilator, then line and branch coverage
+make venv            # Python packages for the test generators, pinned
+make lint            # Verilator -Wall and slang on both builds
+make test            # every test in the simulator, and every unit test in Verilator too
+make test-NAME       # one test in the simulator; SIMULATOR=verilator runs it in Verilator
+make test-verilator  # every top-level test in Verilator (not in CI)
+make elab            # synthesis read of both builds: no latch, loop, undriven or multiply driven net
+make coverage        # line and branch coverage and the test plan's cover points
+make formal          # formal proofs
+make mutants         # the deliberate test bugs of dv/mutants.tsv, each on a copy of the RTL
+make ci              # lint, test, elab, coverage, formal and mutants, every run in one make graph
+make synth           # synthesis and timing of both builds and every unit (not in CI)
+make pnr             # layout and equivalence of the units' runs in syn/layout/runs.txt (not in CI)
+make netlist         # the small build's netlist in the simulator (not in CI)
 ```
 
 CI runs `.ci/run`, which installs what the tests use and runs `make venv`
 and `make ci`. `make ci` makes every run of its six steps (each test in each
-simulator, each proof task and each mutant) as one target of a single make
-graph, started in the order of the CPU seconds listed in `dv/test_times.txt`,
-and then judges each step, every step even after another failed. Which tool runs each step, and their versions, is in
-`tools/README.rst`. The specification is `doc/interface.rst`, with one chapter
-per unit in `doc/`, and `sw/csh_gnss_regs.h` is the register header.
+simulator, each proof task, each coverage run and each mutant) as one target
+of a single make graph, started in the order of the CPU seconds listed in
+`dv/test_times.txt`, and then judges each step, every step even after
+another failed. Which tool runs each step, and their versions, is in
+`tools/README.rst`. The specification is `doc/interface.rst`, with one
+chapter per unit in `doc/`, and `sw/csh_gnss_regs.h` is the register header.
 
 ## Measured results
 
@@ -134,149 +143,144 @@ requirements' figures.
 | Cycle slips in 1,000 bandwidth switches at 40 dB-Hz | at most 2 | 0 | `make test-loop_accuracy` |
 | Loop updates when 84 channels dump in one round | all within 256 rounds | worst margin 218 rounds beyond the 16-round reserve | `make test-loop_engine` |
 | Dump collection, 84 dumps ready at once | 84 cycles | 84 cycles | `make test-dump_mgr` |
-| Core clock 572.88 MHz, ASAP7 slow corner, large build | met | met: +102.0 ps worst slack by netlist timing, +195 ps by the synthesis layout estimate; every unit alone meets | `make synth SYN_TOPS=csh_gnss` |
-| Core clock 572.88 MHz, ASAP7 slow corner, small build | met | missed: -409.9 ps on 49 endpoints by netlist timing (channel manager); met with +227 ps by the layout estimate | `make synth SYN_TOPS=csh_gnss_small` |
+| Core clock 572.88 MHz, ASAP7 slow corner, large build | met | missed by netlist timing: -14.7 ps on 32 endpoints (lane slew sums); met by the layout estimate, +192 ps; every unit alone meets | `make synth SYN_TOPS=csh_gnss` |
+| Core clock 572.88 MHz, ASAP7 slow corner, small build | met | met: +63.4 ps by netlist timing, +182 ps by the layout estimate | `make synth SYN_TOPS=csh_gnss_small` |
+| RTL lines and branches covered | 90 % each | COVLINES lines, COVBRANCH branches | `make coverage` |
+| Test plan cover points | every point hit | 18 of 18 hit | `make coverage` |
+| Formal proofs | every proof passes | 27 tasks pass: 21 proofs by k-induction at the depths in `doc/formal.rst` and 6 cover tasks | `make formal` |
+| Mutants (deliberate test bugs on copies of the RTL) | every row killed or proved, at most 2 waived | MUTANTS | `make mutants` |
+| CI wall time on 8 cores | about 30 minutes | CI8 | `.ci/run` |
+| CI wall time held to 2 cores | under 80 minutes | CI2 | `taskset -c 0,1 bash .ci/run` |
+| Layout of every unit, routed, no DRC, no setup or hold violation at WC and BC, routed netlist equal to the RTL | every unit | missed: 30 of 32 unit and sub-unit runs pass every check with the routed netlist proved equal; 2 runs fail on router DRC at register-file macros; the code generator, the lane's update unit, the loop discriminator, the FFT pipeline and the glue of the larger units are in no run | `make pnr` |
+| Small build's netlist: one top-level test, and every control output known after reset from unknown values | both pass | reset check passes; the shortened main path does not finish | `make netlist` |
 
 The acquisition and mitigation figures are long runs on the units (the search
 core with the large build's 32 hypotheses and 4 FFT pipelines, and one
 mitigation unit), as the requirements' verification paragraph asks. The
-registers per lane and for the whole design are in `syn/README.rst`.
+registers per lane and for the whole design are in `syn/README.rst`, with
+the layout runs.
 
 Verification runs: `make test` passes every unit test in both simulators and
-every top-level test in the simulator. Every test of the design starts it from a random
-state in both simulators (`model_codes` checks the model's codes alone). The top-level tests of the small build compare every
-record bit for bit with the reference model in `dv/top/model/`, and the
-acquisition results also against a floating-point acquisition of the same
-samples. The mutant table (`dv/mutants.tsv`, deliberate test bugs applied to
-copies of the RTL) runs in CI (`doc/mutants.rst`). Every formal proof was
-rerun on the present design and passes, each with a cover task that shows its
-assumptions allow traffic (`make formal`, `doc/formal.rst`).
+every top-level test in the simulator. Every test of the design starts it
+from a random state in both simulators (`model_codes` checks the model's
+codes alone). The top-level tests of the small build compare every record
+bit for bit with the reference model in `dv/top/model/`, and the acquisition
+results also against a floating-point acquisition of the same samples. Line
+and branch coverage comes from the Verilator runs of every unit test and of
+`pps_event`, and the cover points from both simulators' runs of every test
+(`doc/coverage.rst`). The mutant table (`dv/mutants.tsv`) and the formal
+proofs (`doc/formal.rst`) run in CI.
 
 ## Known issues
 
-- Timing comes from synthesis alone. On the present RTL the whole large build
-  meets 572.88 MHz at the slow corner with 102.0 ps to spare by netlist timing
-  and 195 ps by the layout estimate (`make synth SYN_TOPS=csh_gnss`), and
-  every unit meets it alone (`make synth`, `syn/README.rst`). The small build
-  misses it by netlist timing by 409.9 ps on 49 endpoints in the channel
-  manager's state decode into its shadow RAM macros, behind a driver that
-  synthesis left undersized, while its layout estimate meets it with 227 ps
-  (`make synth SYN_TOPS=csh_gnss_small`). The netlist is built for 92 % of the period and
-  timed against the full period. Place and route, hold timing and
-  equivalence of netlists have not been run.
-- `make netlist` fails: the small build's netlist leaves reset with every
+- The whole large build misses 572.88 MHz by netlist timing by 14.7 ps on 32
+  endpoints, from the lane's pass record into its waiting slew sums, whose
+  logic grew with the split of each waiting loop slew by generation. It
+  meets the clock by the layout estimate (+192 ps), every unit meets alone,
+  and the small build meets (`make synth`, `syn/README.rst`). No fix of the
+  path has been tried in the whole design.
+- The layout covers the block only in part (`syn/README.rst`, Layout). `make
+  pnr` lays out 32 runs, unit by unit and sub-unit by sub-unit, and 30 of
+  them pass every check, the equivalence of the routed netlist included. The
+  two runs built on register-file macros, `acq_accum` and `loop_regs`, end
+  with router DRC violations at the macro pins after two attempts each (best
+  2,859 and 388 violations). `lock_cn0` at its smallest size of one lane has
+  40,915 cells, 2 % over the 40,000-cell limit. The code generator, the
+  lane's update unit, the loop discriminator and the FFT pipeline are each
+  over 40,000 cells with no size parameter and are in no run, nor is the glue
+  logic of the lane, the loop engine, the search core, the acquisition
+  engine and the block's top. The channel manager's last change (its
+  registered shadow write enable) came after its run.
+- `make netlist` fails. The small build's netlist leaves reset with every
   control output known from a start at unknown values (`reset_known`), but
   the shortened main path (`main_short`) runs at fewer than 30 core cycles
   per second on the netlist and cannot finish within the target's limit of
   7,200 s, so no record has been compared with the model on a netlist
   (`syn/README.rst`, Netlist checks).
-- Top-level tests run in Verilator only under `make coverage`, outside CI,
-  because each builds for four to twelve minutes there and runs three to
-  twenty times its simulator time. `make coverage` has not completed on the
-  present tree, and the merged coverage in `doc/coverage.rst` comes from the
-  runs of an earlier tree. `preset_running` passed in Verilator on the
-  present RTL, and `band_drift`, `band_phase`, `band_recentre`,
-  `commit_disable`, `commit_replace`, `late_update`, `loop_fll`, `main_path`,
-  `reg_timing`, `replace_commit`, `short_code`, `slew_mix`, `slew_stale` and
-  `update_delivery` on trees whose RTL lacked at most the lane's last change
-  (the write-back drop of old loop slews and the integration-control due
-  test). `commit_epoch` and `commit_epoch_late`, and `sync_secondary` and
-  `sync_seg_wrap`, passed in Verilator on the RTL before this round of
-  changes. So every top-level test has passed in Verilator at least once, but
-  most not on the present RTL.
-- `make ci` has not been run whole on the present tree. Its runs add up to
-  an estimated 11,400 CPU seconds, measured run by run on this 8-core machine
-  under a load average of about 45 from other work (`dv/test_times.txt`), not
-  counting the top-level Verilator runs of the coverage step: about 7,300 for
-  the tests in the simulator, 2,400 for the unit tests in Verilator, 1,200
-  for the mutants (their equivalence proofs 700 of it), 400 for the proofs
-  and 100 for lint and elab. Spread over the cores by the single make graph,
-  that is some 25 minutes on 8 cores and about 95 minutes held to two cores,
-  against the requirements' aim of half an hour. The same runs took a quarter to a third less CPU time on a quiet
-  machine. The four synchronization tests (`sync_bits`, `sync_e6`,
-  `sync_loss`, `sync_secondary`) alone take 1,830 CPU seconds, because each
-  needs its full simulated time to reach synchronization.
-  most not on the present RTL. With the present testbench and model,
-  `random_mix`, `preset_running`, `reset_domains`, `full_load` and
-  `update_delivery` passed in Verilator, and `slew_mix` on the testbench
-  before the model's preset and band-map changes.
-- The CI run takes about 34 minutes on an 8-core machine, against an aim of
-  ten. The test step alone needs about 33 minutes of its eight cores, and the
-  longest tests (`sync_bits`, `sync_e6`, `sync_loss`, `sync_secondary`) each
-  need their full simulated time to reach synchronization.
+- `make test-verilator` has not been run whole on the present tree. Of the 51
+  top-level tests only `pps_event`, which `make ci` runs, has a Verilator
+  result on it. 19 more passed in Verilator on earlier trees that lacked some
+  of the present changes, and the other 31 have no Verilator result since
+  those changes (`doc/coverage.rst`, Top-level tests in Verilator).
+- Three mutants of the table are waived, one more than the requirements
+  allow. M035 reads past the end of `pipe_d`, so its value is drawn by each
+  simulator from its own start state and no test can kill it for every seed,
+  and the lane does not run in four states from unknown values (the code RAM
+  macro sees an unknown control or address), where the read would be
+  unknown. An equivalence proof of M005 stayed undecided (`doc/mutants.rst`).
 - Single 2,000-update jitter runs range from -1.92 to +1.36 dB around the
   formula, so several single runs miss the 1 dB target, while the pooled
   figure of six runs meets it (`make test-loop_accuracy`).
-- `SLIP` holds 16 bits and saturates. Its `SATURATED` bit then tells that it
-  no longer holds the sum of the shifts, and `START_INDEX` stays exact
-  modulo 2^48.
 - A lane keeps the newer loop slews of a waiting slew sum in one part with the
   generation of its oldest record. A sum that waits across two one-step moves
   of the reseed generation, holding a slew 63 generations behind with newer
   ones, loses the newer ones with it (`doc/corr_lane.rst`). No test drives
-  it. A slew sum counts its records in 8 bits and an assertion fires if a
-  part would wrap past 255 records.
+  it, and no loop slew can be that old at the top level, where a loop slew
+  reaches its lane within a round of its dump.
 - The lane refuses code words and code slews that would shorten a code
   period below 255 samples, but a commit is checked at its own word only. A
   commit that loads a word whose period at the largest slew step is below 255
   samples must not apply while a code slew of the channel is still being
-  applied (interface specification, Configuration banks and commits). The
-  lane's unit test runs its short codes with the bound lowered to one sample,
-  and `corr_lane_period` tests the design's bound. The top-level model
-  follows the refusal, and `code_bound` drives it at the top.
+  applied (interface specification, Configuration banks and commits). No
+  test drives that case. Which code word a slew is judged against when a
+  commit loading a new word applies at the same epoch pass is open in the
+  text; the model takes the word after the commit, and no test drives it.
 - A synced channel compares only one-period dumps or dumps that do not start
-  a bit or code cycle, so, like one-period tracking, it misses a slip whose
-  mismatches within one cycle never outnumber the matches by `LOSS` (for
-  example bit edges that moved one period earlier). With whole-cycle integrations
-  such a check runs once in every 8 long dumps (interface specification,
-  Synchronization).
+  a bit or code cycle, so it misses a slip whose mismatches within one cycle
+  never outnumber the matches by `LOSS` (for example bit edges that moved one
+  period earlier). With whole-cycle integrations such a check runs once in
+  every 8 long dumps (interface specification, Synchronization). The
+  verification is tested in the dump manager's unit test. The top-level
+  model does not follow it yet, and no top-level test runs long enough at 20
+  ms to reach one.
+- The specification now gives the event cycle of the dump manager's, lock
+  unit's and loop engine's counters, the event-mark interrupt, refused slew
+  accesses and register timeouts, tested at the units. It does not give it
+  for the channel manager's counters, the band interface, the mitigation
+  units, the ring DMA's `MEAS_SKIPS` or the loop engine's `SKIPPED`, and
+  `reg_timing` checks the read and write cycles of the time base, the
+  interrupt registers and the channel manager, and only the response cycle of
+  the other units' registers. A band interface overflow fault is counted
+  when its entry is read, not when the overflow happens.
 - A backward preset of the round index while a slew waits holds every later
   slew of that kind for as many rounds as the jump, so the specification
   allows a backward preset only while no slew waits (Preset of the round
   index).
 - No top-level test reaches the loop engine's forward limit or a replacement
   inside the lock or integration-control queue. The forward limit needs code
-  periods below 255 samples, where the loop engine chapter has its
-  `ForwardNeverHeld` assertion fail (Input queue), so the interface
-  specification's rule for a held forward cannot be checked at the top level
-  without that assertion firing. A queue replacement needs two records of one
-  channel within the few cycles that a record waits in its queue, which only
-  a disable now one round after an epoch dump, in a burst that backs up the
-  queue, could bring about. `full_load` reaches the credit limit, and it and
-  `update_delivery` print the model's count of all three.
+  periods below 255 samples, which the lane now refuses, so the interface
+  specification's rule for a held forward cannot be reached at all by legal
+  traffic. A queue replacement needs two records of one channel within the
+  few cycles that a record waits in its queue, which only a disable now one
+  round after an epoch dump, in a burst that backs up the queue, could bring
+  about. `full_load` reaches the credit limit, and it and `update_delivery`
+  print the model's count of all three.
 - A loop-engine update cannot be made late at the top level without failing
   the engine's own assertion, so only host slews (`late_update`) and a lock
   record (`late_lock`) are forced late.
 - The band interface delivers every sample seen in time only while every band
   clock period is longer than a core clock period, which the interface
-  specification requires (`doc/band_if.rst`). Its unit test's model of the
-  write side differed from the RTL by one in the count of entries seen in
-  one cycle with a band clock of 1.02 core cycles, which is within that
-  requirement and was not traced, so the sweep runs 1.05 and 1.1. The top
-  and bottom recentring counts cannot be made to
-  run apart at the top level, and the band model has no band or core reset.
-- With a band clock faster than the core clock, two late entries can stand
-  before the entry of a round, which then rides its round as a substitute
-  (`doc/band_if.rst`). The top and bottom recentring counts cannot be made to
-  run apart at the top level, and the cycle model of the band interface has no
-  band or core reset, because the band interface chapter gives the close of
-  the FIFO's other side after a reset only as within two of its clock edges
-  and does not give when the read side opens again (Resets). `reset_domains`
-  compares every record over the reset of band A, which it stops first, and
-  leaves out band B's samples from two rounds before its reset, which cuts it
-  off while it delivers, to its new start.
-- The specification does not give the cycle of the event-mark interrupt, the
-  timing of a refused slew register access, or the cycle of the event that
-  each statistics counter counts. `reg_timing` checks the read and write
-  cycles of the time base, the interrupt registers and the channel manager,
-  and only the response cycle of the other units' registers.
+  specification requires. Its unit test's model of the write side differed
+  from the RTL by one in the count of entries seen in one cycle with a band
+  clock of 1.02 core cycles, which is within that requirement and was not
+  traced, so the sweep runs 1.05 and 1.1. No top-level test saturates `SLIP`.
+- The cycle model of the band interface has no band or core reset, because
+  the band interface chapter gives the close of the FIFO's other side after a
+  reset only as within two of its clock edges and does not give when the
+  read side opens again (Resets). `reset_domains` compares every record over
+  the reset of band A, which it stops first, and leaves out band B's samples
+  from two rounds before its reset, which cuts it off while it delivers, to
+  its new start. The top and bottom recentring counts cannot be made to run
+  apart at the top level.
 - Check counts of a few top-level tests differ between the two simulators
   (for example `commit_epoch_late`, `band_phase`, `commit_disable`). The runs
   differ in the number of bus accesses and ring bursts, which the testbench's
   random bus and memory delays decide, and each simulator draws its own
-  stream. This was not traced further. Every comparison with the model matches
-  in both.
-- The acquisition record has no room for the second peak's Doppler bin.
+  stream. Every comparison with the model matches in both.
+- The readers of the measurement and prompt rings in the testbench loop until
+  RD equals WR without checking that the distance is a whole number of
+  records, so a wrong record length there would hang in zero simulated time
+  instead of failing.
 - The acquisition clock gates are built from a latch and an AND cell, because
   the platform bars the kit's integrated clock gates in synthesis.
 - The tests that fail and stay in the suite, each with its reason, are listed
