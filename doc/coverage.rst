@@ -184,7 +184,7 @@ the present tree (``.ci/run``) measured these figures.
 =====================================  ==========================  ==========================
 Tests merged                           Lines                       Branches
 =====================================  ==========================  ==========================
-30 unit tests and ``pps_event``        COVFINAL_LINES              COVFINAL_BRANCHES
+30 unit tests and ``pps_event``        97.7% (1,880 of 1,925)      98.3% (2,040 of 2,076)
 =====================================  ==========================  ==========================
 
 Every one of the 18 cover points was hit (``build/coverage/cover_points.txt``
