@@ -143,14 +143,14 @@ requirements' figures.
 | Cycle slips in 1,000 bandwidth switches at 40 dB-Hz | at most 2 | 0 | `make test-loop_accuracy` |
 | Loop updates when 84 channels dump in one round | all within 256 rounds | worst margin 218 rounds beyond the 16-round reserve | `make test-loop_engine` |
 | Dump collection, 84 dumps ready at once | 84 cycles | 84 cycles | `make test-dump_mgr` |
-| Core clock 572.88 MHz, ASAP7 slow corner, large build | met | missed by netlist timing: -14.7 ps on 32 endpoints (lane slew sums); met by the layout estimate, +192 ps; every unit alone meets | `make synth SYN_TOPS=csh_gnss` |
+| Core clock 572.88 MHz, ASAP7 slow corner, large build | met | missed by netlist timing: -14.7 ps on 32 endpoints (lane slew sums); met by the layout estimate, +192 ps; every unit alone meets but the correlator lane (-16.3 ps, `make synth SYN_TOPS=csh_corr_lane`) | `make synth SYN_TOPS=csh_gnss` |
 | Core clock 572.88 MHz, ASAP7 slow corner, small build | met | met: +63.4 ps by netlist timing, +182 ps by the layout estimate | `make synth SYN_TOPS=csh_gnss_small` |
-| RTL lines and branches covered | 90 % each | COVLINES lines, COVBRANCH branches | `make coverage` |
+| RTL lines and branches covered | 90 % each | 97.7 % of lines (1,880 of 1,925), 98.3 % of branches (2,040 of 2,076) | `make coverage` |
 | Test plan cover points | every point hit | 18 of 18 hit | `make coverage` |
 | Formal proofs | every proof passes | 27 tasks pass: 21 proofs by k-induction at the depths in `doc/formal.rst` and 6 cover tasks | `make formal` |
-| Mutants (deliberate test bugs on copies of the RTL) | every row killed or proved, at most 2 waived | MUTANTS | `make mutants` |
-| CI wall time on 8 cores | about 30 minutes | CI8 | `.ci/run` |
-| CI wall time held to 2 cores | under 80 minutes | CI2 | `taskset -c 0,1 bash .ci/run` |
+| Mutants (deliberate test bugs on copies of the RTL) | every row killed or proved, at most 2 waived | missed: 43 rows, 33 killed, 8 proved equivalent, 2 surviving under their waivers (M005, M023); M035 keeps a waiver because its outcome depends on the start state (killed in this run), so the table holds 3 waivers | `make mutants` |
+| CI wall time on 8 cores | about 30 minutes | 33.8 minutes (2,025 s) on 6 of the 8 cores (`taskset -c 2-7`) while the two-core run held the other two, load average 11 to 15; not measured on all 8 | `.ci/run` |
+| CI wall time held to 2 cores | under 80 minutes | missed: 91.3 minutes (5,478 s), on a tree that lacked only the three test fixes of the final one, while the six-core run shared the machine for its first 34 minutes | `taskset -c 0,1 bash .ci/run` |
 | Layout of every unit, routed, no DRC, no setup or hold violation at WC and BC, routed netlist equal to the RTL | every unit | missed: 30 of 32 unit and sub-unit runs pass every check with the routed netlist proved equal; 2 runs fail on router DRC at register-file macros; the code generator, the lane's update unit, the loop discriminator, the FFT pipeline and the glue of the larger units are in no run | `make pnr` |
 | Small build's netlist: one top-level test, and every control output known after reset from unknown values | both pass | reset check passes; the shortened main path does not finish | `make netlist` |
 
@@ -175,10 +175,11 @@ proofs (`doc/formal.rst`) run in CI.
 
 - The whole large build misses 572.88 MHz by netlist timing by 14.7 ps on 32
   endpoints, from the lane's pass record into its waiting slew sums, whose
-  logic grew with the split of each waiting loop slew by generation. It
-  meets the clock by the layout estimate (+192 ps), every unit meets alone,
-  and the small build meets (`make synth`, `syn/README.rst`). No fix of the
-  path has been tried in the whole design.
+  logic grew with the split of each waiting loop slew by generation, and the
+  lane alone misses by 16.3 ps on 28 endpoints from its update port into the
+  same sums. Both meet the clock by the layout estimate (+192 ps and +141
+  ps), every other unit meets alone, and the small build meets (`make
+  synth`, `syn/README.rst`). No fix of the path has been tried yet.
 - The layout covers the block only in part (`syn/README.rst`, Layout). `make
   pnr` lays out 32 runs, unit by unit and sub-unit by sub-unit, and 30 of
   them pass every check, the equivalence of the routed netlist included. The
@@ -197,6 +198,18 @@ proofs (`doc/formal.rst`) run in CI.
   per second on the netlist and cannot finish within the target's limit of
   7,200 s, so no record has been compared with the model on a netlist
   (`syn/README.rst`, Netlist checks).
+- CI held to two cores misses its aim: a clean clone held to two cores
+  (`taskset -c 0,1 bash .ci/run`) took 91.3 minutes against the aim of under
+  80, on a tree that lacked only three test fixes of the present one
+  (`code_gen`'s polynomial check, the search case generator and the
+  `model_codes` file list) and while a six-core run of the same CI shared the
+  machine for its first 34 minutes, load average 4 to 15. The runs of `make ci`
+  add up to about 11,000 CPU seconds (6,400 for the tests in the simulator,
+  2,500 for the Verilator runs, 1,300 for the mutants and about 500 for the
+  proofs, lint and elab, `build/test/*/cpu` of the six-core run). The
+  longest are `sync_bits` (540), the Verilator run of `chan_mgr` (520,
+  behind the channel manager's bank swap checker) and of `acq_detect` (420),
+  and `sync_secondary` (400).
 - `make test-verilator` has not been run whole on the present tree. Of the 51
   top-level tests only `pps_event`, which `make ci` runs, has a Verilator
   result on it. 19 more passed in Verilator on earlier trees that lacked some
