@@ -70,16 +70,19 @@ module csh_mit_blanker
   logic     [  ProdW-1:0]                 threshold_q;
   logic     [ Digits-1:0][DigitProdW-1:0] product_q;
   logic     [  ProdW-1:0]                 threshold;
+  logic     [        7:0]                 full_level_q;
 
   // threshold as partial products of the floor with 2-bit digits of MULT at slot 0, added at
   // slot 1
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      product_q <= '0;
+      product_q    <= '0;
+      full_level_q <= '0;
     end else if (product_slot_q) begin
       for (int d = 0; d < Digits; d++) begin
         product_q[d] <= DigitProdW'(floor_q) * DigitProdW'(cfg_i.mult[DigitW*d+:DigitW]);
       end
+      full_level_q <= cfg_i.full;
     end
   end
 
@@ -98,9 +101,9 @@ module csh_mit_blanker
       env_q <= envelope(sample_i.iq);
       full_q <= sample_i.valid && (magnitude(
           sample_i.iq.i
-      ) >= cfg_i.full || magnitude(
+      ) >= full_level_q || magnitude(
           sample_i.iq.q
-      ) >= cfg_i.full);
+      ) >= full_level_q);
       threshold_q <= threshold;
     end
   end
@@ -171,7 +174,11 @@ module csh_mit_blanker
   logic signed [DiffW-1:0] step_q;
   logic signed [DiffW-1:0] diff;
 
-  assign diff = $signed(DiffW'(envelope(out_q.iq)) << FLOOR_FRAC_W) - $signed(DiffW'(floor_q));
+  logic [FLOOR_W-1:0] floor_now;
+
+  // a floor write landing in the step's slot is the floor that the update adds to
+  assign floor_now = floor_wr_i ? floor_wdata_i : floor_q;
+  assign diff = $signed(DiffW'(envelope(out_q.iq)) << FLOOR_FRAC_W) - $signed(DiffW'(floor_now));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
