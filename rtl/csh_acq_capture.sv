@@ -237,7 +237,6 @@ module csh_acq_capture
 
   always_ff @(posedge cap_clk or negedge rst_ni) begin
     if (!rst_ni) begin
-      use_q     <= 1'b0;
       zero_q    <= 1'b0;
       dump_q    <= 1'b0;
       first_q   <= 1'b0;
@@ -247,7 +246,6 @@ module csh_acq_capture
       cos_q     <= '0;
       sin_q     <= '0;
     end else if (tick_q[2]) begin
-      use_q     <= use_round;
       zero_q    <= bad_q || sample_q.blanked;
       dump_q    <= last_sub;
       first_q   <= sub_q == '0;
@@ -257,8 +255,17 @@ module csh_acq_capture
     end else if (tick_q[3]) begin
       cos_q <= cos_value;
       sin_q <= sin_value;
+    end
+  end
+
+  // a stop clears the round's use in every cycle of the pipeline
+  always_ff @(posedge cap_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      use_q <= 1'b0;
     end else if (stop_i) begin
       use_q <= 1'b0;
+    end else if (tick_q[2]) begin
+      use_q <= use_round;
     end
   end
 
