@@ -69,12 +69,17 @@ the number of that epoch (0 for the first) and stays until the next epoch.
 
 EPOCH_FIRST must be at least two rounds after the round in which EPOCH_EN is
 set. An EPOCH_FIRST that has already passed gives no epoch until the index
-wraps at 2^48. EPOCH_PERIOD changes take effect at the next epoch.
+wraps at 2^48. An EPOCH_PERIOD write that acts by slot 13 of the round before
+an epoch sets the period that starts at that epoch, and a later one the
+period after the next epoch.
 
 1PPS
 ----
 
-The 1PPS schedule works the same way with PPS_FIRST and PPS_PERIOD. In every
+The 1PPS schedule works the same way with PPS_FIRST and PPS_PERIOD. A
+PPS_PERIOD write that acts by slot 13 of the round before a 1PPS round sets the
+period that starts at that round, and a later one the period after the next
+1PPS round. In every
 scheduled round, ``pps_o`` rises in the cycle whose slot is PPS_SLOT, that is
 the cycle in which ``round_o.slot`` equals PPS_SLOT, and stays high for
 PPS_WIDTH core cycles. ``irq_pps_o`` pulses in that same cycle. A rise while
@@ -115,7 +120,11 @@ The time base testbench (``make test-timebase``) compares ``round_o``,
 of its own in every cycle. It presets the index across the carries at 2^16,
 2^24, 2^32, 2^47 and 2^48 and presents a preset in each of the 14 slots. It
 runs epochs near the 2^47 carry with periods of 3, 1 (acting as 2) and 41, and
-1PPS in slots 0, 13 and 6 with widths of 1, 40 and 9 cycles. It reads back
+1PPS in slots 0, 13 and 6 with widths of 1, 40 and 9 cycles. A restarted
+epoch schedule must read the old EPOCH_COUNT before its first epoch and number
+from 0. EPOCH_PERIOD and PPS_PERIOD writes are presented in slot 12 and in
+slot 13 of the round before a scheduled round, and the reference takes the
+new period from that round and from the next scheduled round. It reads back
 event marks raised in the middle of a cycle, across a round boundary, and six
 marks into the queue of four, and checks that the interrupt of every mark,
 stored or lost, pulses in the cycle after its stamp.

@@ -36,7 +36,9 @@ EVENT_HI         0x040   15:0   0            Index bits 47:32 of the mark latche
 ===============  ======  =====  ===========  =======================================================
 
 Writing CTRL with EPOCH_EN or PPS_EN set while it is clear starts that schedule
-again from its FIRST index. Writing it set while it is already set changes
+again from its FIRST index. A restarted epoch schedule numbers its epochs from
+0 again, and EPOCH_COUNT keeps its value until the first epoch of the new
+schedule. Writing it set while it is already set changes
 nothing, and writing it clear stops the schedule from the next round.
 
 When a mark is lost in the cycle in which software clears OVERFLOW, the flag

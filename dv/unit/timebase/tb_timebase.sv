@@ -89,6 +89,8 @@ module tb_timebase;
   bit              ref_epoch_on;
   longint unsigned ref_epoch_first;
   longint unsigned ref_epoch_period;
+  longint unsigned ref_epoch_base;
+  longint unsigned last_epoch_number;
   bit              ref_pps_on;
   longint unsigned ref_pps_first;
   longint unsigned ref_pps_period;
@@ -109,7 +111,7 @@ module tb_timebase;
   endfunction
 
   function automatic longint unsigned expected_epoch_number(longint unsigned index);
-    return ((index - ref_epoch_first) & 48'hFFFF_FFFF_FFFF) / ref_epoch_period;
+    return ref_epoch_base + ((index - ref_epoch_first) & 48'hFFFF_FFFF_FFFF) / ref_epoch_period;
   endfunction
 
   always @(posedge clk) begin
@@ -148,6 +150,7 @@ module tb_timebase;
       end
       if (exp_epoch && m_slot == 0) begin
         epoch_rounds_seen++;
+        last_epoch_number = expected_epoch_number(m_index);
       end
 
       exp_rise = ref_pps_on && m_slot == ref_pps_slot &&
@@ -250,6 +253,23 @@ module tb_timebase;
     while (m_slot != 0) @(negedge clk);
     ref_epoch_on = epoch_on;
     ref_pps_on   = pps_on;
+  endtask
+
+  // write whose request is presented to the unit in the given round and slot
+  task automatic write_in_slot(logic [19:0] addr, logic [31:0] data, longint unsigned index,
+                               int unsigned slot);
+    logic [31:0] rdata;
+    logic err;
+    int unsigned slot_seen;
+    longint unsigned round_seen;
+    longint unsigned before_index;
+    int unsigned before_slot;
+    before_index = slot == 0 ? index - 1 : index;
+    before_slot = slot == 0 ? 13 : slot - 1;
+    while (m_index != before_index || m_slot != before_slot) @(negedge clk);
+    reg_access(1'b1, addr, data, 4'hF, rdata, err, slot_seen, round_seen);
+    check(!err && slot_seen == slot, $sformatf("write of %05h presented in slot %0d, wanted %0d",
+                                               addr, slot_seen, slot));
   endtask
 
   task automatic read_index(output longint unsigned value);
@@ -359,6 +379,8 @@ module tb_timebase;
     ref_pps_on = 1'b0;
     ref_pps_width = 0;
     ref_epoch_period = 2;
+    ref_epoch_base = 0;
+    last_epoch_number = 0;
     ref_pps_period = 2;
     last_rise = -1000000;
     req = '0;
@@ -456,6 +478,34 @@ module tb_timebase;
     set_ctrl(1'b1, 1'b0);
     wait_rounds(300);
 
+    // A restart numbers its epochs from 0 and leaves EPOCH_COUNT until its first epoch. A period
+    // write that acts in slot 13 of the round before an epoch sets the period from that epoch,
+    // and one that acts in slot 0 of the epoch round the period after the next epoch.
+    set_ctrl(1'b0, 1'b0);
+    wait_rounds(2);
+    first = m_index + 10;
+    write_reg(EpochFirstLo, first[31:0]);
+    write_reg(EpochFirstHi, {16'h0, first[47:32]});
+    write_reg(EpochPeriod, 32'd5);
+    check(last_epoch_number > 2, "epochs numbered before the restart");
+    set_ctrl(1'b1, 1'b0);
+    ref_epoch_first = first;
+    ref_epoch_period = 5;
+    ref_epoch_base = 0;
+    expect_reg(EpochCount, 32'(last_epoch_number), "EPOCH_COUNT before the first epoch of a restart");
+    first = first + 10;
+    write_in_slot(EpochPeriod, 32'd7, first - 1, 12);
+    ref_epoch_first = first;
+    ref_epoch_period = 7;
+    ref_epoch_base = 2;
+    first = first + 21;
+    write_in_slot(EpochPeriod, 32'd4, first - 1, 13);
+    while (m_index != first + 1) @(negedge clk);
+    ref_epoch_first = first + 7;
+    ref_epoch_period = 4;
+    ref_epoch_base = 6;
+    wait_rounds(40);
+
     // 1pps in slots 0, 13 and 6, widths of 1 cycle, several rounds and a part of a round
     for (int k = 0; k < 3; k++) begin
       int unsigned pps_slot;
@@ -478,6 +528,19 @@ module tb_timebase;
       wait_rounds(200);
     end
     check(pps_rises_seen > 30, $sformatf("%0d pps rises seen", pps_rises_seen));
+
+    // the same for PPS_PERIOD, with the edge in slot 6
+    first = ref_pps_first;
+    while (first < m_index + 3) first = first + 17;
+    write_in_slot(PpsPeriod, 32'd11, first - 1, 12);
+    ref_pps_first = first;
+    ref_pps_period = 11;
+    first = first + 33;
+    write_in_slot(PpsPeriod, 32'd5, first - 1, 13);
+    while (m_index != first + 1) @(negedge clk);
+    ref_pps_first = first + 11;
+    ref_pps_period = 5;
+    wait_rounds(40);
     set_ctrl(1'b1, 1'b0);
     wait_rounds(5);
 
