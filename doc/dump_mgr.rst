@@ -122,8 +122,10 @@ generation 0. Every dump taken (channel ``c``, generation ``g``, index ``r``,
 1. A dump with ``flags.first`` makes the state known with length 1 and phase 0.
    Otherwise a dump whose generation differs from the remembered one makes the
    state unknown. The generation is set to ``g``.
-2. Nothing is posted when the channel is disabled, or when the state is known
-   and equal to the configured length and phase.
+2. No length is posted when ``ENABLE`` is clear, or when the state is known
+   and equal to the configured length and phase. With ``ENABLE`` clear the
+   alignment record of a sync declaration is still posted, with
+   ``intctl_vld`` clear, and ``INTCTL_POSTS`` counts it.
 3. When the state is known with length 1, the configured ``(N, phase)`` is
    posted if ``p0 mod N = (phase - 1) mod N``, and nothing is posted otherwise.
 4. In every other case a length of 1 is posted.
