@@ -217,11 +217,12 @@ row has ``start_chip`` above ``code.len_m1``, a ``code_freq`` of 2^31 or
 more, or a code period below 255 samples is refused with SLVERR and nothing is
 sent to the lane. The code period is below 255 samples when
 ``(code.len_m1 + 1) * 2^32 < 255 * code_freq``, which can only hold for codes
-of fewer than 128 chips. A channel starts, and restarts after every commit,
-with one-period integrations, and its loop and lock records apply 256 rounds
-after their dump. With a shorter period the records of the next dump would
-reach the lane first and replace them, so the channel's loops would never
-update (see Delivery of update records). The check uses the committed
+of fewer than 128 chips. A channel starts with one-period integrations and
+keeps its integration length across a commit until the dump manager changes
+it. Loop and lock records apply 256 rounds after their dump, and with a
+shorter period the records of the next one-period dump would reach the lane
+first and replace them, so the channel's loops would never update (see
+Delivery of update records). The check uses the committed
 ``code_freq``, and the lane applies the same bound to every later code word
 and code slew. At a pass, with ``len`` the code length of the bank active at
 the head of the pass and ``short(x)`` meaning ``len * 2^32 < 255 * x``, the
@@ -230,7 +231,10 @@ holds, or when ``short(w + 2^30)`` holds and the slew remainder is above zero
 at the head of the pass or a code slew sum that is not negative applies at it.
 It refuses a due code slew sum that is not negative when ``short(f + 2^30)``
 holds, ``f`` being the code word in force after that decision, and always
-applies a negative one. A refused word or sum is taken as if applied and
+applies a negative one. At the pass that applies a commit, ``len`` is still
+that of the old bank and ``f`` is ``w`` or the code word read at the head of
+the pass, never the committed word, because the new bank and frequency words
+take over from the next pass. A refused word or sum is taken as if applied and
 changes nothing else (the record's carrier word still applies, and a refused
 slew adds nothing to the slew count), and each pass that refuses anything
 counts once in the channel manager's ``REFUSED`` register. The code step is
@@ -685,9 +689,10 @@ then moves every candidate from ``k`` to ``k + 1``, and position ``K - 1`` to 0.
 With ``DATA`` set, a candidate that moves from ``K - 1`` to 0 enters both
 sets, because a data bit may invert the next code cycle. Any other dump puts
 every position back in both sets. When no candidate is left, every position
-is put back. The confirm count is 1 after a restart, and otherwise one more
-(at most 15) for every usable dump after which exactly one position is left
-in the two sets together, and 0 after any other dump. Sync is declared at
+is put back. A restart clears the confirm count, which becomes one more (at
+most 15) after every usable dump after which exactly one position is left in
+the two sets together, the restarting dump included, and 0 after any other
+dump. Sync is declared at
 the dump where the count reaches ``CONFIRM`` and ``j`` is known. The
 remaining position ``k`` is that of the period that starts at the dump's
 index, and the polarity is negative when ``k`` is only in the negative set.
@@ -871,6 +876,11 @@ Base                 Size                Contents
 0x40000              1 KiB per channel   Code RAM page of channel c at 0x40000 + 0x400*c
 ===================  ==================  ================================================
 
+A write changes only the bytes that it strobes, in every register of every
+unit, except where a register page says otherwise (COMMIT and the slews,
+ACQ_CMD and CODE_MEM, SECCODE, the code RAM pages, SLACK_MIN and QUEUE_MAX).
+A check that refuses a write uses the merged value.
+
 The register tables of each unit follow.
 
 .. include:: regs/host_if.rst
@@ -1009,6 +1019,11 @@ Channel manager, slews             G + 1            \-               G + 2
 Channel manager, refused slews     \-               \-               S + 2
 Code RAM pages                     C + 1            C                C + 2
 =================================  ===============  ===============  ===============
+
+A step that a unit chapter's pipeline table places in slot ``N`` is made in
+that slot and takes effect from slot ``N + 1``. A write takes effect from its
+"Write acts from" cycle, and a write and a step meet when they take effect in
+the same cycle.
 
 The status group of the channel manager is CHANNELS, the four event counters
 and CHAN_STATUS. The cycles other than ``U`` are these.
