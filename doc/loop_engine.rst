@@ -511,7 +511,9 @@ four periods and given up at the first one-period dump after a truncated dump
 disabled channel and ``LONG_EN`` clear, re-seeding through a truncated dump, skipped truncated
 and invalid dumps, disabled channels, bump-jump slews of both signs, the
 register map (reset values, byte strobes, SLVERR cases) and the global counters
-against the model's counts. A burst of 84 dumps in one round, one per cycle, is
+against the model's counts. Two dumps of a disabled channel are each followed
+by a read of SKIPPED served 49 and 50 cycles after the dump's issue, which
+must return the count without and with that dump. A burst of 84 dumps in one round, one per cycle, is
 run with the update port always ready and with it ready 30% of the time. The
 worst burst of the input queue bound is run as 84 epoch dumps and 14
 disable-now dumps in 98 consecutive cycles, each disable-now dump six cycles

@@ -51,7 +51,11 @@ Offset  Name        Access  Fields
 
 The counters reset to 0 and keep counting while they are read. UPDATES,
 LATE_COUNT and JUMPS count a record that the update arbiter takes in cycle
-``e`` from cycle ``e + 2``, and ``ERROR.LATE`` is set from ``e + 2`` too. When a host
+``e`` from cycle ``e + 2``, and ``ERROR.LATE`` is set from ``e + 2`` too.
+SKIPPED counts a dump that sends no record (loop engine chapter, Updates)
+from cycle ``i + 50``, where ``i`` is the cycle in which the dump is issued
+(interface specification, Delivery of update records). A read returns the
+counts of the cycle in which it samples (``U`` under Register access timing). When a host
 write and a hardware update meet on ``SLACK_MIN`` or ``QUEUE_MAX`` in one cycle,
 the host write wins. When a late update sets ``ERROR.LATE`` in the cycle of a
 write of 1 to it, the bit stays set.

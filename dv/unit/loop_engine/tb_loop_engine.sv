@@ -266,6 +266,7 @@ module tb_loop_engine;
 
   flight_t     waiting_q[$];
   flight_t     issued_q[$];
+  event        skip_issued;
   longint      since_reset;
   int unsigned rule_errors;
   int unsigned held_forwards;
@@ -323,6 +324,7 @@ module tb_loop_engine;
         f = waiting_q.pop_front();
         f.issue = t;
         if (f.truncated && channel_busy) truncated_overtakes++;
+        if (!f.sends) -> skip_issued;
         issued_q.push_back(f);
         issues_seen++;
       end
@@ -846,6 +848,29 @@ module tb_loop_engine;
   endtask
 
   // updates held back past their deadline are still sent and flagged
+  // SKIPPED counts a dump issued in cycle i that sends no record from cycle i + 50. A read
+  // started at the edge that ends cycle i is served in i + 1.
+  task automatic test_skip_timing();
+    chan_cfg_m k;
+    logic [31:0] data;
+    k = random_cfg();
+    k.enable = 0;
+    configure(41, k);
+    for (int offset = 49; offset <= 50; offset++) begin
+      int unsigned skips_before;
+      skips_before = model_skips;
+      send(random_dump(41, 0));
+      check(model_skips == skips_before + 1, "a dump of a disabled channel sends no record");
+      @(skip_issued);
+      repeat (offset - 1) @(posedge clk);
+      reg_read(Global + 'h00c, data);
+      check(data == model_skips - (offset < 50 ? 1 : 0), $sformatf(
+            "SKIPPED read %0d cycles after the issue: %0d, model %0d", offset, data,
+            model_skips - (offset < 50 ? 1 : 0)));
+      drain();
+    end
+  endtask
+
   task automatic test_late();
     logic [31:0] data;
     int unsigned irq_pulses;
@@ -943,6 +968,8 @@ module tb_loop_engine;
     check(data == model_skips, $sformatf("SKIPPED %0d, model %0d", data, model_skips));
     reg_read(Global + 'h014, data);
     check(data == model_jumps, $sformatf("JUMPS %0d, model %0d", data, model_jumps));
+
+    test_skip_timing();
 
     check(held_forwards == 0, $sformatf("%0d forwards held before the held-port case", held_forwards));
     test_late();
