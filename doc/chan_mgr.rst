@@ -158,9 +158,10 @@ slot, command and row and for an answer only after the lane took the commit
 (the longest answer was 38 cycles), the status of every channel, commits of
 codes of 1, 2, 17, 64 and 127 chips at the fastest code word that gives a
 period of at least 255 samples and at the word below it (accepted) and above
-it (refused), 150 host slews across the 2^24 index carry, the four counters
-and three interrupts against random lane events, and a core reset while a
-commit waits.
+it (refused), 150 host slews across the 2^24 index carry, the five counters
+and three interrupts against random lane events, a read of each counter served
+one and two cycles after a single event (counted only by the second), and a
+core reset while a commit waits.
 
 Alongside, the same testbench joins the host interface, a one-lane channel
 manager and a real lane, and sweeps two COMMIT writes to a tracking channel.
@@ -175,7 +176,12 @@ each commit and the epoch where it applies from the handshake and response
 cycles on the AXI4-Lite port by the rule of the interface chapter, and
 compares the index, generation and sample count of every dump of the channel.
 Every pair matched, replacements and commits applied one after the other
-alike.
+alike. After the sweep, a COMMIT of an unwritten row with a start index long
+past, a positive code slew to that channel in pre-roll (refused, because its
+code of one chip at a code word of 0 would be short at the slew step) and a
+code slew to an idle channel must raise the lane's ``late_start``,
+``refused`` and ``discarded`` pulses exactly 12 cycles after the head cycle of
+the pass that the interface rules give, and no other pulse.
 
 The update arbiter testbench (``make test-update_arb``) runs both builds with
 random traffic from all four sources and a reset in mid traffic. Every record

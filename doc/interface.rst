@@ -1025,7 +1025,7 @@ that slot and takes effect from slot ``N + 1``. A write takes effect from its
 "Write acts from" cycle, and a write and a step meet when they take effect in
 the same cycle.
 
-The status group of the channel manager is CHANNELS, the four event counters
+The status group of the channel manager is CHANNELS, the five event counters
 and CHAN_STATUS. The cycles other than ``U`` are these.
 
 * ``S`` is ``U`` when the channel manager serves no acquisition handoff in
@@ -1085,8 +1085,9 @@ NOM. A coefficient write reads its set in ``W``, which the host takes from the
 issue phase, and writes it in ``W + 1``. A dump uses the new coefficient when
 its coefficient read (loop engine chapter) falls in ``W + 2`` or later.
 
-Channel manager. The four event counters count a lane event of cycle ``e``
-from cycle ``e + 2``. An access to shadow words 19 to 63 is answered like the
+Channel manager. The five event counters count a lane event of cycle ``e``
+from cycle ``e + 2``, and the channel manager's register page gives ``e`` for
+each counter. An access to shadow words 19 to 63 is answered like the
 status group, with its response from ``S + 2``. A shadow write is merged into the row as it stands in
 ``S`` and written in ``S + 2``, so a COMMIT launched after its response carries
 it. A slew write builds a record whose ``apply_index`` is the round index of

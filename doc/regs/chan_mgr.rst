@@ -42,6 +42,28 @@ sends nothing and is answered as fast as a CHAN_STATUS read.
 CHAN_STATUS shows the lane's slot status in the cycle in which the channel
 manager serves the read (cycle ``S`` under Register access timing).
 
+The five counters add the events of every lane. A lane reports the events of
+a pass in cycle ``e = h + 12``, where ``h`` is the head cycle of the pass
+(correlator lane chapter, Pass pipeline). A pass counts once, however many of
+its records are discarded, late or refused, and the passes of several lanes in
+one cycle count one each. A counter counts an event of cycle ``e`` from cycle
+``e + 2``, so a read that samples in cycle ``S`` (Register access timing)
+returns the events of the passes whose head cycle is ``S - 14`` or earlier.
+
+=============  ===================================================================
+Counter        Pass that reports the event in cycle ``h + 12``
+=============  ===================================================================
+LATE_START     A pass that starts a channel after its start index
+DUMP_OVERFLOW  A pass whose dump finds the lane's dump buffer full
+DISCARDED      A pass that discards waiting records, and the first pass of the
+               channel whose head cycle follows a loop slew dropped by the lane
+               when it was taken or at the write-back of a pass that moved the
+               reseed generation
+LATE_UPDATE    A pass that applies records first seen in a round past their
+               apply index
+REFUSED        A pass that refuses a code word, a code slew sum or both
+=============  ===================================================================
+
 The shadow rows are at ``0x10000 + 0x100*c`` (see Shadow row). Words 0 to 18
 are read and written with byte strobes. The upper half of word 18 reads as 0
 and ignores writes. Words 19 to 63 read as 0, and a write to them returns

@@ -191,6 +191,11 @@ module commit_sweep
 
   dump_seen_t dumps[$];
 
+  // cycles of the lane's event pulses
+  longint late_start_at[$];
+  longint discarded_at[$];
+  longint refused_at[$];
+
   always @(posedge clk) begin
     if (!rst_n) begin
       cyc = 0;
@@ -202,6 +207,9 @@ module commit_sweep
         b_hs.push_back(cyc);
         b_resp.push_back(bresp);
       end
+      if (lane_event[0].late_start) late_start_at.push_back(cyc);
+      if (lane_event[0].discarded) discarded_at.push_back(cyc);
+      if (lane_event[0].refused) refused_at.push_back(cyc);
       if (dump_valid) begin
         check(int'(dump.chan) == Chan, $sformatf("dump of channel %0d", dump.chan));
         dumps.push_back('{index: longint'(dump.index), gen: int'(dump.gen),
@@ -296,13 +304,27 @@ module commit_sweep
   longint      ref_round;
 
   // the slave launches a write the cycle after its handshake, or after the response before it
-  function automatic longint take_cycle(longint hs, longint busy_until);
-    longint launch;
+  function automatic longint launch_cycle(longint hs, longint busy_until);
+    return hs + 1 > busy_until + 1 ? hs + 1 : busy_until + 1;
+  endfunction
+
+  function automatic longint take_after_launch(longint launch, int unsigned chan);
     longint t;
-    launch = hs + 1 > busy_until + 1 ? hs + 1 : busy_until + 1;
     t = launch + 4;
-    while (((slot_at(t) + SLOTS - Chan) % SLOTS) < 12) t++;
+    while (((slot_at(t) + SLOTS - chan) % SLOTS) < 12) t++;
     return t;
+  endfunction
+
+  function automatic longint take_cycle(longint hs, longint busy_until);
+    return take_after_launch(launch_cycle(hs, busy_until), Chan);
+  endfunction
+
+  // head cycle of the first pass of a slot later than cycle t
+  function automatic longint head_after(longint t, int unsigned slot);
+    longint h;
+    h = t + 1;
+    while (slot_at(h) != slot) h++;
+    return h;
   endfunction
 
   // round of the first pass of the channel whose head cycle is later than cycle t
@@ -440,6 +462,56 @@ module commit_sweep
     if (seen_round(take[1]) == epoch - 1) at_epoch++;
   endtask
 
+  // Events that the channel manager counts, reported by the lane 12 cycles after the head cycle
+  // of their pass. Channels 3 and 4 share the lane with the swept channel and were never written,
+  // so their rows are zero: a code of one chip at a code word of 0, which a commit accepts.
+  localparam int unsigned LateChan = 3;
+  localparam int unsigned IdleChan = 4;
+
+  task automatic write_at_once(logic [19:0] addr, logic [31:0] data, output longint launch);
+    longint hs;
+    longint resp;
+    logic [1:0] code;
+    present_write(addr, data, cyc);
+    finish_write(hs, resp, code);
+    check(code == 2'b00, $sformatf("write of %05h answered %0d", addr, code));
+    launch = launch_cycle(hs, last_resp);
+    last_resp = resp;
+  endtask
+
+  task automatic lane_events();
+    longint launch;
+    longint serve;
+    longint start_head;
+    longint refuse_head;
+    longint discard_head;
+
+    // a start index of 0 has passed, so the pass that starts the channel reports late_start
+    write_at_once(CommitAddr, 32'(LateChan), launch);
+    start_head = head_after(take_after_launch(launch, LateChan), LateChan);
+
+    // A positive code slew at a code word of 0 and one chip is refused where it applies, at the
+    // pass of the serving cycle's round index plus 2, in pre-roll. The channel manager serves a
+    // write in the cycle after its launch and offers the record from the second cycle after that,
+    // when the lane takes it here.
+    write_at_once(WIN_CHAN + 20'h800 + 20'(8 * LateChan), 32'd1, launch);
+    serve = launch + 1;
+    refuse_head = cycle_of((serve - origin) / SLOTS + 2, LateChan);
+
+    // a slew for an idle channel is discarded by the first pass after the lane took it
+    write_at_once(WIN_CHAN + 20'h800 + 20'(8 * IdleChan), 32'd1, launch);
+    serve = launch + 1;
+    discard_head = head_after(serve + 2, IdleChan);
+
+    while (cyc < refuse_head + 2 * SLOTS || cyc < discard_head + 2 * SLOTS) @(negedge clk);
+    check(late_start_at.size() == 1 && late_start_at[0] == start_head + 12, $sformatf(
+          "late_start pulses at %p, expected only %0d", late_start_at, start_head + 12));
+    check(refused_at.size() == 1 && refused_at[0] == refuse_head + 12, $sformatf(
+          "refused pulses at %p, expected only %0d", refused_at, refuse_head + 12));
+    check(discarded_at.size() == 1 && discarded_at[0] == discard_head + 12, $sformatf(
+          "discarded pulses at %p, expected only %0d", discarded_at, discard_head + 12));
+  endtask
+
   initial begin
     logic [31:0] unused_read;
     passed = 0;
@@ -512,6 +584,7 @@ module commit_sweep
     $display("commit sweep: %0d with the first applied before the second was seen", straddled);
     check(replaced > 0 && separate > 0 && at_epoch > 0 && straddled > 0,
           "the sweep missed a kind of outcome");
+    lane_events();
     unused_read = {rdata[31:4], rresp, rvalid, arready, irq, handoff_ready, handoff_status,
                    meas_rd_data.gen[3:0]};
     done = 1'b1;

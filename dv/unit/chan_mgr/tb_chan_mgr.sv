@@ -203,6 +203,7 @@ module tb_chan_mgr;
   int unsigned irq_seen[3];
   bit          events_on;
   lane_event_t [NumLanes-1:0] last_events;
+  lane_event_t [NumLanes-1:0] single_event;
 
   always @(negedge clk) begin
     if (events_on && rst_n) begin
@@ -210,7 +211,8 @@ module tb_chan_mgr;
         lane_event[l] = lane_event_t'($urandom_range(31) & $urandom_range(31));
       end
     end else begin
-      lane_event = '0;
+      lane_event = single_event;
+      single_event = '0;
     end
   end
 
@@ -399,6 +401,16 @@ module tb_chan_mgr;
     end
   endtask
 
+  // One event of counter k on one lane in cycle e, read in cycle e + delay. The read is served
+  // in the cycle of the negedge that presents it, and the event is driven at the negedge before.
+  task automatic event_read_after(int unsigned k, int unsigned lane, int unsigned delay,
+                                  output logic [31:0] value);
+    @(posedge clk);
+    single_event[lane] = lane_event_t'(5'b10000 >> k);
+    repeat (delay) @(posedge clk);
+    read_reg(LateStart + 20'(4 * k), value);
+  endtask
+
   task automatic randomize_status();
     for (int l = 0; l < NumLanes; l++) begin
       for (int s = 0; s < SLOTS; s++) begin
@@ -424,6 +436,7 @@ module tb_chan_mgr;
     irq_seen = '{0, 0, 0};
     req = '0;
     lane_event = '0;
+    single_event = '0;
     commit_ready = '0;
     upd_ready = 1'b0;
     void'($urandom(3));
@@ -583,6 +596,18 @@ module tb_chan_mgr;
           irq_seen[2] == irq_expected[2], $sformatf("interrupt cycles %0d %0d %0d, expected %0d %0d %0d",
           irq_seen[0], irq_seen[1], irq_seen[2], irq_expected[0], irq_expected[1],
           irq_expected[2]));
+
+    // each counter shows an event of cycle e to a read served in e + 2 and not in e + 1
+    for (int k = 0; k < 5; k++) begin
+      for (int delay = 1; delay <= 2; delay++) begin
+        int unsigned lane;
+        lane = (k + delay) % NumLanes;
+        event_read_after(k, lane, delay, value);
+        check(value == event_counts[k] - 1 + (delay - 1), $sformatf(
+              "counter %0d read %0d cycles after an event of lane %0d: %0d, expected %0d", k,
+              delay, lane, value, event_counts[k] - 1 + (delay - 1)));
+      end
+    end
 
     // reset in mid commit: the lane never sees ready taken, rows and counters clear
     max_lane_delay = MaxLaneDelay;
