@@ -790,6 +790,69 @@ module tb_acq;
     wr(RCodeMem, 32'h0);
   endtask
 
+  // An ABORT acting in slot 4 of the last round of snapshot sample k, where the cosine and sine
+  // of the round are loaded, must offer no sample afterwards. Sample k would be offered in slot 9
+  // of that round, five cycles after the abort.
+  task automatic check_abort_last_round(int k);
+    localparam int unsigned Dec = 20;
+    logic [31:0] data;
+    longint      first_round;
+    longint      abort_round;
+    longint      abort_cycle;
+    int          recs_before;
+    int          samples_before;
+    int          late_samples;
+    int          late_done;
+
+    wr(RCode, 32'd1022);
+    wr(RSearch, {4'b0, 4'd6, 6'b0, 2'd0, 4'b0, 1'b1, 1'b0, 1'b0, 1'b0, 3'b0, 5'd0});
+    recs_before = rec_count;
+    wr(RCmd, 32'h1);
+    first_round = longint'(round.index) + (round.slot == '0 ? 0 : 1);
+    abort_round = first_round + longint'(Dec) * k + Dec - 1;
+
+    // the command leaves with the answer, in the cycle after the request, so the request is
+    // presented in slot 3 and the answer is sampled away from the clock edge
+    do @(negedge clk); while (!(longint'(round.index) == abort_round && round.slot == slot_t'(3)));
+    req.valid = 1'b1;
+    req.write = 1'b1;
+    req.addr  = Base | 20'(RCmd);
+    req.wdata = 32'h2;
+    req.wstrb = 4'hF;
+    @(negedge clk);
+    abort_cycle = cycle;
+    check(rsp.ready && !rsp.err && longint'(round.index) == abort_round &&
+          round.slot == slot_t'(4), $sformatf(
+          "abort %0d answered (ready %0b err %0b) in round %0d slot %0d, planned round %0d slot 4",
+          k, rsp.ready, rsp.err, round.index, round.slot, abort_round));
+    late_samples = 0;
+    late_done    = 0;
+    if (dut.u_search.cap_valid_i || free_cap_valid) late_samples++;
+    if (dut.cap_done || free_cap_done) late_done++;
+    @(negedge clk);
+    req = '0;
+    check(cap_starts > 0 && cap_start_index == 48'(first_round),
+          $sformatf("abort %0d: capture began in round %0d, expected %0d", k, cap_start_index,
+                    first_round));
+    samples_before = cap_seen.size();
+    check(samples_before == k, $sformatf("abort %0d: %0d samples before the abort, expected %0d",
+                                         k, samples_before, k));
+
+    // three rounds from the action cycle, the abort's own cycle included
+    for (int c = 1; c < 3 * SLOTS; c++) begin
+      if (dut.u_search.cap_valid_i || free_cap_valid) late_samples++;
+      if (dut.cap_done || free_cap_done) late_done++;
+      @(negedge clk);
+    end
+    check(late_samples == 0 && cap_seen.size() == samples_before,
+          $sformatf("abort %0d at cycle %0d: %0d samples offered after it", k, abort_cycle,
+                    late_samples));
+    check(late_done == 0, $sformatf("abort %0d: capture done after it", k));
+    rd(RStatus, data);
+    check(data[3:0] == 4'h0, $sformatf("abort %0d left STATUS 0x%08h", k, data));
+    check(rec_count == recs_before, $sformatf("abort %0d wrote a record", k));
+  endtask
+
   // a core reset in mid-search, and an access in the first cycle after it
   task automatic check_reset();
     logic [31:0] data;
@@ -867,6 +930,7 @@ module tb_acq;
     check_abort(0);
     check_abort(1);
     check_abort(2);
+    for (int k = 2; k <= 6; k++) check_abort_last_round(k);
 
     // BOC at ten rounds a sample, handoff off
     load_code(1023);
