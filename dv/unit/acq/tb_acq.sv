@@ -790,14 +790,16 @@ module tb_acq;
     wr(RCodeMem, 32'h0);
   endtask
 
-  // An ABORT acting in slot 4 of the last round of snapshot sample k, where the cosine and sine
-  // of the round are loaded, must offer no sample afterwards. Sample k would be offered in slot 9
-  // of that round, five cycles after the abort.
-  task automatic check_abort_last_round(int k);
+  // An ABORT acting in a chosen slot of the last round of snapshot sample k must offer no sample
+  // after its own cycle. In slot 4 the capture loads the round's cosine and sine, and sample k
+  // would follow in slot 9 of that round.
+  task automatic check_abort_last_round(int k, int slot);
     localparam int unsigned Dec = 20;
     logic [31:0] data;
     longint      first_round;
     longint      abort_round;
+    longint      request_round;
+    int          request_slot;
     longint      abort_cycle;
     int          recs_before;
     int          samples_before;
@@ -811,9 +813,11 @@ module tb_acq;
     first_round = longint'(round.index) + (round.slot == '0 ? 0 : 1);
     abort_round = first_round + longint'(Dec) * k + Dec - 1;
 
-    // the command leaves with the answer, in the cycle after the request, so the request is
-    // presented in slot 3 and the answer is sampled away from the clock edge
-    do @(negedge clk); while (!(longint'(round.index) == abort_round && round.slot == slot_t'(3)));
+    // the command acts in the cycle of its answer, one cycle after the request
+    request_round = slot == 0 ? abort_round - 1 : abort_round;
+    request_slot  = slot == 0 ? SLOTS - 1 : slot - 1;
+    do @(negedge clk);
+    while (!(longint'(round.index) == request_round && round.slot == slot_t'(request_slot)));
     req.valid = 1'b1;
     req.write = 1'b1;
     req.addr  = Base | 20'(RCmd);
@@ -822,35 +826,33 @@ module tb_acq;
     @(negedge clk);
     abort_cycle = cycle;
     check(rsp.ready && !rsp.err && longint'(round.index) == abort_round &&
-          round.slot == slot_t'(4), $sformatf(
-          "abort %0d answered (ready %0b err %0b) in round %0d slot %0d, planned round %0d slot 4",
-          k, rsp.ready, rsp.err, round.index, round.slot, abort_round));
-    late_samples = 0;
-    late_done    = 0;
-    if (dut.u_search.cap_valid_i || free_cap_valid) late_samples++;
-    if (dut.cap_done || free_cap_done) late_done++;
+          round.slot == slot_t'(slot), $sformatf(
+          "abort %0d/%0d answered (ready %0b err %0b) in round %0d slot %0d, planned round %0d",
+          k, slot, rsp.ready, rsp.err, round.index, round.slot, abort_round));
     @(negedge clk);
     req = '0;
     check(cap_starts > 0 && cap_start_index == 48'(first_round),
-          $sformatf("abort %0d: capture began in round %0d, expected %0d", k, cap_start_index,
-                    first_round));
+          $sformatf("abort %0d/%0d: capture began in round %0d, expected %0d", k, slot,
+                    cap_start_index, first_round));
     samples_before = cap_seen.size();
-    check(samples_before == k, $sformatf("abort %0d: %0d samples before the abort, expected %0d",
-                                         k, samples_before, k));
+    check(samples_before == k + (slot >= 9 ? 1 : 0), $sformatf(
+          "abort %0d/%0d: %0d samples up to the abort", k, slot, samples_before));
 
-    // three rounds from the action cycle, the abort's own cycle included
-    for (int c = 1; c < 3 * SLOTS; c++) begin
+    // three rounds after the action cycle
+    late_samples = 0;
+    late_done    = 0;
+    for (int c = 0; c < 3 * SLOTS; c++) begin
       if (dut.u_search.cap_valid_i || free_cap_valid) late_samples++;
       if (dut.cap_done || free_cap_done) late_done++;
       @(negedge clk);
     end
     check(late_samples == 0 && cap_seen.size() == samples_before,
-          $sformatf("abort %0d at cycle %0d: %0d samples offered after it", k, abort_cycle,
-                    late_samples));
-    check(late_done == 0, $sformatf("abort %0d: capture done after it", k));
+          $sformatf("abort %0d/%0d at cycle %0d: %0d samples offered after it", k, slot,
+                    abort_cycle, late_samples));
+    check(late_done == 0, $sformatf("abort %0d/%0d: capture done after it", k, slot));
     rd(RStatus, data);
-    check(data[3:0] == 4'h0, $sformatf("abort %0d left STATUS 0x%08h", k, data));
-    check(rec_count == recs_before, $sformatf("abort %0d wrote a record", k));
+    check(data[3:0] == 4'h0, $sformatf("abort %0d/%0d left STATUS 0x%08h", k, slot, data));
+    check(rec_count == recs_before, $sformatf("abort %0d/%0d wrote a record", k, slot));
   endtask
 
   // a core reset in mid-search, and an access in the first cycle after it
@@ -930,7 +932,10 @@ module tb_acq;
     check_abort(0);
     check_abort(1);
     check_abort(2);
-    for (int k = 2; k <= 6; k++) check_abort_last_round(k);
+    for (int k = 2; k <= 6; k++) check_abort_last_round(k, 4);
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (slot != 4) check_abort_last_round(3, slot);
+    end
 
     // BOC at ten rounds a sample, handoff off
     load_code(1023);
