@@ -108,6 +108,14 @@ records that arrive while the ring is stopped are dropped. Bursts already
 issued complete their handshakes, and a record already being split is issued
 to its end. The other rings go on.
 
+The stop reaches the writer in the cycle after the handshake of the failing
+response. A record of that ring that the writer takes up to and including the
+handshake cycle is therefore issued to its end, although its first address
+follows no earlier than four cycles after it is taken. Such a record is
+treated as in flight. WR does not move for it, and it is counted in DROPS when
+its last response arrives. A record of that ring that reaches the writer from
+the next cycle on is dropped without being issued.
+
 Software restarts the ring by writing 1 to CTRL.ERR_CLEAR. The restart happens
 once STATUS.BUSY is low. Until then STATUS.CLEAR_PENDING is set. The
 reservation returns to WR, so writing continues at WR.
