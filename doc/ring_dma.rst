@@ -135,10 +135,25 @@ Register access
 ---------------
 
 A register request is registered before it is decoded and is answered in the
-third cycle after it is presented. The decoded write is registered once more
-before it reaches the ring pointers, and takes effect at the clock edge that
-raises the answer. A dropped or lost record is counted in DROPS one cycle
-after the drop.
+third cycle after it is presented. A read returns the register as it stands in
+the cycle after the request is presented, two cycles before the answer. The
+decoded write is registered once more before it reaches the ring pointers, and
+takes effect at the clock edge that raises the answer.
+
+DROPS counts a record at the clock edge that ends the cycle after its drop, so
+a read answered four or more cycles after the drop returns it. A record is
+dropped in these cycles:
+
+* a prompt or acquisition record that is not admitted, in the cycle of its
+  handshake,
+* a measurement epoch that is not admitted, in the cycle of its decision,
+* an admitted record of a stopped ring, in the cycle in which the writer
+  reaches it,
+* a record lost in flight, in the cycle of its last response's handshake.
+
+MEAS_SKIPS counts a skipped epoch at the clock edge that ends the first cycle
+of the epoch round, so a read answered three or more cycles after that cycle
+returns it.
 
 .. include:: regs/ring_dma.rst
 
@@ -175,8 +190,16 @@ in 2 to 3 percent of cycles, errors (SLVERR and DECERR, on the first, second,
 fourth and eighth burst of a record) on each ring while the others run, rings
 disabled, and a reset in the middle of traffic followed by a register read in
 the first cycle after it. After each phase DROPS, MEAS_SKIPS and the written
-interrupt counts are compared with the model. The rings are placed across 4 KiB
-boundaries with sizes that records do not divide, so records wrap mid-record.
+interrupt counts are compared with the model. Every read of MEAS_SKIPS, and
+every read of DROPS while the rings are disabled, is also compared with the
+events that the model counted up to the cycle given under Register access.
+MEAS_SKIPS is read back to back while the stalled slave makes epochs skip, and
+DROPS of each ring while every record is dropped, so that answers fall both in
+the first cycle that returns an event and in the cycle before it. The test
+does not check the cycle up to which a record of a stopped ring can still be
+taken by the writer. The rings
+are placed across 4 KiB boundaries with sizes that records do not divide, so
+records wrap mid-record.
 The run is from a random initial state with assertions on and a cycle watchdog.
 CI runs the large build. The small build was run by hand with the testbench
 parameter ``LargeBuild=0`` and passed.

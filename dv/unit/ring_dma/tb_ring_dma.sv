@@ -458,6 +458,12 @@ module tb_ring_dma;
   logic [7:0]  fault_acc;
   int unsigned meas_admitted;
   int unsigned hold_rise_due;
+
+  // cycles of the counted events, for the cycle in which a register read sees them
+  int unsigned skip_log[$];
+  int unsigned drop_log[Rings][$];
+  int unsigned drop_base[Rings];
+  bit          drop_timing_on;
   int unsigned reads_this_record;
   bit          prev_hold;
 
@@ -479,6 +485,7 @@ module tb_ring_dma;
       model_resv[r] = (model_resv[r] + 32'(8 * rec_words[r])) % cfg_size[r];
     end else begin
       model_drops[r]++;
+      if (drop_timing_on) drop_log[r].push_back(cycle);
     end
   endtask
 
@@ -531,6 +538,7 @@ module tb_ring_dma;
         else fault_acc = '0;
         if (meas_hold) begin
           model_skips++;
+          skip_log.push_back(cycle);
           if (skips_since_written != 16'hFFFF) skips_since_written++;
           check(irq_meas_skipped, "skipped epoch pulses its interrupt");
         end else begin
@@ -587,6 +595,51 @@ module tb_ring_dma;
           model_stopped[r] = 1'b1;
           foreach (expect_q[r][i]) expect_q[r][i].maybe = 1'b1;
           check(irq_ring_error, "error response raises the error pulse");
+        end
+      end
+    end
+  end
+
+  // A read answered in cycle A returns MEAS_SKIPS with the epochs skipped up to A - 3, and DROPS
+  // with the records dropped up to A - 4. The edge counts show that reads fell on both sides of
+  // each boundary.
+  int unsigned skips_edge_in;
+  int unsigned skips_edge_out;
+  int unsigned drops_edge_in;
+  int unsigned drops_edge_out;
+
+  function automatic int unsigned count_upto(const ref int unsigned log[$], input longint last);
+    int unsigned n;
+    n = 0;
+    foreach (log[i]) if (longint'(log[i]) <= last) n++;
+    return n;
+  endfunction
+
+  function automatic bit logged_at(const ref int unsigned log[$], input longint at);
+    foreach (log[i]) if (longint'(log[i]) == at) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && reg_rsp.ready && reg_req.valid && !reg_req.write) begin
+      if (reg_req.addr == 20'h040C0) begin
+        int unsigned expected;
+        expected = count_upto(skip_log, longint'(cycle) - 3);
+        check(reg_rsp.rdata == expected, $sformatf(
+              "MEAS_SKIPS read answered at cycle %0d is %0d, expected %0d", cycle, reg_rsp.rdata,
+              expected));
+        if (logged_at(skip_log, longint'(cycle) - 3)) skips_edge_in++;
+        if (logged_at(skip_log, longint'(cycle) - 2)) skips_edge_out++;
+      end
+      for (int r = 0; r < Rings; r++) begin
+        if (drop_timing_on && reg_req.addr == ring_reg(r, 7)) begin
+          int unsigned expected;
+          expected = drop_base[r] + count_upto(drop_log[r], longint'(cycle) - 4);
+          check(reg_rsp.rdata == expected, $sformatf(
+                "ring %0d DROPS read answered at cycle %0d is %0d, expected %0d", r, cycle,
+                reg_rsp.rdata, expected));
+          if (logged_at(drop_log[r], longint'(cycle) - 4)) drops_edge_in++;
+          if (logged_at(drop_log[r], longint'(cycle) - 3)) drops_edge_out++;
         end
       end
     end
@@ -916,6 +969,12 @@ module tb_ring_dma;
     prompt_sent = 0;
     acq_sent = 0;
     model_skips = 0;
+    skip_log.delete();
+    drop_timing_on = 1'b0;
+    skips_edge_in = 0;
+    skips_edge_out = 0;
+    drops_edge_in = 0;
+    drops_edge_out = 0;
     skips_since_written = 0;
     fault_acc = '0;
     meas_admitted = 0;
@@ -1047,6 +1106,16 @@ module tb_ring_dma;
     epoch_period = 2;
     epochs_on = 1'b1;
     run(8000, 50);
+    // MEAS_SKIPS read back to back, with a gap of one or two cycles so that the answers fall on
+    // both parities of the epoch period
+    for (int n = 0; n < 400; n++) begin
+      reg_access(1'b0, 20'h040C0, '0, '0, value, err);
+      check(!err, "MEAS_SKIPS read");
+      if (n % 2 == 1) @(negedge clk);
+    end
+    check(skips_edge_in > 0 && skips_edge_out > 0, $sformatf(
+          "MEAS_SKIPS read %0d times in the third cycle after a skip and %0d in the second",
+          skips_edge_in, skips_edge_out));
     epochs_on = 1'b0;
     aw_rate = 100;
     w_rate = 100;
@@ -1075,10 +1144,29 @@ module tb_ring_dma;
       written_before = consumed[0] + consumed[1] + consumed[2];
       offered_before = offered[0] + offered[1] + offered[2];
       for (int r = 0; r < Rings; r++) reg_write(r, 5, 32'h0);
+      for (int r = 0; r < Rings; r++) begin
+        drop_base[r] = model_drops[r];
+        drop_log[r].delete();
+      end
+      drop_timing_on = 1'b1;
       for (int r = 0; r < Rings; r++) sources_on[r] = 1'b1;
       epochs_on = 1'b1;
       run(3000);
+
+      // every record is dropped at its handshake; DROPS of each ring read back to back
+      prompt_rate = 300;
+      acq_rate = 150;
+      for (int n = 0; n < 300; n++) begin
+        reg_read(n % Rings, 7, value);
+        if (n % 2 == 1) @(negedge clk);
+      end
+      prompt_rate = 40;
+      acq_rate = 8;
+      check(drops_edge_in > 0 && drops_edge_out > 0, $sformatf(
+            "DROPS read %0d times in the fourth cycle after a drop and %0d in the third",
+            drops_edge_in, drops_edge_out));
       settle_and_account("disabled");
+      drop_timing_on = 1'b0;
       check(consumed[0] + consumed[1] + consumed[2] == written_before, "nothing written while disabled");
       check(offered[0] + offered[1] + offered[2] > offered_before + 10, "records offered while disabled");
     end
@@ -1109,6 +1197,7 @@ module tb_ring_dma;
     end
     epochs_on = 1'b0;
     model_skips = 0;
+    skip_log.delete();
     skips_since_written = 0;
     reg_req.valid = 1'b1;
     reg_req.write = 1'b0;
@@ -1131,6 +1220,8 @@ module tb_ring_dma;
 
     $display("bursts %0d, most outstanding %0d, page cuts %0d, ring-end cuts %0d, skips %0d",
              bursts_seen, max_outstanding, page_cuts, end_cuts, model_skips);
+    $display("counter reads at the boundary: MEAS_SKIPS %0d in, %0d out; DROPS %0d in, %0d out",
+             skips_edge_in, skips_edge_out, drops_edge_in, drops_edge_out);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed == 0) begin
       $display("TEST PASSED");
