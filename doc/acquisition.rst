@@ -311,8 +311,28 @@ while the FFT pipelines read the other. Each item occupies the pipelines for
 ``H / P`` frames of 128 cycles, and frames follow back to back because an item
 of the MAC array (at most 641 cycles) is shorter than the 1,024 cycles of FFT
 work. For ``B`` blocks the search takes ``B * N * H / P * 128`` cycles plus
-about 530 cycles of set-up, pipeline fill and list insertion. The full search
-of a 2,046-chip code, 1 ms by 10 noncoherent, on the large build is measured by
+a fixed part, counted from the cycle of ``search_start_i`` to that of
+``done_o``, both included. The fixed part
+holds the set-up, the first item's MAC time, the fill of the FFT, accumulation
+and peak pipelines, and the list insertion of the last block. The first frame
+enters the FFT pipelines at the first 128-cycle boundary after the first item
+is done, and the hypotheses of the last block are inserted three cycles apart.
+With ``c`` the number of cells in the last block (at most ``H - 2*S``), the
+fixed part is as follows, and a search with no cells ends 11 cycles after
+``search_start_i``.
+
+=======  ===========  ==================  ==================
+spms     Fixed part   Bound, large build  Bound, small build
+=======  ===========  ==================  ==================
+2,046    318 + 3c     414                 342
+4,092    446 + 3c     542                 470
+20,460   958 + 3c     1,054               982
+=======  ===========  ==================  ==================
+
+The search cycles of every case of ``make test-acq_search``, ``make
+test-acq_search_small`` and ``make test-acq_perf``, which their logs print,
+agree with these figures, but no test checks them. The full search of a
+2,046-chip code, 1 ms by 10 noncoherent, on the large build is measured by
 ``make test-acq_perf``, from ``search_start_i`` to ``done_o`` with the capture
 (which runs in real time) excluded. The specification's limit is 2.0 million
 cycles.
