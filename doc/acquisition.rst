@@ -109,7 +109,9 @@ A START clears ACQ_CAP_INDEX, ACQ_CAP_BLANKED and the capture flags. The round
 sample is taken in slot 0 of its round, the start decision is made in slot 3,
 ACQ_CAP_INDEX takes ``r0`` in that slot, ``cap_start_i`` of the core is high
 in slot 4 of round ``r0``, and snapshot sample ``n`` is offered on
-``cap_valid_i`` in slot 9 of round ``r0 + n*D + D - 1``.
+``cap_valid_i`` in slot 9 of round ``r0 + n*D + D - 1``. A blanked round
+sample is counted in ACQ_CAP_BLANKED at the end of slot 3 of its round, so a
+read answered in slot 5 of that round or later returns it.
 
 Search core
 -----------
@@ -493,7 +495,9 @@ cycles up to the request, and the record is offered three cycles after the
 channel manager answers. The record stays offered until the ring DMA takes
 it. When the ring DMA takes the record in cycle ``k``, ``acq_done`` pulses
 in ``k + 1``, and from ``k + 1`` the engine is idle and ACQ_STATUS shows the
-record's DETECTED, INVALID and HANDOFF and SEARCHES counts the record.
+record's DETECTED, INVALID and HANDOFF and SEARCHES counts the record. A read
+of ACQ_STATUS answered in ``k + 2`` or later returns these values, and one
+answered in ``k + 1`` still returns the earlier ones.
 
 The ring DMA takes every record at once, or within two cycles of a pointer
 change, whether it writes or drops it. A record dropped at a full, disabled or
@@ -641,12 +645,19 @@ detection handed off to an idle channel, busy and refused answers, a late
 handoff in a window that wraps to hypothesis 0, a full search without
 detection over a capture with invalid and blanked samples (the cell count of
 every search is checked against the hypotheses searched), late and immediate
-starts, a stalled ring, aborts in states 1, 2 and 3, a BOC code at ``D`` of
+starts, a stalled ring, aborts in states 1, 2 and 3, aborts in every slot of
+the last round of a snapshot sample (slot 4 for snapshot samples 2 to 6, and
+every slot for sample 3) after which no sample and no done may follow, a BOC
+code at ``D`` of
 10, a 10,230-chip code at ``D`` of 2 in 1-bit storage, three noncoherent
 milliseconds, every refused START, the register resets, strobes and illegal
 accesses, and a core reset in mid-search followed by an access in the first
-cycle after it. The search core is the real one, and the channel manager and
-the ring DMA are stand-ins in the testbench that answer after random waits.
+cycle after it. Every read of SEARCHES and ACQ_CAP_BLANKED is compared with
+the records taken and the blanked rounds counted up to the cycle given above.
+SEARCHES is read with the answer one and two cycles after the ring takes a
+record, and ACQ_CAP_BLANKED back to back across the blanked rounds. The search
+core is the real one, and the channel manager and the ring DMA are stand-ins in
+the testbench that answer after random waits.
 The 2,046-chip and 5,115-chip cases, DRIFT and noncoherent sums beyond three
 milliseconds are not run by this test.
 

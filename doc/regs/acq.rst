@@ -5,7 +5,8 @@ Offsets are from 0x07000. CODE_MEM[w] is at ``0x800 + 4*w`` for ``w`` below
 320. Other offsets answer with SLVERR. Bits not listed read as 0 and ignore
 writes. A write to a read-only register or a read of a write-only register
 returns SLVERR and changes nothing. The unit answers every access in the cycle
-after the request reaches it.
+after the request reaches it, and a read returns the register as it stands in
+the cycle in which the request reaches the unit.
 
 ================  ======  =====  ======  ==========================================================
 Register          Offset  Bits   Reset   Meaning

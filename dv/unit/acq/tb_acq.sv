@@ -310,11 +310,16 @@ module tb_acq;
   acq_rec_t  rec_seen;
   int        ring_stall = 0;
 
+  // the draw is made in manual mode too, so the random sequence does not depend on the mode
+  bit        ring_manual = 1'b0;
+
   initial begin
     rec_ready = 1'b0;
     forever begin
+      bit ready;
       @(negedge clk);
-      rec_ready = $urandom_range(0, 99) >= ring_stall;
+      ready = $urandom_range(0, 99) >= ring_stall;
+      if (!ring_manual) rec_ready = ready;
     end
   end
 
@@ -375,6 +380,58 @@ module tb_acq;
       if (rec_valid && !rec_valid_before) rec_rise_cycle = cycle;
       ho_valid_before  = ho_valid;
       rec_valid_before = rec_valid;
+    end
+  end
+
+  // A read answered in cycle A returns SEARCHES with the records taken up to A - 2, and
+  // ACQ_CAP_BLANKED with the blanked rounds whose slot 5 falls in A or earlier. The edge counts
+  // show that reads fell on both sides of each boundary.
+  longint      take_log[$];
+  longint      blank_start_cycle[longint];
+  bit          blank_reads_on = 1'b0;
+  int          take_offset = 0;
+  int unsigned searches_edge_in = 0;
+  int unsigned searches_edge_out = 0;
+  int unsigned blanked_edge_in = 0;
+  int unsigned blanked_edge_out = 0;
+
+  function automatic bit taken_at(longint at);
+    foreach (take_log[i]) if (take_log[i] == at) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      take_log.delete();
+    end else begin
+      if (round.start && blank_first >= 0 && longint'(round.index) >= blank_first &&
+          longint'(round.index) <= blank_last) begin
+        blank_start_cycle[longint'(round.index)] = longint'(cycle);
+      end
+      if (rec_valid && rec_ready) take_log.push_back(longint'(cycle));
+      if (rsp.ready && req.valid && !req.write && req.addr == (Base | 20'(RStatus))) begin
+        int taken;
+        taken = 0;
+        foreach (take_log[i]) if (take_log[i] <= longint'(cycle) - 2) taken++;
+        check(rsp.rdata[31:16] == 16'(taken), $sformatf(
+              "SEARCHES read answered at cycle %0d is %0d, expected %0d", cycle, rsp.rdata[31:16],
+              taken));
+        if (taken_at(longint'(cycle) - 2)) searches_edge_in++;
+        if (taken_at(longint'(cycle) - 1)) searches_edge_out++;
+      end
+      if (blank_reads_on && rsp.ready && req.valid && !req.write &&
+          req.addr == (Base | 20'(RCapBlanked))) begin
+        int counted;
+        counted = 0;
+        foreach (blank_start_cycle[r]) begin
+          if (blank_start_cycle[r] + 5 <= longint'(cycle)) counted++;
+          if (blank_start_cycle[r] + 5 == longint'(cycle)) blanked_edge_in++;
+          if (blank_start_cycle[r] + 4 == longint'(cycle)) blanked_edge_out++;
+        end
+        check(rsp.rdata == 32'(counted), $sformatf(
+              "ACQ_CAP_BLANKED read answered at cycle %0d is %0d, expected %0d", cycle, rsp.rdata,
+              counted));
+      end
     end
   end
 
@@ -582,7 +639,38 @@ module tb_acq;
       if (!s.start_now && start_index > first_round) first_round = start_index;
     end
 
-    // wait for the record
+    // ACQ_CAP_BLANKED read back to back across the blanked rounds
+    if (s.blank) begin
+      blank_start_cycle.delete();
+      while (longint'(round.index) < blank_first - 1) @(negedge clk);
+      blank_reads_on = 1'b1;
+      while (longint'(round.index) <= blank_last + 1) rd(RCapBlanked, data);
+      blank_reads_on = 1'b0;
+    end
+
+    // wait for the record; with take_offset set, the record is taken in a chosen cycle and
+    // ACQ_STATUS is read so that the answer comes take_offset cycles after the take
+    if (take_offset != 0) begin
+      do @(negedge clk); while (!rec_valid);
+      rec_ready = 1'b1;
+      if (take_offset == 1) begin
+        req.valid = 1'b1;
+        req.write = 1'b0;
+        req.addr  = Base | 20'(RStatus);
+        req.wstrb = 4'h0;
+      end
+      @(negedge clk);
+      rec_ready = 1'b0;
+      if (take_offset == 2) begin
+        req.valid = 1'b1;
+        req.write = 1'b0;
+        req.addr  = Base | 20'(RStatus);
+        req.wstrb = 4'h0;
+      end
+      do @(posedge clk); while (!rsp.ready);
+      @(negedge clk);
+      req = '0;
+    end
     while (rec_count == recs_before) @(posedge clk);
     @(negedge clk);
     rd(RCapLow, data);
@@ -898,7 +986,10 @@ module tb_acq;
     run_search(s);
     ring_stall = 0;
 
-    // the channel manager answers busy
+    // the channel manager answers busy, with ACQ_STATUS answered in the cycle after the take
+    ring_manual = 1'b1;
+    rec_ready   = 1'b0;
+    take_offset = 1;
     s = base_search();
     s.answer = HandoffBusy;
     s.hyp = 1200;
@@ -906,12 +997,16 @@ module tb_acq;
     s.bin = -7;
     run_search(s);
 
-    // refused, with a negative centre, and a capture that starts late
+    // refused, with a negative centre, and a capture that starts late, with ACQ_STATUS answered
+    // two cycles after the take
+    take_offset = 2;
     s.answer = HandoffRefused;
     s.bin = 0;
     s.centre = 32'hFFF0_0000;
     s.start_ahead = -5;
     run_search(s);
+    take_offset = 0;
+    ring_manual = 1'b0;
 
     // late handoff after an immediate start, in a window that wraps to hypothesis 0
     s = base_search();
@@ -971,6 +1066,10 @@ module tb_acq;
     $display("capture: %0d cycles with the capture clock stopped, %0d cycles differ",
              capture_gated, capture_mismatches);
     check(capture_gated > 0, "the capture clock stopped at some time");
+    $display("counter reads at the boundary: SEARCHES %0d in, %0d out; blanked %0d in, %0d out",
+             searches_edge_in, searches_edge_out, blanked_edge_in, blanked_edge_out);
+    check(searches_edge_in > 0 && searches_edge_out > 0 && blanked_edge_in > 0 &&
+          blanked_edge_out > 0, "counter reads on both sides of each boundary");
     check(capture_mismatches == 0, "the gated capture equals the free-running one");
 
     $display("acq: %0d checks passed, %0d failed", passed, failed);
