@@ -109,7 +109,9 @@ A START clears ACQ_CAP_INDEX, ACQ_CAP_BLANKED and the capture flags. The round
 sample is taken in slot 0 of its round, the start decision is made in slot 3,
 ACQ_CAP_INDEX takes ``r0`` in that slot, ``cap_start_i`` of the core is high
 in slot 4 of round ``r0``, and snapshot sample ``n`` is offered on
-``cap_valid_i`` in slot 9 of round ``r0 + n*D + D - 1``.
+``cap_valid_i`` in slot 9 of round ``r0 + n*D + D - 1``. A blanked round
+sample is counted in ACQ_CAP_BLANKED at the end of slot 3 of its round, so a
+read answered in slot 5 of that round or later returns it.
 
 Search core
 -----------
@@ -311,8 +313,28 @@ while the FFT pipelines read the other. Each item occupies the pipelines for
 ``H / P`` frames of 128 cycles, and frames follow back to back because an item
 of the MAC array (at most 641 cycles) is shorter than the 1,024 cycles of FFT
 work. For ``B`` blocks the search takes ``B * N * H / P * 128`` cycles plus
-about 530 cycles of set-up, pipeline fill and list insertion. The full search
-of a 2,046-chip code, 1 ms by 10 noncoherent, on the large build is measured by
+a fixed part, counted from the cycle of ``search_start_i`` to that of
+``done_o``, both included. The fixed part
+holds the set-up, the first item's MAC time, the fill of the FFT, accumulation
+and peak pipelines, and the list insertion of the last block. The first frame
+enters the FFT pipelines at the first 128-cycle boundary after the first item
+is done, and the hypotheses of the last block are inserted three cycles apart.
+With ``c`` the number of cells in the last block (at most ``H - 2*S``), the
+fixed part is as follows, and a search with no cells ends 11 cycles after
+``search_start_i``.
+
+=======  ===========  ==================  ==================
+spms     Fixed part   Bound, large build  Bound, small build
+=======  ===========  ==================  ==================
+2,046    318 + 3c     414                 342
+4,092    446 + 3c     542                 470
+20,460   958 + 3c     1,054               982
+=======  ===========  ==================  ==================
+
+The search cycles of every case of ``make test-acq_search``, ``make
+test-acq_search_small`` and ``make test-acq_perf``, which their logs print,
+agree with these figures, but no test checks them. The full search of a
+2,046-chip code, 1 ms by 10 noncoherent, on the large build is measured by
 ``make test-acq_perf``, from ``search_start_i`` to ``done_o`` with the capture
 (which runs in real time) excluded. The specification's limit is 2.0 million
 cycles.
@@ -473,7 +495,9 @@ cycles up to the request, and the record is offered three cycles after the
 channel manager answers. The record stays offered until the ring DMA takes
 it. When the ring DMA takes the record in cycle ``k``, ``acq_done`` pulses
 in ``k + 1``, and from ``k + 1`` the engine is idle and ACQ_STATUS shows the
-record's DETECTED, INVALID and HANDOFF and SEARCHES counts the record.
+record's DETECTED, INVALID and HANDOFF and SEARCHES counts the record. A read
+of ACQ_STATUS answered in ``k + 2`` or later returns these values, and one
+answered in ``k + 1`` still returns the earlier ones.
 
 The ring DMA takes every record at once, or within two cycles of a pointer
 change, whether it writes or drops it. A record dropped at a full, disabled or
@@ -621,12 +645,19 @@ detection handed off to an idle channel, busy and refused answers, a late
 handoff in a window that wraps to hypothesis 0, a full search without
 detection over a capture with invalid and blanked samples (the cell count of
 every search is checked against the hypotheses searched), late and immediate
-starts, a stalled ring, aborts in states 1, 2 and 3, a BOC code at ``D`` of
+starts, a stalled ring, aborts in states 1, 2 and 3, aborts in every slot of
+the last round of a snapshot sample (slot 4 for snapshot samples 2 to 6, and
+every slot for sample 3) after which no sample and no done may follow, a BOC
+code at ``D`` of
 10, a 10,230-chip code at ``D`` of 2 in 1-bit storage, three noncoherent
 milliseconds, every refused START, the register resets, strobes and illegal
 accesses, and a core reset in mid-search followed by an access in the first
-cycle after it. The search core is the real one, and the channel manager and
-the ring DMA are stand-ins in the testbench that answer after random waits.
+cycle after it. Every read of SEARCHES and ACQ_CAP_BLANKED is compared with
+the records taken and the blanked rounds counted up to the cycle given above.
+SEARCHES is read with the answer one and two cycles after the ring takes a
+record, and ACQ_CAP_BLANKED back to back across the blanked rounds. The search
+core is the real one, and the channel manager and the ring DMA are stand-ins in
+the testbench that answer after random waits.
 The 2,046-chip and 5,115-chip cases, DRIFT and noncoherent sums beyond three
 milliseconds are not run by this test.
 

@@ -310,11 +310,16 @@ module tb_acq;
   acq_rec_t  rec_seen;
   int        ring_stall = 0;
 
+  // the draw is made in manual mode too, so the random sequence does not depend on the mode
+  bit        ring_manual = 1'b0;
+
   initial begin
     rec_ready = 1'b0;
     forever begin
+      bit ready;
       @(negedge clk);
-      rec_ready = $urandom_range(0, 99) >= ring_stall;
+      ready = $urandom_range(0, 99) >= ring_stall;
+      if (!ring_manual) rec_ready = ready;
     end
   end
 
@@ -375,6 +380,58 @@ module tb_acq;
       if (rec_valid && !rec_valid_before) rec_rise_cycle = cycle;
       ho_valid_before  = ho_valid;
       rec_valid_before = rec_valid;
+    end
+  end
+
+  // A read answered in cycle A returns SEARCHES with the records taken up to A - 2, and
+  // ACQ_CAP_BLANKED with the blanked rounds whose slot 5 falls in A or earlier. The edge counts
+  // show that reads fell on both sides of each boundary.
+  longint      take_log[$];
+  longint      blank_start_cycle[longint];
+  bit          blank_reads_on = 1'b0;
+  int          take_offset = 0;
+  int unsigned searches_edge_in = 0;
+  int unsigned searches_edge_out = 0;
+  int unsigned blanked_edge_in = 0;
+  int unsigned blanked_edge_out = 0;
+
+  function automatic bit taken_at(longint at);
+    foreach (take_log[i]) if (take_log[i] == at) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      take_log.delete();
+    end else begin
+      if (round.start && blank_first >= 0 && longint'(round.index) >= blank_first &&
+          longint'(round.index) <= blank_last) begin
+        blank_start_cycle[longint'(round.index)] = longint'(cycle);
+      end
+      if (rec_valid && rec_ready) take_log.push_back(longint'(cycle));
+      if (rsp.ready && req.valid && !req.write && req.addr == (Base | 20'(RStatus))) begin
+        int taken;
+        taken = 0;
+        foreach (take_log[i]) if (take_log[i] <= longint'(cycle) - 2) taken++;
+        check(rsp.rdata[31:16] == 16'(taken), $sformatf(
+              "SEARCHES read answered at cycle %0d is %0d, expected %0d", cycle, rsp.rdata[31:16],
+              taken));
+        if (taken_at(longint'(cycle) - 2)) searches_edge_in++;
+        if (taken_at(longint'(cycle) - 1)) searches_edge_out++;
+      end
+      if (blank_reads_on && rsp.ready && req.valid && !req.write &&
+          req.addr == (Base | 20'(RCapBlanked))) begin
+        int counted;
+        counted = 0;
+        foreach (blank_start_cycle[r]) begin
+          if (blank_start_cycle[r] + 5 <= longint'(cycle)) counted++;
+          if (blank_start_cycle[r] + 5 == longint'(cycle)) blanked_edge_in++;
+          if (blank_start_cycle[r] + 4 == longint'(cycle)) blanked_edge_out++;
+        end
+        check(rsp.rdata == 32'(counted), $sformatf(
+              "ACQ_CAP_BLANKED read answered at cycle %0d is %0d, expected %0d", cycle, rsp.rdata,
+              counted));
+      end
     end
   end
 
@@ -582,7 +639,38 @@ module tb_acq;
       if (!s.start_now && start_index > first_round) first_round = start_index;
     end
 
-    // wait for the record
+    // ACQ_CAP_BLANKED read back to back across the blanked rounds
+    if (s.blank) begin
+      blank_start_cycle.delete();
+      while (longint'(round.index) < blank_first - 1) @(negedge clk);
+      blank_reads_on = 1'b1;
+      while (longint'(round.index) <= blank_last + 1) rd(RCapBlanked, data);
+      blank_reads_on = 1'b0;
+    end
+
+    // wait for the record; with take_offset set, the record is taken in a chosen cycle and
+    // ACQ_STATUS is read so that the answer comes take_offset cycles after the take
+    if (take_offset != 0) begin
+      do @(negedge clk); while (!rec_valid);
+      rec_ready = 1'b1;
+      if (take_offset == 1) begin
+        req.valid = 1'b1;
+        req.write = 1'b0;
+        req.addr  = Base | 20'(RStatus);
+        req.wstrb = 4'h0;
+      end
+      @(negedge clk);
+      rec_ready = 1'b0;
+      if (take_offset == 2) begin
+        req.valid = 1'b1;
+        req.write = 1'b0;
+        req.addr  = Base | 20'(RStatus);
+        req.wstrb = 4'h0;
+      end
+      do @(posedge clk); while (!rsp.ready);
+      @(negedge clk);
+      req = '0;
+    end
     while (rec_count == recs_before) @(posedge clk);
     @(negedge clk);
     rd(RCapLow, data);
@@ -790,6 +878,71 @@ module tb_acq;
     wr(RCodeMem, 32'h0);
   endtask
 
+  // An ABORT acting in a chosen slot of the last round of snapshot sample k must offer no sample
+  // after its own cycle. In slot 4 the capture loads the round's cosine and sine, and sample k
+  // would follow in slot 9 of that round.
+  task automatic check_abort_last_round(int k, int slot);
+    localparam int unsigned Dec = 20;
+    logic [31:0] data;
+    longint      first_round;
+    longint      abort_round;
+    longint      request_round;
+    int          request_slot;
+    longint      abort_cycle;
+    int          recs_before;
+    int          samples_before;
+    int          late_samples;
+    int          late_done;
+
+    wr(RCode, 32'd1022);
+    wr(RSearch, {4'b0, 4'd6, 6'b0, 2'd0, 4'b0, 1'b1, 1'b0, 1'b0, 1'b0, 3'b0, 5'd0});
+    recs_before = rec_count;
+    wr(RCmd, 32'h1);
+    first_round = longint'(round.index) + (round.slot == '0 ? 0 : 1);
+    abort_round = first_round + longint'(Dec) * k + Dec - 1;
+
+    // the command acts in the cycle of its answer, one cycle after the request
+    request_round = slot == 0 ? abort_round - 1 : abort_round;
+    request_slot  = slot == 0 ? SLOTS - 1 : slot - 1;
+    do @(negedge clk);
+    while (!(longint'(round.index) == request_round && round.slot == slot_t'(request_slot)));
+    req.valid = 1'b1;
+    req.write = 1'b1;
+    req.addr  = Base | 20'(RCmd);
+    req.wdata = 32'h2;
+    req.wstrb = 4'hF;
+    @(negedge clk);
+    abort_cycle = cycle;
+    check(rsp.ready && !rsp.err && longint'(round.index) == abort_round &&
+          round.slot == slot_t'(slot), $sformatf(
+          "abort %0d/%0d answered (ready %0b err %0b) in round %0d slot %0d, planned round %0d",
+          k, slot, rsp.ready, rsp.err, round.index, round.slot, abort_round));
+    @(negedge clk);
+    req = '0;
+    check(cap_starts > 0 && cap_start_index == 48'(first_round),
+          $sformatf("abort %0d/%0d: capture began in round %0d, expected %0d", k, slot,
+                    cap_start_index, first_round));
+    samples_before = cap_seen.size();
+    check(samples_before == k + (slot >= 9 ? 1 : 0), $sformatf(
+          "abort %0d/%0d: %0d samples up to the abort", k, slot, samples_before));
+
+    // three rounds after the action cycle
+    late_samples = 0;
+    late_done    = 0;
+    for (int c = 0; c < 3 * SLOTS; c++) begin
+      if (dut.u_search.cap_valid_i || free_cap_valid) late_samples++;
+      if (dut.cap_done || free_cap_done) late_done++;
+      @(negedge clk);
+    end
+    check(late_samples == 0 && cap_seen.size() == samples_before,
+          $sformatf("abort %0d/%0d at cycle %0d: %0d samples offered after it", k, slot,
+                    abort_cycle, late_samples));
+    check(late_done == 0, $sformatf("abort %0d/%0d: capture done after it", k, slot));
+    rd(RStatus, data);
+    check(data[3:0] == 4'h0, $sformatf("abort %0d/%0d left STATUS 0x%08h", k, slot, data));
+    check(rec_count == recs_before, $sformatf("abort %0d/%0d wrote a record", k, slot));
+  endtask
+
   // a core reset in mid-search, and an access in the first cycle after it
   task automatic check_reset();
     logic [31:0] data;
@@ -833,7 +986,10 @@ module tb_acq;
     run_search(s);
     ring_stall = 0;
 
-    // the channel manager answers busy
+    // the channel manager answers busy, with ACQ_STATUS answered in the cycle after the take
+    ring_manual = 1'b1;
+    rec_ready   = 1'b0;
+    take_offset = 1;
     s = base_search();
     s.answer = HandoffBusy;
     s.hyp = 1200;
@@ -841,12 +997,16 @@ module tb_acq;
     s.bin = -7;
     run_search(s);
 
-    // refused, with a negative centre, and a capture that starts late
+    // refused, with a negative centre, and a capture that starts late, with ACQ_STATUS answered
+    // two cycles after the take
+    take_offset = 2;
     s.answer = HandoffRefused;
     s.bin = 0;
     s.centre = 32'hFFF0_0000;
     s.start_ahead = -5;
     run_search(s);
+    take_offset = 0;
+    ring_manual = 1'b0;
 
     // late handoff after an immediate start, in a window that wraps to hypothesis 0
     s = base_search();
@@ -867,6 +1027,10 @@ module tb_acq;
     check_abort(0);
     check_abort(1);
     check_abort(2);
+    for (int k = 2; k <= 6; k++) check_abort_last_round(k, 4);
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (slot != 4) check_abort_last_round(3, slot);
+    end
 
     // BOC at ten rounds a sample, handoff off
     load_code(1023);
@@ -902,6 +1066,10 @@ module tb_acq;
     $display("capture: %0d cycles with the capture clock stopped, %0d cycles differ",
              capture_gated, capture_mismatches);
     check(capture_gated > 0, "the capture clock stopped at some time");
+    $display("counter reads at the boundary: SEARCHES %0d in, %0d out; blanked %0d in, %0d out",
+             searches_edge_in, searches_edge_out, blanked_edge_in, blanked_edge_out);
+    check(searches_edge_in > 0 && searches_edge_out > 0 && blanked_edge_in > 0 &&
+          blanked_edge_out > 0, "counter reads on both sides of each boundary");
     check(capture_mismatches == 0, "the gated capture equals the free-running one");
 
     $display("acq: %0d checks passed, %0d failed", passed, failed);
