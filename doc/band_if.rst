@@ -355,32 +355,45 @@ there on that domain's own clock. No core flop therefore sees ``rd_empty``,
 edges when the band is reset, and no band flop sees the AGC handshake change
 between band clock edges when the core is reset.
 
-The other side of the FIFO closes within two of its own clock edges after a
-reset is asserted, flushes itself and stays closed until both sides have
-finished. Samples that the write side stores in the first band clocks of a
-core reset are flushed with the rest and never reach the read side.
+Each side of the FIFO leaves its reset through a handshake. A side in reset
+raises a request. The other side closes on its second clock edge after the
+assertion, and flushes itself and answers on its third. The request ends on
+the fifth clock edge of its own side after the release, or on the third clock
+edge of its own side after the answer if that is later. Both sides then open
+as the table gives, with the edge on which the request ends called ``R``.
+Edges are counted from the first edge after the event, and the table holds for
+a reset of one side while the other side runs.
+
+=========================  ==============================================  ==============================================
+Step                       Band reset                                      Core reset
+=========================  ==============================================  ==============================================
+Other side closed          From the second core clock edge after the       From the second band clock edge after the
+                           assertion                                       assertion
+Answer                     Third core clock edge after the assertion       Third band clock edge after the assertion
+Request ends (``R``)       Fifth band clock edge after the release, or     Fifth core clock edge after the release, or
+                           third band clock edge after the answer          third core clock edge after the answer
+Read side open             From the third core clock edge after ``R``      From the second core clock edge after the
+                                                                           third band clock edge after ``R``
+First sample stored        Third band clock edge after the core clock      Fourth band clock edge after ``R``
+                           edge that opens the read side
+=========================  ==============================================  ==============================================
+
+At the nominal clock ratio a band reset of a few band clocks thus stores its
+first sample on the eighth band clock edge after the release. The samples that
+the write side stores on the first two band clock edges of a core reset are
+flushed with the rest and never reach the read side.
 
 The read side sees the band reset as a fault of cause reset, once per
-assertion, at the first round start after its side of the FIFO has closed, and
-then waits in Wait for the FIFO to fill again. A FIFO that is already in reset
-when the core leaves reset is not counted.
+assertion, at the first round start from the core clock edge that closes its
+side, that is in the first round start cycle that begins on that edge or
+later, and goes to Wait. A FIFO that is already in reset when the core leaves
+reset is not counted. After either reset the read side delivers again at the
+first round start at which the head register holds an entry and it sees at
+least 8 entries (Read side).
 
-The first sample stored after a reset is given below, with the band clock edge
-after the release counted as the first. Each count assumes that no synchronizer
-flop goes metastable, and every first flop that does can add one edge of its
-clock.
-
-===========  ==================================================================
-Reset        First sample stored
-===========  ==================================================================
-Band         On the eighth band clock edge after the release
-Core         On the third band clock edge after the band clock edge that
-             follows the end of the read side's request. The request ends on
-             the fifth core clock edge after the release, or on the third core
-             clock edge after the write side's answer if that is later. The
-             write side answers on the third band clock edge after the core
-             reset is asserted
-===========  ==================================================================
+Each count assumes that no synchronizer flop goes metastable and that no edge
+of one clock falls at the same instant as an edge of the other. Every first
+flop that does go metastable can add one edge of its clock.
 
 Requantizer
 -----------

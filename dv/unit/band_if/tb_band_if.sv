@@ -29,16 +29,23 @@ module tb_band_if;
   // rounds a sample waits after the band interface's own round, to match the mitigated bands
   localparam int unsigned PadRounds = 33;
 
-  // After a band reset the first sample stored is on the eighth band edge after the release.
-  // After a core reset the read side drops its request on the fifth core edge after the
-  // release, or on the third core edge after the write side has answered (the third band edge
-  // after the assertion) if that is later. The first sample stored is on the third band edge
-  // after the band edge that follows.
-  localparam int unsigned BandReleaseEdges = 7;
-  localparam int unsigned CoreReleaseCycles = 5;
+  // Reset handshake of the fifo. The other side closes on its second clock edge after the
+  // assertion and answers on its third. The request ends on the fifth edge of its own clock after
+  // the release, or on the third after the answer if that is later. After a band reset the read
+  // side opens on the third core edge after the request ends, and the first sample is stored on
+  // the third band edge after that. After a core reset the first sample is stored on the fourth
+  // band edge after the request ends, and the read side opens on the second core edge after the
+  // third of those band edges.
+  localparam int unsigned ClosedEdges = 2;
   localparam int unsigned AnswerEdges = 3;
   localparam int unsigned AnswerCycles = 3;
+  localparam int unsigned RequestEdges = 5;
+  localparam int unsigned CoreReleaseCycles = 5;
+  localparam int unsigned BandOpenCycles = 3;
+  localparam int unsigned BandFirstEdges = 3;
   localparam int unsigned CoreReleaseEdges = 3;
+  localparam int unsigned CoreOpenEdges = 2;
+  localparam int unsigned CoreOpenCycles = 2;
   // band edges the write side needs to see the first pop after the reads were held
   localparam int unsigned DropLag = 3;
 
@@ -714,6 +721,14 @@ module tb_band_if;
         repeat (AnswerCycles) @(posedge clk);
         answer_seen = 1'b1;
       end
+      begin
+        for (int k = 1; k <= ClosedEdges; k++) begin
+          @(posedge band_clk);
+          @(negedge band_clk);
+          check(dut.wr_in_reset == (k == ClosedEdges), $sformatf(
+                "write side in reset %0b on band edge %0d of a core reset", dut.wr_in_reset, k));
+        end
+      end
     join_none
   endtask
 
@@ -732,6 +747,62 @@ module tb_band_if;
     watch_release = 1'b1;
     wait (!watch_release);
     first_n_after_reset = release_edge + CoreReleaseEdges;
+    model.first_edge = first_n_after_reset;
+    expect_first = 1'b1;
+
+    repeat (CoreOpenEdges) @(posedge band_clk);
+    for (int k = 1; k <= CoreOpenCycles; k++) begin
+      @(posedge clk);
+      @(negedge clk);
+      check(dut.rd_in_reset == (k < CoreOpenCycles), $sformatf(
+            "read side in reset %0b on core edge %0d after the write side opened", dut.rd_in_reset,
+            k));
+    end
+  endtask
+
+  // A band reset closes the read side on the second core edge after the assertion, and the first
+  // round start from there on takes the reset fault. The model starts again after that round.
+  longint band_reset_cycle;
+
+  task automatic band_reset_close();
+    bit closed;
+    closed = 1'b0;
+    for (int k = 1; k <= ClosedEdges; k++) begin
+      @(posedge clk);
+      @(negedge clk);
+      closed = k == ClosedEdges;
+      check(dut.rd_in_reset == closed, $sformatf(
+            "read side in reset %0b on core edge %0d of a band reset", dut.rd_in_reset, k));
+      if (round.start) begin
+        check(dut.cause.reset == closed, $sformatf(
+              "round start on core edge %0d of a band reset takes reset fault %0b", k,
+              dut.cause.reset));
+      end
+    end
+    if (!round.start) begin
+      while (!round.start) @(negedge clk);
+      check(dut.cause.reset, "reset fault at the first round start after the read side closed");
+    end
+    @(negedge clk);
+    check(dut.ent_cause_q.reset, "reset fault entered after its round start");
+    model_pending = 1'b0;
+    model.reset();
+    model_on = 1'b1;
+  endtask
+
+  // The read side answers on the third core edge after the assertion, so a band reset longer than
+  // that ends the request on the fifth band edge after the release.
+  task automatic band_reset_open();
+    check(cycle - band_reset_cycle > AnswerCycles, "band reset ended before the read side answered");
+    repeat (RequestEdges - 1) @(posedge band_clk);
+    for (int k = 1; k <= BandOpenCycles; k++) begin
+      @(posedge clk);
+      @(negedge clk);
+      check(dut.rd_in_reset == (k < BandOpenCycles), $sformatf(
+            "read side in reset %0b on core edge %0d after the request ended", dut.rd_in_reset, k));
+    end
+    first_n_after_reset = n_next + BandFirstEdges - 1;
+    wait (model_on);
     model.first_edge = first_n_after_reset;
     expect_first = 1'b1;
   endtask
@@ -1080,23 +1151,28 @@ module tb_band_if;
     check(band_agc == 6'h15, $sformatf("band_agc_o %02h after writing 15", band_agc));
 
     // band reset alone in mid traffic: one fault, agc back to reset value, then resent. The
-    // model has no band reset and is started again by the core reset below.
+    // model holds the reset fault's round out and starts again from the round after it.
     data_mode = DataTimeline;
     wait_rounds(30 + PadRounds);
     snapshot_faults();
     model_on = 1'b0;
     @(negedge band_clk);
     band_rst_n = 1'b0;
+    band_reset_cycle = cycle;
     restart_pending = 1'b1;
-    #1;
-    check(band_agc == 6'h20, "band_agc_o during band reset");
-    repeat (5) @(posedge band_clk);
-    @(negedge band_clk);
-    band_rst_n = 1'b1;
-    watch_release = 1'b1;
-    wait (!watch_release);
-    first_n_after_reset = release_edge + BandReleaseEdges;
-    expect_first = 1'b1;
+    fork
+      band_reset_close();
+      begin
+        #1;
+        check(band_agc == 6'h20, "band_agc_o during band reset");
+        repeat (5) @(posedge band_clk);
+        @(negedge band_clk);
+        band_rst_n = 1'b1;
+        watch_release = 1'b1;
+        wait (!watch_release);
+        band_reset_open();
+      end
+    join
     wait_rounds(30 + PadRounds);
     expect_faults(1, 1, 3, 1, "band reset");
     check(!expect_first, "a first sample was delivered after the band reset");
