@@ -3,7 +3,8 @@
 
 usage: gen_cases.py ROOT SEED, run in the test's build folder. Writes
 stimulus.txt (valid, I, Q of every round), ops.txt (register and port
-operations, one round each) and expected.txt (presented sample, AGC word and
+operations, one round each, some of them register accesses in a chosen slot of
+the next round) and expected.txt (presented sample, AGC word and
 lockout flag of every round). The mitigation_cascade test calls main() with the
 cascade case, which adds three swaps that load all four notches after the first reset.
 """
@@ -25,6 +26,10 @@ SECOND_RESET = 35100
 LEVEL_STEP = 24000
 # indices of the two swaps after the second reset, counted from the reset
 RESET_SWAPS = (60, 155)
+# writes and reads in chosen slots, on noise alone after a third reset
+THIRD_RESET = 36000
+SLOT_ROUNDS = 600
+SLOT_SIGMA = 10.0
 
 
 def k_word(g_word, freq):
@@ -85,6 +90,15 @@ def build(seed, case):
     valid[rng.choice(total, 60, replace=False)] = 0
     xi[valid == 0] = 0
     xq[valid == 0] = 0
+
+    # noise alone for the slot cases, every sample valid
+    slot_rng = np.random.default_rng(seed + 11)
+    noise = SLOT_SIGMA * (slot_rng.standard_normal(SLOT_ROUNDS) +
+                          1j * slot_rng.standard_normal(SLOT_ROUNDS))
+    xi = np.concatenate([xi, np.clip(np.round(noise.real), -128, 127).astype(int)])
+    xq = np.concatenate([xq, np.clip(np.round(noise.imag), -128, 127).astype(int)])
+    valid = np.concatenate([valid, np.ones(SLOT_ROUNDS, dtype=int)])
+    total += SLOT_ROUNDS
 
     g200 = g_word(200e3)
     g500 = g_word(500e3)
@@ -179,7 +193,98 @@ def build(seed, case):
     rd(35000, 0x1C)
     rd(35001, 0x20)
     reset_ops(op, wr, rd, g500, beacons)
+    slot_ops(op, wr, rd, ops)
     return total, valid, xi, xq, ops
+
+
+# DETECT with SHIFT 15, FULL 127 and MULT 0xFF, under which noise is never detected
+QUIET = 0x0F_7F_FF
+
+
+def slot_ops(op, wr, rd, ops):
+    """Writes that act, and reads that are taken, in chosen slots of a round.
+
+    A timed operation on line L is requested in cycle c of round L + 1, counted from its slot 0
+    (c = -2 and -1 are slots 12 and 13 of round L). A write acts in cycle c + 2 and a read is
+    taken in cycle c + 1. Each case names the outcome that the mitigation chapter gives it.
+    """
+    # a request from slot 12 of round L to slot 7 of round L + 1 ends before the requests of
+    # lines L - 1 and L + 1 are made
+    def timed(r, kind, off, data, cycle, **check):
+        assert r not in ops and -2 <= cycle <= 7, (r, cycle)
+        op(r, kind, BASE + off, data, 0, cycle, check)
+
+    start = THIRD_RESET
+    # the requantizer thresholds and the AGC settings are ports of the unit, kept by a reset
+    op(start, "reset")
+    op(start + 1, "requant", 5, 9, 14)
+    op(start + 2, "agc", 0, 10, 13, 64, 512)
+    wr(start + 3, 0x14, 0x00_00)
+    wr(start + 4, 0x10, QUIET)
+    # blank mode from index 10, so that the detections below are blanked too
+    wr(start + 5, 0x40, 0x0001)
+    wr(start + 6, 0x08, 10)
+    wr(start + 7, 0x04, 1)
+
+    # FULL 1 acting in slot 1 reaches detections from the next round on (6 detections), as
+    # MULT 1 does; the restoring write acts in slot 7, after the detection of its round
+    a = start + 100
+    timed(a, "ws", 0x10, 0x0F_01_FF, -1, pulses=(6, a + 60))
+    timed(a + 6, "ws", 0x10, QUIET, 5)
+    # PULSES counts a delayed sample from slot 5 of the round that reads it from the line
+    timed(a + 34, "rs", 0x1C, None, 3, edge="last")
+    timed(a + 36, "rs", 0x1C, None, 4, edge="first")
+    # BLANKED counts a presented sample from slot 0 of the round that presents it
+    timed(a + 38, "rs", 0x20, None, -2, edge="last")
+    timed(a + 40, "rs", 0x20, None, -1, edge="first")
+    rd(a + 60, 0x1C)
+    rd(a + 61, 0x20)
+
+    # FULL 1 acting in slot 0 reaches the detection of its own round with MULT (7 detections)
+    b = start + 150
+    timed(b, "ws", 0x10, 0x0F_01_FF, -2, pulses=(7, b + 60))
+    timed(b + 6, "ws", 0x10, QUIET, 5)
+    rd(b + 60, 0x1C)
+
+    # the reference: MULT 1 acting in slot 1
+    c = start + 220
+    timed(c, "ws", 0x10, 0x0F_7F_01, -1, pulses=(6, c + 60))
+    timed(c + 6, "ws", 0x10, QUIET, 5)
+    rd(c + 60, 0x1C)
+
+    # GUARD.PRE 3 acting in slot 2 flags the delayed sample of that round from the one detection
+    # three samples later; acting in slot 3 it misses it, and flags nothing
+    for base, cycle, pulses in ((start + 290, 0, 1), (start + 350, 1, 0)):
+        timed(base, "ws", 0x10, 0x0F_01_FF, -2)
+        timed(base + 1, "ws", 0x10, QUIET, -2)
+        timed(base + 29, "ws", 0x14, 0x00_03, cycle, pulses=(pulses, base + 50))
+        wr(base + 45, 0x14, 0x00_00)
+        rd(base + 50, 0x1C)
+
+    # SHIFT 1, so that the floor follows the noise; FLOOR writes acting in slots 4 and 5 have the
+    # update of their round formed from the written value, and one acting in slot 6 wins over it
+    wr(start + 410, 0x10, 0x01_7F_FF)
+    for base, cycle, rule in ((start + 430, 3, "update"), (start + 440, 2, "update"),
+                              (start + 450, 4, "written")):
+        timed(base, "ws", 0x18, 0xF000, cycle, floor=rule)
+        rd(base + 1, 0x18)
+    # the floor update shows from slot 6
+    timed(start + 460, "rs", 0x18, None, 4, edge="last")
+    timed(start + 462, "rs", 0x18, None, 5, edge="first")
+    # SHIFT 4 acting in slot 4 applies to the update of its round, and in slot 5 to the next
+    for base, cycle, rule in ((start + 470, 2, 4), (start + 480, 3, 1)):
+        timed(base, "ws", 0x10, 0x04_7F_FF, cycle, shift=rule)
+        rd(base + 1, 0x18)
+        wr(base + 2, 0x10, 0x01_7F_FF)
+
+    # SWAPS counts a swap from slot 7 of the round of its flip: the swap from index 10 flips in
+    # the round of line start + 10, and a second one from index 560 in that of line start + 560
+    timed(start + 9, "rs", 0x24, None, 5, edge="last")
+    wr(start + 540, 0x40, 0x0001)
+    wr(start + 541, 0x08, 560)
+    wr(start + 542, 0x04, 1)
+    timed(start + 559, "rs", 0x24, None, 6, edge="first")
+    rd(start + 570, 0x24)
 
 
 def reset_ops(op, wr, rd, g500, beacons):
@@ -259,9 +364,51 @@ def signed16(value):
     return value - 0x10000 if value & 0x8000 else value
 
 
+def envelope(r, xi, xq):
+    return abs(int(xi[r])) + abs(int(xq[r]))
+
+
+def timed_round(model, r, xi, xq, ops, before):
+    """Checks of the timed operation of line r - 1 against the rules, after round r.
+
+    before holds the floor and the slot values of the round before. Returns the value of a read.
+    """
+    fields = ops[r - 1]
+    kind, addr, data, _, cycle, check = fields
+    value = None
+    if kind == "rs":
+        slot = cycle + 1
+        values = [before["slots"][13]] + list(model.slot_values)
+        index = mm.COUNTERS.index(addr & 0x7FF)
+        seen = values[slot + 1][index]
+        other = values[slot + 2][index] if check["edge"] == "last" else values[slot][index]
+        if seen == other:
+            sys.exit(f"line {r - 1}: a read taken in slot {slot} does not tell the count's cycle")
+        value = seen
+    e_m = envelope(r - mm.DELAY, xi, xq)
+    if "floor" in check:
+        written, shift, old = data, model.floor_shift, before["floor"]
+        step = lambda f: (f + ((((e_m << 7) - f)) >> shift)) & 0xFFFF  # noqa: E731
+        expected = step(written) if check["floor"] == "update" else written
+        if model.floor != expected:
+            sys.exit(f"line {r - 1}: model floor {model.floor:#x}, rule {expected:#x}")
+        stale = (written + (((e_m << 7) - old) >> shift)) & 0xFFFF
+        if cycle == 3 and stale == expected:
+            sys.exit(f"line {r - 1}: the step of the old floor gives the same floor")
+    if "shift" in check:
+        old = before["floor"]
+        diff = (e_m << 7) - old
+        expected = (old + (diff >> check["shift"])) & 0xFFFF
+        if model.floor != expected or (diff >> 1) == (diff >> 4):
+            sys.exit(f"line {r - 1}: model floor {model.floor:#x}, rule {expected:#x}, "
+                     f"difference {diff}")
+    return value
+
+
 def run_model(total, valid, xi, xq, ops):
     model = mm.Model()
     lines = []
+    pulse_checks = {}
     # the adapting notch: K within 128 of the ideal value within 1,024 samples of the swap,
     # then within 256 while the tone lasts (the testbench reads K from the unit meanwhile)
     ideal = signed16(k_word(g_word(200e3), 3.1e6))
@@ -269,7 +416,20 @@ def run_model(total, valid, xi, xq, ops):
     worst = 0
     swap_steps = []
     for r in range(total):
-        out, word, lockout, swapped = model.round(bool(valid[r]), int(xi[r]), int(xq[r]))
+        timed = ops.get(r - 1)
+        timed = timed if timed is not None and timed[0] in ("ws", "rs") else None
+        before = {"floor": model.floor, "slots": model.slot_values}
+        writes = [(timed[4] + 2, timed[1], timed[2])] if timed and timed[0] == "ws" else []
+        out, word, lockout, swapped = model.round(bool(valid[r]), int(xi[r]), int(xq[r]), writes)
+        if timed:
+            value = timed_round(model, r, xi, xq, ops, before)
+            if value is not None:
+                ops[r - 1] = timed[:2] + (value,) + timed[3:]
+        if r in pulse_checks:
+            count, first = pulse_checks.pop(r)
+            if model.pulses - first != count:
+                sys.exit(f"round {r}: {model.pulses - first} pulses counted, "
+                         f"the rule gives {count}")
         if swapped:
             swap_steps.append((r, [a - b for a, b in zip(model.k_after[0], model.k_before[0])]))
         if 8000 <= r + 2 < 14000 - mm.LATENCY:
@@ -297,6 +457,9 @@ def run_model(total, valid, xi, xq, ops):
             elif kind == "reset":
                 model.reset()
                 skip_word = 1
+            elif kind == "ws" and "pulses" in fields[5]:
+                count, until = fields[5]["pulses"]
+                pulse_checks[until] = (count, model.pulses)
         lines.append(f"{out:02x} {word:02x} {int(lockout)} {skip_word}")
     if converged is None or converged - 8000 > 1024 or worst > 256:
         sys.exit(f"notch did not converge as specified: at {converged}, worst error {worst}")
@@ -358,6 +521,9 @@ def main(case="base"):
             fields = ops[r]
             if fields[0] in ("w", "r"):
                 f.write(f"{r} {fields[0]} {fields[1]:05x} {fields[2] & 0xFFFFFFFF:08x} {fields[3]}\n")
+            elif fields[0] in ("ws", "rs"):
+                f.write(f"{r} {fields[0]} {fields[1]:05x} {fields[2] & 0xFFFFFFFF:08x} {fields[3]} "
+                        f"{fields[4]}\n")
             else:
                 f.write(f"{r} {fields[0]} " + " ".join(str(v) for v in fields[1:]) + "\n")
     with open("expected.txt", "w") as f:

@@ -11,6 +11,8 @@ LATENCY = 34        # pop round to presented round
 NOTCHES = 4
 MODE_BYPASS, MODE_BLANK, MODE_NOTCH, MODE_HYBRID = range(4)
 MASK48 = (1 << 48) - 1
+# FLOOR, PULSES, BLANKED and SWAPS, which reads in any slot can take
+COUNTERS = (0x18, 0x1C, 0x20, 0x24)
 
 
 def sat(value, bits):
@@ -154,6 +156,10 @@ class Model:
         self.pulses = 0
         self.blanked = 0
         self.agc = Agc()
+        # floor, PULSES, BLANKED and SWAPS as a read taken in each slot of the last round
+        # returns them
+        self.flipped = False
+        self.slot_values = [(self.floor, 0, 0, 0)] * 14
 
     # host writes, applied between rounds
     def standby(self):
@@ -252,12 +258,42 @@ class Model:
                 return bank.g[(rel - 8) // 8], 0
         return 0, 1
 
-    # one round
-    def round(self, valid, i, q):
+    # the count of a swap shows from slot 7 of the round of its flip
+    def counted(self, slot):
+        swaps = self.swaps - (1 if self.flipped and slot < 7 else 0)
+        return (self.floor, self.pulses & 0xFFFFFFFF, self.blanked & 0xFFFFFFFF,
+                swaps & 0xFFFFFFFF)
+
+    def read_in_slot(self, addr, slot):
+        """A counter or FLOOR as a read taken in this slot of the last round returns it."""
+        return self.slot_values[slot][COUNTERS.index(addr & 0x7FF)]
+
+    # one round; timed holds the DETECT, GUARD and FLOOR writes that act in a given slot of it
+    # as (slot, addr, data). A write acting in slot s holds its register from slot s on. The
+    # detection takes MULT, FULL and the floor in slot 0, the guards take GUARD in slot 2, the
+    # floor update takes SHIFT in slot 4 and the floor in slot 5 and shows from slot 6, a seed
+    # shows from slot 7, and PULSES counts the delayed sample from slot 5 and BLANKED the
+    # presented sample from slot 0.
+    def round(self, valid, i, q, timed=()):
         r = self.round_index
         self.round_index += 1
+        writes = sorted(timed, key=lambda w: w[0])
+        for slot, addr, _ in writes:
+            assert 0 <= slot < 14 and (addr & 0x7FF) in (0x10, 0x14, 0x18), (slot, hex(addr))
+        values = [None] * 14
+        done = [-1]
+
+        # apply the writes that act up to slot last, and note what a read sees in those slots
+        def advance(last):
+            for slot, addr, data in writes:
+                if done[0] < slot <= last:
+                    self.write(addr, data)
+            for k in range(done[0] + 1, last + 1):
+                values[k] = self.counted(k)
+            done[0] = last
 
         # the bank flip of a swap lands in the round after its decision
+        self.flipped = self.flip_pending
         if self.flip_pending:
             self.active ^= 1
             self.armed = 0
@@ -281,9 +317,11 @@ class Model:
                                          requantize(value[1], self.thresholds))
 
         # input side: detection of the sample popped in this round
+        advance(0)
         env = magnitude8(i) + magnitude8(q)
         full = valid and (magnitude8(i) >= self.full or magnitude8(q) >= self.full)
         det_any = valid and ((env << 11) > self.floor * self.mult or full)
+        advance(2)
         reload = self.pre + self.post
         stretched_any = 1 if (det_any or self.count_any != 0) else 0
         stretched_full = 1 if (full or self.count_full != 0) else 0
@@ -300,18 +338,24 @@ class Model:
         self.hist_full = [stretched_full] + self.hist_full[:-1]
 
         # floor from samples outside pulses
+        advance(4)
+        shift = self.floor_shift
+        if m_valid and g_any:
+            self.pulses += 1
+        advance(5)
         if m_valid and not g_any:
             m_env = magnitude8(m_i) + magnitude8(m_q)
             diff = (m_env << 7) - self.floor
-            self.floor = (self.floor + (diff >> self.floor_shift)) & 0xFFFF
-        if m_valid and g_any:
-            self.pulses += 1
+            self.floor = (self.floor + (diff >> shift)) & 0xFFFF
+        advance(6)
 
         # AGC window; a lockout re-seeds the floor
         seed = self.agc.take(m_valid, m_i, m_q, g_any)
         lockout = seed is not None
         if lockout:
             self.floor = seed
+        advance(13)
+        self.slot_values = values
 
         # swap on the sample that enters the notches
         index = (r + 2) & MASK48

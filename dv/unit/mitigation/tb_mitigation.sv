@@ -156,6 +156,14 @@ module tb_mitigation;
         o.addr = 20'(a);
         o.data = 32'(d);
         o.err = 1'(er);
+      end else if (kind == "ws" || kind == "rs") begin
+        int a;
+        int d;
+        int er;
+        code = $fscanf(fd, "%h %h %d %d", a, d, er, o.args[0]);
+        o.addr = 20'(a);
+        o.data = 32'(d);
+        o.err = 1'(er);
       end else if (kind == "requant") begin
         code = $fscanf(fd, "%d %d %d", o.args[0], o.args[1], o.args[2]);
       end else if (kind == "agc") begin
@@ -174,20 +182,34 @@ module tb_mitigation;
 
   // one register access, request in slot 11 so that a write lands at the end of slot 12
   task automatic bus(op_t o, int line);
+    bit write;
+    write = o.kind == "w" || o.kind == "ws";
     req.valid = 1'b1;
-    req.write = o.kind == "w";
+    req.write = write;
     req.addr  = o.addr;
-    req.wdata = o.kind == "w" ? o.data : '0;
-    req.wstrb = o.kind == "w" ? 4'hF : 4'h0;
+    req.wdata = write ? o.data : '0;
+    req.wstrb = write ? 4'hF : 4'h0;
     do @(posedge clk); while (!rsp.ready);
     check(rsp.err == o.err, $sformatf("round line %0d: %s %05h err %0b, expected %0b", line,
                                       o.kind, o.addr, rsp.err, o.err));
-    if (o.kind == "r" && !o.err) begin
+    if (!write && !o.err) begin
       check(rsp.rdata == o.data, $sformatf("round line %0d: read %05h = %08h, expected %08h",
                                            line, o.addr, rsp.rdata, o.data));
     end
     @(negedge clk);
     req = '0;
+  endtask
+
+  // A timed access of line L is requested in cycle args[0] of round L + 1, counted from its
+  // slot 0, where -2 and -1 are slots 12 and 13 of round L. It runs beside the round loop.
+  task automatic timed_bus(op_t o, int line);
+    int request_slot;
+    request_slot = (o.args[0] + 14) % 14;
+    if (o.args[0] >= 0) begin
+      while (round.slot != 0) @(negedge clk);
+    end
+    while (round.slot != request_slot) @(negedge clk);
+    bus(o, line);
   endtask
 
   // Lockout pulses by round line. A round line runs from the slot 0 in which the loop below
@@ -207,6 +229,7 @@ module tb_mitigation;
     if (rst_n && lockout) begin
       lockout_rounds_seen.push_back(line_now);
       $display("lockout in round line %0d, slot %0d", line_now, round.slot);
+      check(round.slot == 6, $sformatf("lockout pulse in slot %0d, expected slot 6", round.slot));
     end
   end
 
@@ -267,6 +290,12 @@ module tb_mitigation;
         o = ops[line];
         if (o.kind == "w" || o.kind == "r") begin
           bus(o, line);
+        end else if (o.kind == "ws" || o.kind == "rs") begin
+          fork
+            automatic op_t timed = o;
+            automatic int timed_line = line;
+            timed_bus(timed, timed_line);
+          join_none
         end else begin
           while (round.slot != 12) @(negedge clk);
           @(posedge clk);
