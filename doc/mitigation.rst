@@ -125,8 +125,11 @@ larger than the threshold would flag every sample for good, the floor would
 never rise and the AGC would never lower its gain. The seed replaces the floor
 after the update of the sample that closed the window.
 
-A host write of FLOOR replaces the floor in the cycle of the write and wins
-over an update or a seed in the same cycle.
+The update of a round is made in slot 5 from the floor as it stands then, and
+takes effect from slot 6. A seed takes effect from slot 7. A FLOOR write that
+acts by slot 5 therefore has that round's update formed from the written value,
+one that acts in slot 6 wins over the update, and one that acts in slot 7 wins
+over a seed.
 
 Notches
 -------
@@ -287,11 +290,25 @@ ARM = 1 while armed                            No effect. Written in the cycle o
                                                the next swap
 ARM = 0 while armed                            Disarms, unless the swap has been decided (slot 2 of
                                                round ``p``), in which case it completes
-FLOOR write and a floor update or seed in one   The write wins. An update (slot 5) and a seed
-cycle                                          (slot 6) never meet
-DETECT or GUARD write                          Applies from the next round's detection (slot 1)
+FLOOR write and a floor update or seed         A write that acts by slot 5 has the update formed from
+                                               the written floor. One that acts in slot 6 wins over
+                                               the update and one that acts in slot 7 over a seed.
+                                               An update and a seed never meet
+DETECT write                                   Acting by slot 0 of a round, it applies to that
+                                               round's detection (MULT and FULL), and acting by slot
+                                               4, its SHIFT applies to that round's floor update. A
+                                               later write applies from the next round
+GUARD write                                    Acting by slot 2 of a round, it applies to that
+                                               round's guard stretch and to the flags of the sample
+                                               read from the delay line in that round. A later
+                                               write applies from the next round
 REQUANT write                                  Applies to the output selected in the next slot 12
 =============================================  ======================================================
+
+A register request is registered before it is decoded, so a write is made and a
+read is taken in the cycle after the request reaches the unit. The register
+holds a written value from the second cycle after the request, and this chapter
+says that the write acts in that cycle.
 
 Reset
 -----
@@ -327,7 +344,7 @@ hybrid         4.2%                          0.34 dB      1.5 dB
 =============  ============================  ===========  =========
 
 ``make test-mitigation`` compares every output sample, AGC word and lockout of
-36,000 rounds with a model written from this chapter. Its cases are pulses of
+36,600 rounds with a model written from this chapter. Its cases are pulses of
 5 to 100 times the noise amplitude in bypass and blank mode, a swap into blank
 mode on a pulse, the adapting notch on a tone, a swap into hybrid mode with a
 pulse across the swap sample and notch 0 keeping its adapted K, a late swap, a
@@ -339,6 +356,21 @@ of a swap decision, and two swaps into hybrid mode follow in the first 160
 rounds after it, with notch 0 enabled and adapting and every LOAD bit set. The
 second of them lands on a sample on which notch 0 steps, so a second load of
 notch 0 in the round after the decision would change K_LIVE0.
+
+A third core reset starts 600 rounds of noise alone (standard deviation 10 LSB
+per component) in blank mode, with GUARD 0 and a DETECT value under which no
+sample is detected. In them, writes that act in chosen slots and reads taken in
+chosen slots check the rules of the requests-that-meet table and of the
+counters. A FULL of 1 acting in slot 1 of a round and restored in slot 7 six
+rounds later gives 6 pulses, as MULT 1 does, and one acting in slot 0 gives 7.
+PRE 3 acting in slot 2 flags the delayed sample three samples before a single
+detection, and acting in slot 3 it flags none. With SHIFT 1, a FLOOR write of
+0xF000 acting in slot 4 or 5 reads back as the update of the written value, and
+one acting in slot 6 as the written value, and SHIFT 4 acting in slot 4 applies
+to the round's update and acting in slot 5 does not. PULSES, BLANKED, SWAPS and
+FLOOR are each read in the last cycle before a change and in its first cycle.
+The model applies each timed write at its slot, and the generator checks each
+floor against the update rule computed from the delayed sample's envelope.
 
 ``make test-mitigation_cascade`` runs the same stimulus and checks with three
 more swaps after the first reset. The first enables and loads all four notches in

@@ -49,5 +49,19 @@ ACTIVE_G0..3    0x88    14:0
 While a swap is armed, writes to the standby bank, SWAP_LO and SWAP_HI return
 SLVERR. K_LIVE shows the adapted values, and a bank's K is only the value a
 swap loads. The cycles in which a step or a load changes K_LIVE are given in
-the mitigation chapter, section Time sharing. PULSES counts in the round that reads a sample from the delay line
-and BLANKED in the round before the sample is presented.
+the mitigation chapter, section Time sharing.
+
+A read is taken in the cycle after its request reaches the unit and returns the
+values of that cycle. The counters change as follows, and a read taken in the
+cycle before the one given misses the change.
+
+==========  ===================================================  =====================
+Counter     Counts                                               New value from
+==========  ===================================================  =====================
+PULSES      A valid sample flagged ``pulse``, in the round that  Slot 5 of that round
+            reads it from the delay line
+BLANKED     A blanked sample, at the end of the round before     Slot 0 of the round
+            the one that presents it                             that presents it
+SWAPS       A swap, at the bank flip in slot 6 of the round      Slot 7 of that round
+            after its decision
+==========  ===================================================  =====================
