@@ -269,11 +269,17 @@ misses samples for a long time empties the FIFO, which is an underflow and, once
 the limit passes, a recentring with a shift of 0 when the band comes back on
 time.
 
+An overflow is counted when the entry stored after the dropped samples is read
+at a round start, not when the write side drops them. Its drop count is added
+to DROP_COUNT when that entry leaves the FIFO, which need not be in the cycle of
+that round start.
+
 The registers follow the pop rounds, 34 rounds ahead of the rounds that present
 the samples and pulse ``fault_o``. The table gives the cycle from which each
 register holds its new value. A register read returns the value of the cycle
 after its request arrives (Pipeline), so a read that arrives one cycle earlier
-already sees it.
+already sees it. A read taken in the cycle before the one given misses the
+change.
 
 ==========================  ===============================================  ================
 Register                    Changes in                                       New value from
@@ -287,6 +293,9 @@ START_INDEX, start          The round after the one whose start ends the     Slo
 STATUS.RUNNING              The round whose start changes the state          Slot 1
 DROP_COUNT                  The cycle ``c`` in which the entry with the      Cycle ``c + 2``
                             gap flag leaves the FIFO, in any slot
+STAT_SEQ                    The round whose sample completes the window      Slot 4
+LOCKOUTS                    The round that closes a lockout window           Slot 7
+                            (``lockout_o`` in slot 6)
 ==========================  ===============================================  ================
 
 Between a recentring and the end of its wait, RECENTRES has already counted it
@@ -329,9 +338,11 @@ holds through a core reset. With the band clock 100 ppm
 fast or slow for 25,000 rounds no fault was seen.
 
 The testbench carries a model of the write side and of the rules in Read side
-and Recentring, stepped once a core cycle from the band clock edges. Outside
-the band reset case it compares the count of entries seen in every cycle, and
-the sample and cause of every round start, with the model. After a core reset
+and Recentring, stepped once a core cycle from the band clock edges. It
+compares the count of entries seen in every cycle, and the sample and cause of
+every round start, with the model, except from the assertion of the band reset
+to the end of the round that takes its reset fault. The model starts again
+after that round. After a core reset
 it places band clock edges in chosen slots, so that a late entry is seen in any
 slot from 6 to 13 with the entry of the round seen after it in any later slot
 up to slot 1, and a missing sample is followed by an entry that is first seen
@@ -342,6 +353,16 @@ missing samples, and checks every presented sample, the fault counters, SLIP
 and DROP_COUNT against the model. In these runs no sample that was seen by the
 round start of its round was lost, and no cause differed from the one that the
 entries seen at the round start give.
+
+The testbench also checks the edge on which the other side closes for one band
+reset and one core reset, and the edge from which the read side opens and the
+first sample stored after those resets and after the first core reset of the
+test, as the table in Resets gives them. It reads FAULT_COUNT, the missing and overflow fields of
+FAULT_CAUSE, RECENTRES, DROP_COUNT and STAT_SEQ at events of theirs, once in the
+last cycle before the change that the register table gives and once in its
+first cycle, against the model's events. LOCKOUTS is not read there, because the
+testbench's band never locks out, and the mitigation testbench checks only that
+``lockout_o`` pulses in slot 6.
 
 Resets
 ------
@@ -402,9 +423,10 @@ The requantizer maps each 8-bit component ``x`` to a 3-bit code ``{s, m}``.
 ``s`` is the sign bit of ``x``, and ``m`` counts the thresholds T1, T2 and T3 of
 REQUANT that are at or below ``|x|`` (``|-128|`` is 128). The code stands for
 ``(s ? -1 : 1) * (2*m + 1)``. The thresholds should be ascending, but the rule
-holds for any values. The ``blanked`` flag of ``sample_o`` is always 0. A new
-REQUANT value applies to the entry popped at the next round start after the
-write. Bands B and C use the same REQUANT thresholds in their mitigation unit,
+holds for any values. The ``blanked`` flag of ``sample_o`` is always 0. Band A
+requantizes in slot 1, so a REQUANT write that acts by slot 1 of a round
+applies to the entry popped at that round's start, and a later one to the entry
+of the next round. Bands B and C use the same REQUANT thresholds in their mitigation unit,
 where they apply to the output selected in the next slot 12 (see the
 mitigation chapter).
 
@@ -459,10 +481,15 @@ end of the window:
    ``clamp(ACC + E * GAIN, 0, 2^18 - 1)`` and the word is ``ACC[17:12]``.
    In host mode the integrator and the word hold.
 
-The new word is in place in slot 9 of the round that closed the window. A
-write to AGC sets the word and the integrator to ``word * 2^12`` in both modes,
-and wins over a loop update in the same cycle. A write to AGC_CTRL,
-AGC_TARGET or LOCKOUT restarts the window and clears its sums. The window,
+The integrator is written at the end of slot 9, so the new word is in place
+from slot 10 of the round that closed the window. A write to AGC sets the word
+and the integrator to ``word * 2^12`` in both modes. A write that acts in slot
+10 of that round wins over the update, and one that acts earlier in the round
+has the update's step added to the written integrator. A write to AGC_CTRL,
+AGC_TARGET or LOCKOUT restarts the window and clears its sums. Such a write
+that acts by slot 4 of the round whose sample would complete the window
+restarts it before that sample joins. One that acts in slot 5 meets the window
+end and wins, so that window makes no update, as for STAT_WINDOW. The window,
 target and gain of an update are those in force when its window closed. Band A
 never locks out.
 
@@ -492,7 +519,9 @@ Slot   Step
 
 A register request is registered before it is decoded, so a write takes effect
 and a read is taken in the cycle after the request arrives, and the response
-follows a cycle later.
+follows a cycle later. The register holds a written value from the second cycle
+after the request arrives, and this chapter says that the write acts in that
+cycle.
 
 Late entries in Run are discarded in any slot, surplus entries in Wait in any
 slot but 0, and the FIFO is emptied for a recentring in any slot.

@@ -294,6 +294,18 @@ module tb_band_if;
     endcase
   endfunction
 
+  // counted events of the model by the cycle that decides them: the round start of a fault, and
+  // the cycle in which an entry with the gap flag leaves the fifo
+  typedef struct {
+    longint cycle;
+    cause_e cause;
+    int     count;
+  } count_event_t;
+
+  count_event_t fault_events[$];
+  count_event_t drop_events[$];
+  longint       drops_logged = 0;
+
   // The model decides cycle c at the edge that ends it. The round start's sample and cause are
   // in the unit's stage a registers in the next cycle.
   always @(posedge clk) begin
@@ -325,6 +337,15 @@ module tb_band_if;
         end
       end
       model.step(model_cycle, round.start, int'(dut.limit));
+      if (model.round_done && model.result.cause != CauseNone) begin
+        fault_events.push_back('{cycle: model_cycle, cause: model.result.cause, count: 1});
+      end
+      if (model.drop_total < drops_logged) drops_logged = 0;
+      if (model.drop_total != drops_logged) begin
+        drop_events.push_back('{cycle: model_cycle, cause: CauseOverflow,
+                                count: int'(model.drop_total - drops_logged)});
+        drops_logged = model.drop_total;
+      end
       if (model.level != int'(dut.seen_level)) begin
         level_errors++;
         if (level_errors <= 10) begin
@@ -564,6 +585,110 @@ module tb_band_if;
     logic [31:0] got;
     read_reg(addr, got);
     check(got == value, $sformatf("%s: read %08h, expected %08h", what, got, value));
+  endtask
+
+  // A register read requested in the current cycle; it is taken in the next cycle.
+  task automatic read_taken(logic [19:0] addr, output logic [31:0] value, output longint taken);
+    taken = model_cycle + 1;
+    req.valid = 1'b1;
+    req.write = 1'b0;
+    req.addr  = addr;
+    req.wdata = '0;
+    req.wstrb = 4'h0;
+    do @(posedge clk); while (!rsp.ready);
+    value = rsp.rdata;
+    check(!rsp.err, $sformatf("read %05h refused", addr));
+    @(negedge clk);
+    req = '0;
+  endtask
+
+  // Counter timing. A counted event decided in cycle c shows in FAULT_COUNT, FAULT_CAUSE and
+  // RECENTRES (SLIP[31:24]) from cycle c + 2, slot 2 of its round, and the drop count of a gap
+  // entry that leaves the fifo in cycle c shows in DROP_COUNT from c + 2. The probe reads the
+  // register, waits for the unit's next event of the kind, reads again in that cycle (taken one
+  // cycle later, so the count must not show yet) or in the cycle after (taken two cycles later,
+  // so it must), and compares the growth with the model's events.
+  localparam int unsigned CountDelay = 2;
+
+  typedef enum {
+    ProbeFaultCount,
+    ProbeCause,
+    ProbeRecentres,
+    ProbeDrops
+  } probe_e;
+
+  bit probe_busy = 1'b0;
+
+  // the underflow, overflow and missing fields of FAULT_CAUSE are its bytes 0 to 2
+  function automatic int probe_field(probe_e kind, cause_e cause, logic [31:0] value);
+    int field;
+    field = cause == CauseMissing ? 2 : cause == CauseOverflow ? 1 : 0;
+    case (kind)
+      ProbeCause:     return int'(value[8*field+:8]);
+      ProbeRecentres: return int'(value[31:24]);
+      default:        return int'(value);
+    endcase
+  endfunction
+
+  function automatic int events_between(probe_e kind, cause_e cause, longint after, longint upto);
+    int total;
+    total = 0;
+    if (kind == ProbeDrops) begin
+      foreach (drop_events[k]) begin
+        if (drop_events[k].cycle > after && drop_events[k].cycle <= upto) begin
+          total += drop_events[k].count;
+        end
+      end
+    end else begin
+      foreach (fault_events[k]) begin
+        if (fault_events[k].cycle > after && fault_events[k].cycle <= upto &&
+            (kind == ProbeFaultCount || fault_events[k].cause == cause)) begin
+          total++;
+        end
+      end
+    end
+    return total;
+  endfunction
+
+  task automatic probe_count(probe_e kind, cause_e cause, bit late, string what);
+    logic [19:0] addr;
+    logic [31:0] first_value;
+    logic [31:0] second_value;
+    longint      taken_before;
+    longint      taken_after;
+    longint      event_cycle;
+    int          grown;
+    int          expected;
+    probe_busy = 1'b1;
+    addr = kind == ProbeFaultCount ? FaultCount : kind == ProbeCause ? FaultCause :
+        kind == ProbeRecentres ? Slip : DropCount;
+    @(negedge clk);
+    read_taken(addr, first_value, taken_before);
+    forever begin
+      if (kind == ProbeDrops) begin
+        if (dut.rd_pop && dut.rd_gap) break;
+      end else if (round.start) begin
+        if (kind == ProbeFaultCount ? dut.cause != '0 && !dut.cause.reset :
+            kind == ProbeRecentres ? dut.cause.recentre :
+            cause == CauseMissing ? dut.cause.missing : dut.cause.overflow) begin
+          break;
+        end
+      end
+      @(negedge clk);
+    end
+    event_cycle = model_cycle;
+    if (late) @(negedge clk);
+    read_taken(addr, second_value, taken_after);
+    grown = probe_field(kind, cause, second_value) - probe_field(kind, cause, first_value);
+    expected = events_between(kind, cause, taken_before - CountDelay, taken_after - CountDelay);
+    check(events_between(kind, cause, event_cycle - 1, event_cycle) > 0, $sformatf(
+          "%s: the model counts no event in cycle %0d", what, event_cycle));
+    check(grown == expected, $sformatf(
+          "%s: read taken %0d cycles after the event grew by %0d, the model's events give %0d",
+          what, taken_after - event_cycle, grown, expected));
+    $display("%s: read taken %0d cycles after the event grew by %0d", what,
+             taken_after - event_cycle, grown);
+    probe_busy = 1'b0;
   endtask
 
   task automatic wait_rounds(int unsigned rounds);
@@ -859,6 +984,7 @@ module tb_band_if;
   initial begin
     logic [31:0] value;
     logic [31:0] seq_before;
+    longint window_round;
     int ppm_runs[3];
     longint unsigned drop_counts[5];
     longint home;
@@ -958,21 +1084,40 @@ module tb_band_if;
     band_half = BandNominal / 2;
     wait_rounds(20 + PadRounds);
 
-    // a missing sample rides as one substitute and the band keeps its place
-    snapshot_faults();
-    @(posedge band_clk);
-    drop_valid_once = 1'b1;
-    wait_rounds(30 + PadRounds);
-    expect_faults(1, 1, 2, 1, "one missing sample");
-    expect_no_shift(1, 1, "one missing sample");
-    expect_running("after missing sample");
+    // a missing sample rides as one substitute and the band keeps its place; each of four
+    // reads FAULT_COUNT or FAULT_CAUSE in the round of the fault, a cycle before or at the
+    // cycle from which the count shows
+    for (int k = 0; k < 4; k++) begin
+      snapshot_faults();
+      fork
+        probe_count(k < 2 ? ProbeFaultCount : ProbeCause, CauseMissing, k % 2 == 1,
+                    $sformatf("missing sample %0d", k));
+      join_none
+      @(posedge band_clk);
+      drop_valid_once = 1'b1;
+      wait_rounds(30 + PadRounds);
+      check(!probe_busy, "missing sample: the probe saw no fault");
+      wait (!probe_busy);
+      expect_faults(1, 1, 2, 1, "one missing sample");
+      expect_no_shift(1, 1, "one missing sample");
+      expect_running("after missing sample");
+    end
 
     // overflow drops, each seen; the dropped samples ride as substitutes and nothing moves
     drop_counts = '{1, 15, 16, 17, 32};
     for (int k = 0; k < 5; k++) begin
       snapshot_faults();
+      // the drop of one sample writes RECENTRE, so it carries no probe
+      if (k > 0) begin
+        fork
+          probe_count(k < 3 ? ProbeDrops : ProbeCause, CauseOverflow, k % 2 == 0,
+                      $sformatf("drop of %0d", drop_counts[k]));
+        join_none
+      end
       drop_samples(drop_counts[k]);
       wait_rounds(20 + PadRounds);
+      check(!probe_busy, "drop: the probe saw no event");
+      wait (!probe_busy);
       expect_faults(1, 1, 1, 1, $sformatf("drop of %0d", drop_counts[k]));
       expect_no_shift(drop_counts[k], drop_counts[k], $sformatf("drop of %0d", drop_counts[k]));
       expect_running("after drop");
@@ -1018,8 +1163,16 @@ module tb_band_if;
     snapshot_faults();
     shifts_allowed = 1'b1;
     edges = drops_seen;
+    fork
+      begin
+        probe_count(ProbeRecentres, CauseRecentre, 1'b0, "first recentring");
+        probe_count(ProbeRecentres, CauseRecentre, 1'b1, "second recentring");
+      end
+    join_none
     band_half = BandNominal / 2 * (1.0 - 5000.0e-6);
     wait_rounds(3200);
+    check(!probe_busy, "band 5000 ppm fast: the probe saw fewer than two recentrings");
+    wait (!probe_busy);
     band_half = BandNominal / 2;
     wait_rounds(LimitDefault + 40 + PadRounds);
     shifts_allowed = 1'b0;
@@ -1117,6 +1270,7 @@ module tb_band_if;
     // power statistics over windows of 300 samples
     read_reg(StatSeq, seq_before);
     while (round.slot != 5) @(negedge clk);
+    window_round = longint'(round.index);
     stat_first_round = longint'(round.index) + 2 + PadRounds;
     stat_window = 300;
     stat_mag.delete();
@@ -1124,6 +1278,27 @@ module tb_band_if;
     stat_full.delete();
     stat_on = 1'b1;
     write_reg(StatWindow, 32'd299);
+
+    // The write arrives in slot 6, so the window starts with the next round's sample and its
+    // 300th sample is added in slot 3 of round window_round + 300. STAT_SEQ shows the window from
+    // slot 4: a read taken in slot 3 of that round misses it, and one taken in slot 4 of the round
+    // that closes the second window sees both.
+    begin
+      logic [31:0] seq_start;
+      logic [31:0] seq_probe;
+      longint      taken;
+      read_reg(StatSeq, seq_start);
+      for (int k = 1; k <= 2; k++) begin
+        while (longint'(round.index) != window_round + 300 * k ||
+               round.slot != slot_t'(k + 1)) begin
+          @(negedge clk);
+        end
+        read_taken(StatSeq, seq_probe, taken);
+        check(seq_probe == seq_start + 32'(k - 1) + 32'(k == 2), $sformatf(
+              "STAT_SEQ %0d in slot %0d of the round that closes window %0d, expected %0d",
+              seq_probe - seq_start, k + 2, k, k - 1 + int'(k == 2)));
+      end
+    end
     for (int k = 0; k < 4; k++) begin
       logic [31:0] seq;
       logic [31:0] mag;
