@@ -170,11 +170,10 @@ module csh_mit_blanker
   assign line_o = out_q;
 
   // floor from the delayed samples outside pulses
-  logic                    update_q;
-  logic signed [DiffW-1:0] step_q;
-  logic signed [DiffW-1:0] diff;
-
-  logic [FLOOR_W-1:0] floor_now;
+  logic                      update_q;
+  logic signed [  DiffW-1:0] step_q;
+  logic signed [  DiffW-1:0] diff;
+  logic        [FLOOR_W-1:0] floor_now;
 
   // a floor write landing in the step's slot is the floor that the update adds to
   assign floor_now = floor_wr_i ? floor_wdata_i : floor_q;
@@ -210,6 +209,8 @@ module csh_mit_blanker
       {product_slot_q, take_slot_q, detect_slot_q, diff_slot_q, floor_slot_q} == {slot_i == ProductSlot, slot_i == TakeSlot, slot_i == DetectSlot, slot_i == DiffSlot, slot_i == FloorSlot},
       clk_i, rst_ni)
   `CSH_ASSERT(SeedLeavesUpdateAlone, seed_valid_i |-> slot_i >= slot_t'(6), clk_i, rst_ni)
+  `CSH_ASSERT(FullTakenWithMult, take_slot_q |-> full_level_q == $past(cfg_i.full), clk_i, rst_ni)
+  `CSH_ASSERT(StepFromFloorInPlace, floor_slot_q |-> floor_q == $past(floor_now), clk_i, rst_ni)
   `CSH_ASSERT(PointerAdvancesOncePerRound, slot_i != DetectSlot |=> $stable(ptr_q), clk_i, rst_ni)
   `CSH_ASSERT_KNOWN(LineKnown, line_o, clk_i, rst_ni)
 
