@@ -342,27 +342,26 @@ and Recentring, stepped once a core cycle from the band clock edges. It
 compares the count of entries seen in every cycle, and the sample and cause of
 every round start, with the model, except from the assertion of the band reset
 to the end of the round that takes its reset fault. The model starts again
-after that round. After a core reset
-it places band clock edges in chosen slots, so that a late entry is seen in any
-slot from 6 to 13 with the entry of the round seen after it in any later slot
-up to slot 1, and a missing sample is followed by an entry that is first seen
-in any slot from 9 to 2. It then runs the band clock at periods from 1.05 to
-35.5 core cycles per sample (1.05 and 1.1 at the edge of the requirement on
-the band clock period), each from a random phase after a stop, with
-missing samples, and checks every presented sample, the fault counters, SLIP
-and DROP_COUNT against the model. In these runs no sample that was seen by the
-round start of its round was lost, and no cause differed from the one that the
-entries seen at the round start give.
+after that round. After a core reset it places band clock edges in chosen
+slots, so that a late entry is seen in any slot from 6 to 13 with the entry of
+the round seen after it in any later slot up to slot 1, and a missing sample is
+followed by an entry that is first seen in any slot from 9 to 2. It then runs
+the band clock at periods from 1.05 to 35.5 core cycles per sample (1.05 and
+1.1 at the edge of the requirement on the band clock period), each from a
+random phase after a stop, with missing samples, and checks every presented
+sample, the fault counters, SLIP and DROP_COUNT against the model. In these
+runs no sample that was seen by the round start of its round was lost, and no
+cause differed from the one that the entries seen at the round start give.
 
 The testbench also checks the edge on which the other side closes for one band
 reset and one core reset, and the edge from which the read side opens and the
 first sample stored after those resets and after the first core reset of the
-test, as the table in Resets gives them. It reads FAULT_COUNT, the missing and overflow fields of
-FAULT_CAUSE, RECENTRES, DROP_COUNT and STAT_SEQ at events of theirs, once in the
-last cycle before the change that the register table gives and once in its
-first cycle, against the model's events. LOCKOUTS is not read there, because the
-testbench's band never locks out, and the mitigation testbench checks only that
-``lockout_o`` pulses in slot 6.
+test, as the table in Resets gives them. It reads FAULT_COUNT, the missing and
+overflow fields of FAULT_CAUSE, RECENTRES, DROP_COUNT and STAT_SEQ at events of
+theirs, once in the last cycle before the change that the register table gives
+and once in its first cycle, against the model's events. LOCKOUTS is not read
+there, because the testbench's band never locks out, and the mitigation
+testbench checks only that ``lockout_o`` pulses in slot 6.
 
 Resets
 ------
@@ -420,15 +419,15 @@ Requantizer
 -----------
 
 The requantizer maps each 8-bit component ``x`` to a 3-bit code ``{s, m}``.
-``s`` is the sign bit of ``x``, and ``m`` counts the thresholds T1, T2 and T3 of
-REQUANT that are at or below ``|x|`` (``|-128|`` is 128). The code stands for
-``(s ? -1 : 1) * (2*m + 1)``. The thresholds should be ascending, but the rule
-holds for any values. The ``blanked`` flag of ``sample_o`` is always 0. Band A
-requantizes in slot 1, so a REQUANT write that acts by slot 1 of a round
+``s`` is the sign bit of ``x``, and ``m`` counts the thresholds T1, T2 and T3
+of REQUANT that are at or below ``|x|`` (``|-128|`` is 128). The code stands
+for ``(s ? -1 : 1) * (2*m + 1)``. The thresholds should be ascending, but the
+rule holds for any values. The ``blanked`` flag of ``sample_o`` is always 0.
+Band A requantizes in slot 1, so a REQUANT write that acts by slot 1 of a round
 applies to the entry popped at that round's start, and a later one to the entry
-of the next round. Bands B and C use the same REQUANT thresholds in their mitigation unit,
-where they apply to the output selected in the next slot 12 (see the
-mitigation chapter).
+of the next round. Bands B and C use the same REQUANT thresholds in their
+mitigation unit, where they apply to the output selected in the next slot 12
+(see the mitigation chapter).
 
 Power statistics
 ----------------

@@ -84,12 +84,12 @@ channel, clears the rings' hardware state and drops every outstanding AXI
 transaction of the master. While it is asserted the AXI4-Lite slave accepts
 nothing (all ready outputs are low) and the master drives no valid. Each band's
 FIFO write side closes on the second band clock edge after the assertion and is
-flushed, so no sample taken before or during the core reset reaches the core. The AGC
-words keep their last values, except that a word that a band's AGC handshake
-accepted just before the reset is either delivered whole within three band
-clocks of the assertion or lost. When the core reset is released, the time base
-restarts at round 0 and each band waits until its FIFO is half full before it
-delivers samples. The first sample stored is the one on the third band clock
+flushed, so no sample taken before or during the core reset reaches the core.
+The AGC words keep their last values, except that a word that a band's AGC
+handshake accepted just before the reset is either delivered whole within three
+band clocks of the assertion or lost. When the core reset is released, the time
+base restarts at round 0 and each band waits until its FIFO is half full before
+it delivers samples. The first sample stored is the one on the third band clock
 edge after the band clock edge that follows the end of the read side's request.
 That request ends on the fifth core clock edge after the release, or on the
 third core clock edge after the band side has answered (the third band clock
@@ -100,9 +100,9 @@ counter and sets ``band_agc_o[b]`` to its reset value (0x20). Samples presented
 while it is asserted are not stored, and the first sample stored is the one on
 the eighth band clock edge after the release. The core domain sees the reset
 from the second core clock edge after its assertion. From the next round start
-on, the band delivers invalid samples until its FIFO is half full again. It counts one fault
-of cause reset and takes a new ``START_INDEX``. Every other band and every
-channel on other bands are unaffected.
+on, the band delivers invalid samples until its FIFO is half full again. It
+counts one fault of cause reset and takes a new ``START_INDEX``. Every other
+band and every channel on other bands are unaffected.
 
 Time base and rounds
 --------------------
