@@ -386,12 +386,13 @@ Timing
 own at the ASAP7 slow corner against the core clock (1.746 ns), with the unit's
 inputs and outputs given a fifth of the period. The netlist slack is the worst
 over every data endpoint without wires, and the estimate is the synthesis
-tool's own estimate of the laid-out path.
+tool's own estimate of the laid-out path. The figures are those of the blanker
+that takes FULL with MULT and forms the floor step from a write in its slot.
 
 ==============  =============  ========  ======  =========  ========
 Top             Netlist slack  Estimate  Cells   Registers  Area um2
 ==============  =============  ========  ======  =========  ========
-csh_mitigation  126.7 ps       111 ps    11,652  2,889      1,952.7
+csh_mitigation  126.1 ps       142 ps    11,630  2,897      1,960.2
 ==============  =============  ========  ======  =========  ========
 
 The swap reaches the coefficient read of the notch through one gate, because
