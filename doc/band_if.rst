@@ -356,12 +356,13 @@ cause differed from the one that the entries seen at the round start give.
 The testbench also checks the edge on which the other side closes for one band
 reset and one core reset, and the edge from which the read side opens and the
 first sample stored after those resets and after the first core reset of the
-test, as the table in Resets gives them. It reads FAULT_COUNT, the missing and
-overflow fields of FAULT_CAUSE, RECENTRES, DROP_COUNT and STAT_SEQ at events of
-theirs, once in the last cycle before the change that the register table gives
-and once in its first cycle, against the model's events. LOCKOUTS is not read
-there, because the testbench's band never locks out, and the mitigation
-testbench checks only that ``lockout_o`` pulses in slot 6.
+test, as the table in Resets gives them. It reads FAULT_COUNT, the underflow,
+overflow and missing fields of FAULT_CAUSE, RECENTRES, DROP_COUNT, STAT_SEQ and
+LOCKOUTS at events of theirs, once in the last cycle before the change that the
+register table gives and once in its first cycle, against the model's events
+or the window rules. Band A never flags a sample, so for LOCKOUTS the testbench
+forces the AGC samples flagged, with windows of 4 samples and LOCKOUT 0. The
+reset field of FAULT_CAUSE is only read long after its event.
 
 Resets
 ------

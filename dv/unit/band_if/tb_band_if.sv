@@ -24,6 +24,9 @@ module tb_band_if;
   localparam logic [19:0] StartHi = Base + 20'h30;
   localparam logic [19:0] Slip = Base + 20'h34;
   localparam logic [19:0] Recentre = Base + 20'h38;
+  localparam logic [19:0] AgcCtrl = Base + 20'h3C;
+  localparam logic [19:0] Lockout = Base + 20'h44;
+  localparam logic [19:0] Lockouts = Base + 20'h48;
   localparam int unsigned LimitDefault = 63;
   localparam int unsigned TopLevel = 12;
   // rounds a sample waits after the band interface's own round, to match the mitigated bands
@@ -587,6 +590,13 @@ module tb_band_if;
     check(got == value, $sformatf("%s: read %08h, expected %08h", what, got, value));
   endtask
 
+  // lockout pulses by round and slot, as round * 14 + slot
+  longint lockout_pulses[$];
+
+  always @(posedge clk) begin
+    if (rst_n && dut.lockout) lockout_pulses.push_back(longint'(round.index) * 14 + round.slot);
+  end
+
   // A register read requested in the current cycle; it is taken in the next cycle.
   task automatic read_taken(logic [19:0] addr, output logic [31:0] value, output longint taken);
     taken = model_cycle + 1;
@@ -670,7 +680,8 @@ module tb_band_if;
       end else if (round.start) begin
         if (kind == ProbeFaultCount ? dut.cause != '0 && !dut.cause.reset :
             kind == ProbeRecentres ? dut.cause.recentre :
-            cause == CauseMissing ? dut.cause.missing : dut.cause.overflow) begin
+            cause == CauseMissing ? dut.cause.missing :
+            cause == CauseOverflow ? dut.cause.overflow : dut.cause.underflow) begin
           break;
         end
       end
@@ -1130,12 +1141,17 @@ module tb_band_if;
     // underflow of a few samples: the band stops for 14 rounds and catches up at twice the
     // rate; the late samples are thrown away and the rest keep their rounds
     snapshot_faults();
+    fork
+      probe_count(ProbeCause, CauseUnderflow, 1'b0, "short underflow");
+    join_none
     home = band_phase();
     band_stopped = 1'b1;
     while (band_phase() > home - 14) @(posedge clk);
     band_stopped = 1'b0;
     restore_phase(home, 0.5, 2.0);
     wait_rounds(30 + PadRounds);
+    check(!probe_busy, "short underflow: the probe saw no underflow");
+    wait (!probe_busy);
     expect_faults(1, 1, 0, 1, "short underflow");
     expect_no_shift(2, 20, "short underflow");
     expect_running("after short underflow");
@@ -1144,10 +1160,15 @@ module tb_band_if;
     // late, the fifo stays at the bottom and the band is recentred once the limit passes
     snapshot_faults();
     shifts_allowed = 1'b1;
+    fork
+      probe_count(ProbeCause, CauseUnderflow, 1'b1, "band clock stopped");
+    join_none
     band_stopped = 1'b1;
     wait_rounds(12 + PadRounds);
     band_stopped = 1'b0;
     wait_rounds(LimitDefault + 40 + PadRounds);
+    check(!probe_busy, "band clock stopped: the probe saw no underflow");
+    wait (!probe_busy);
     shifts_allowed = 1'b0;
     expect_faults(2, 2, 0, 1, "band clock stopped");
     expect_faults(2, 2, 4, 1, "band clock stopped");
@@ -1319,6 +1340,41 @@ module tb_band_if;
             stat_mag[w], stat_pow[w], stat_full[w]));
     end
     stat_on = 1'b0;
+
+    // LOCKOUTS counts a lockout window from slot 7 of the round that closes it, a cycle after
+    // lockout_o in slot 6. Band A never flags a sample, so its AGC samples are forced flagged
+    // here. In host mode with windows of 4 samples and LIMIT 0 every window locks out, so the
+    // windows close every fourth round: a read taken in slot 7 of the first sees it, and one
+    // taken in slot 6 of the next does not yet see the second.
+    begin
+      logic [31:0] lockouts_start;
+      logic [31:0] lockouts_seen;
+      longint      taken;
+      longint      closing_round;
+      lockout_pulses.delete();
+      force dut.agc_sample = '{valid: dut.ent_valid_q, pulse: 1'b1, iq: dut.ent_q};
+      write_reg(AgcCtrl, 32'h0010_0200);
+      write_reg(Lockout, 32'd0);
+      read_reg(Lockouts, lockouts_start);
+      @(negedge clk);
+      while (!dut.lockout) @(negedge clk);
+      closing_round = longint'(round.index);
+      check(round.slot == 6, $sformatf("lockout_o in slot %0d", round.slot));
+      read_taken(Lockouts, lockouts_seen, taken);
+      check(lockouts_seen == lockouts_start + 1, $sformatf(
+            "LOCKOUTS grew by %0d in slot 7 of the round that closed the first window",
+            lockouts_seen - lockouts_start));
+      while (longint'(round.index) != closing_round + 4 || round.slot != 5) @(negedge clk);
+      read_taken(Lockouts, lockouts_seen, taken);
+      check(lockouts_seen == lockouts_start + 1, $sformatf(
+            "LOCKOUTS grew by %0d in slot 6 of the round that closed the second window",
+            lockouts_seen - lockouts_start));
+      check(lockout_pulses.size() == 2 && lockout_pulses[1] == (closing_round + 4) * 14 + 6,
+            "no second lockout_o in slot 6 four rounds after the first");
+      release dut.agc_sample;
+      write_reg(AgcCtrl, 32'h0010_0C00);
+      write_reg(Lockout, 32'd2048);
+    end
 
     // agc word into the band domain
     write_reg(Agc, 32'h15);
