@@ -362,7 +362,9 @@ LOCKOUTS at events of theirs, once in the last cycle before the change that the
 register table gives and once in its first cycle, against the model's events
 or the window rules. Band A never flags a sample, so for LOCKOUTS the testbench
 forces the AGC samples flagged, with windows of 4 samples and LOCKOUT 0. The
-reset field of FAULT_CAUSE is only read long after its event.
+reset field of FAULT_CAUSE is only read long after its event. Four REQUANT
+writes act in slot 1 or slot 2, and every presented sample around them is
+compared with the thresholds that the Requantizer rule gives its entry.
 
 Resets
 ------

@@ -269,18 +269,25 @@ module tb_band_if;
     end
   end
 
-  // requantizer reference
+  // requantizer reference; a change applies from the presented round thresholds_from
   logic [7:0] thresholds[3];
+  logic [7:0] thresholds_next[3];
+  bit         thresholds_pending = 1'b0;
+  longint     thresholds_from;
 
-  function automatic logic [2:0] ref_code(logic [7:0] x);
+  function automatic logic [2:0] ref_code_with(logic [7:0] x, logic [7:0] levels[3]);
     int magnitude;
     int level;
     magnitude = x[7] ? 256 - int'(x) : int'(x);
     level = 0;
     for (int k = 0; k < 3; k++) begin
-      if (magnitude >= int'(thresholds[k])) level++;
+      if (magnitude >= int'(levels[k])) level++;
     end
     return {x[7], 2'(level)};
+  endfunction
+
+  function automatic logic [2:0] ref_code(logic [7:0] x);
+    return ref_code_with(x, thresholds);
   endfunction
 
   function automatic int code_to_timeline(logic [2:0] code);
@@ -444,6 +451,10 @@ module tb_band_if;
     end else if (round.start) begin
       longint r;
       r = longint'(round.index);
+      if (thresholds_pending && r >= thresholds_from) begin
+        thresholds = thresholds_next;
+        thresholds_pending = 1'b0;
+      end
       top_run_prev = top_run_hist[PadRounds];
       top_run = dut.seen_level >= TopLevel ? top_run + 1 : 0;
       for (int k = PadRounds; k > 0; k--) top_run_hist[k] = top_run_hist[k-1];
@@ -1270,18 +1281,41 @@ module tb_band_if;
     // requantizer on random data with several threshold sets
     data_mode = DataRandom;
     wait_rounds(30 + PadRounds);
+    // Band A requantizes in slot 1, so a write requested in slot 13 acts in slot 1 of the next
+    // round and applies to its entry, and one requested in slot 0 acts in slot 2 and applies
+    // from the entry of the round after. The thresholds are drawn until the sample of the
+    // boundary round, the first new one or the last old one, has a code that tells them apart.
     for (int k = 0; k < 4; k++) begin
       logic [7:0] t1;
       logic [7:0] t2;
       logic [7:0] t3;
-      t1 = 8'($urandom_range(1, 40));
-      t2 = t1 + 8'($urandom_range(1, 40));
-      t3 = t2 + 8'($urandom_range(1, 47));
-      while (round.slot != 7) @(negedge clk);
+      logic [7:0] old_thresholds[3];
+      longint     first_new;
+      longint     boundary;
+      bit         tells;
+      while (round.slot != (k % 2 == 0 ? 12 : 13)) @(negedge clk);
+      first_new = longint'(round.index) + (k % 2 == 0 ? 1 : 2);
+      boundary = (k % 2 == 0 ? first_new : first_new - 1) + PadRounds + 1 - offset;
+      old_thresholds = thresholds;
+      tells = 1'b0;
+      for (int draw = 0; draw < 200 && !tells; draw++) begin
+        t1 = 8'($urandom_range(1, 40));
+        t2 = t1 + 8'($urandom_range(1, 40));
+        t3 = t2 + 8'($urandom_range(1, 47));
+        thresholds = '{t1, t2, t3};
+        tells = history.exists(boundary) &&
+            {ref_code(history[boundary].i), ref_code(history[boundary].q)} !=
+            {ref_code_with(history[boundary].i, old_thresholds),
+             ref_code_with(history[boundary].q, old_thresholds)};
+      end
+      thresholds = old_thresholds;
+      check(tells, $sformatf("REQUANT %0d: no threshold set tells sample %0d apart", k, boundary));
+      thresholds_next = '{t1, t2, t3};
+      thresholds_from = first_new + PadRounds + 1;
+      thresholds_pending = 1'b1;
       write_reg(Requant, {8'h0, t3, t2, t1});
-      thresholds = '{t1, t2, t3};
-      skip_data_checks = 3 + PadRounds;
       wait_rounds(2000);
+      check(!thresholds_pending, "REQUANT: the new thresholds never applied");
     end
     write_reg(Requant, 32'h0030_2010);
     thresholds = '{8'd16, 8'd32, 8'd48};
