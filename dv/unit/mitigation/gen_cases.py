@@ -8,6 +8,7 @@ the next round) and expected.txt (presented sample, AGC word and
 lockout flag of every round). The mitigation_cascade test calls main() with the
 cascade case, which adds three swaps that load all four notches after the first reset.
 """
+import copy
 import sys
 from pathlib import Path
 
@@ -28,7 +29,7 @@ LEVEL_STEP = 24000
 RESET_SWAPS = (60, 155)
 # writes and reads in chosen slots, on noise alone after a third reset
 THIRD_RESET = 36000
-SLOT_ROUNDS = 600
+SLOT_ROUNDS = 800
 SLOT_SIGMA = 10.0
 
 
@@ -286,6 +287,24 @@ def slot_ops(op, wr, rd, ops):
     timed(start + 559, "rs", 0x24, None, 6, edge="first")
     rd(start + 570, 0x24)
 
+    # The AGC loop with windows of 8 samples, every delayed sample valid, so that a window closes
+    # in every eighth round from the restart. A word write acting in slot 9 of a closing round
+    # has the update added, and one acting in slot 10 wins. A settings write acting in slot 4
+    # restarts the window before the round's sample joins, one acting in slot 5 drops the
+    # sample and the update, and one acting in slot 6 comes after the update. Each is checked
+    # against the same write one slot off, which must change the AGC words that follow.
+    fast = (1, 3, 40, 255, 512)
+    p = start + 600
+    op(p, "agc", *fast)
+    for line, kind, payload, slot, other in ((p + 23, "agcw", 0x30, 9, 10),
+                                             (p + 39, "agcw", 0x10, 10, 9),
+                                             (p + 55, "agcs", fast, 4, 5),
+                                             (p + 70, "agcs", fast, 5, 6),
+                                             (p + 86, "agcs", fast, 6, 5)):
+        assert line not in ops
+        ops[line] = (kind, payload, slot, {"other": other})
+    op(p + 120, "agc", 0, 10, 13, 64, 512)
+
 
 def reset_ops(op, wr, rd, g500, beacons):
     """A reset in the round of a swap decision, then two hybrid swaps soon after it."""
@@ -405,6 +424,32 @@ def timed_round(model, r, xi, xq, ops, before):
     return value
 
 
+AGC_CHECK_ROUNDS = 12
+
+
+def agc_round(model, r, ops, valid, xi, xq, word_checks):
+    """The timed AGC write of line r - 1 for round r, and the words of the same write one slot off.
+
+    The write must meet a round that closes a window, and no other operation the rounds in which
+    the two are compared.
+    """
+    fields = ops.get(r - 1)
+    if fields is None or fields[0] not in ("agcw", "agcs"):
+        return []
+    kind, payload, slot, check = fields
+    name = "word" if kind == "agcw" else "agc"
+    if model.agc.pos != (1 << model.agc.window) - 1:
+        sys.exit(f"line {r - 1}: the AGC write does not meet the end of a window")
+    assert not any(line in ops for line in range(r, r + AGC_CHECK_ROUNDS)), r
+    other = copy.deepcopy(model)
+    words = []
+    for k in range(r, r + AGC_CHECK_ROUNDS):
+        moved = [(check["other"], name, payload)] if k == r else []
+        words.append(other.round(bool(valid[k]), int(xi[k]), int(xq[k]), (), moved)[1])
+    word_checks[r + AGC_CHECK_ROUNDS - 1] = words
+    return [(slot, name, payload)]
+
+
 def run_model(total, valid, xi, xq, ops):
     model = mm.Model()
     lines = []
@@ -415,12 +460,21 @@ def run_model(total, valid, xi, xq, ops):
     converged = None
     worst = 0
     swap_steps = []
+    words = []
+    word_checks = {}
     for r in range(total):
         timed = ops.get(r - 1)
         timed = timed if timed is not None and timed[0] in ("ws", "rs") else None
         before = {"floor": model.floor, "slots": model.slot_values}
         writes = [(timed[4] + 2, timed[1], timed[2])] if timed and timed[0] == "ws" else []
-        out, word, lockout, swapped = model.round(bool(valid[r]), int(xi[r]), int(xq[r]), writes)
+        agc = agc_round(model, r, ops, valid, xi, xq, word_checks)
+        out, word, lockout, swapped = model.round(bool(valid[r]), int(xi[r]), int(xq[r]), writes,
+                                                  agc)
+        words.append(word)
+        if r in word_checks:
+            other = word_checks.pop(r)
+            if words[-len(other):] == other:
+                sys.exit(f"round {r}: the AGC write one slot off gives the same words")
         if timed:
             value = timed_round(model, r, xi, xq, ops, before)
             if value is not None:
@@ -521,6 +575,10 @@ def main(case="base"):
             fields = ops[r]
             if fields[0] in ("w", "r"):
                 f.write(f"{r} {fields[0]} {fields[1]:05x} {fields[2] & 0xFFFFFFFF:08x} {fields[3]}\n")
+            elif fields[0] == "agcw":
+                f.write(f"{r} agcw {fields[1]} {fields[2]}\n")
+            elif fields[0] == "agcs":
+                f.write(f"{r} agcs " + " ".join(str(v) for v in fields[1]) + f" {fields[2]}\n")
             elif fields[0] in ("ws", "rs"):
                 f.write(f"{r} {fields[0]} {fields[1]:05x} {fields[2] & 0xFFFFFFFF:08x} {fields[3]} "
                         f"{fields[4]}\n")

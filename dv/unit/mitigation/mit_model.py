@@ -72,6 +72,11 @@ class Agc:
         self.restart()
         self.lockouts = 0
 
+    def configure(self, loop, window, target, gain, limit):
+        """A write of the settings, which restarts the window."""
+        self.loop, self.window, self.target, self.gain, self.limit = loop, window, target, gain, limit
+        self.restart()
+
     def restart(self):
         self.pos = 0
         self.sum_all = 0
@@ -273,8 +278,12 @@ class Model:
     # detection takes MULT, FULL and the floor in slot 0, the guards take GUARD in slot 2, the
     # floor update takes SHIFT in slot 4 and the floor in slot 5 and shows from slot 6, a seed
     # shows from slot 7, and PULSES counts the delayed sample from slot 5 and BLANKED the
-    # presented sample from slot 0.
-    def round(self, valid, i, q, timed=()):
+    # presented sample from slot 0. agc holds AGC word writes (slot, "word", word) and settings
+    # writes (slot, "agc", settings) acting in a slot: a settings write acting by slot 4
+    # restarts the window before the round's sample joins it, one acting in slot 5 drops that
+    # sample and the window end it may bring, and a word write acting by slot 9 has the round's
+    # update added to it while one acting later wins over it.
+    def round(self, valid, i, q, timed=(), agc=()):
         r = self.round_index
         self.round_index += 1
         writes = sorted(timed, key=lambda w: w[0])
@@ -350,7 +359,20 @@ class Model:
         advance(6)
 
         # AGC window; a lockout re-seeds the floor
-        seed = self.agc.take(m_valid, m_i, m_q, g_any)
+        # settings act before the sample joins by slot 5, and words before the update by slot 9
+        def agc_writes(before):
+            for slot, kind, payload in sorted(agc, key=lambda e: e[0]):
+                if (slot <= (9 if kind == "word" else 5)) != before:
+                    continue
+                if kind == "word":
+                    self.agc.write_word(payload)
+                else:
+                    self.agc.configure(*payload)
+
+        agc_writes(True)
+        dropped = any(slot == 5 and kind == "agc" for slot, kind, _ in agc)
+        seed = None if dropped else self.agc.take(m_valid, m_i, m_q, g_any)
+        agc_writes(False)
         lockout = seed is not None
         if lockout:
             self.floor = seed

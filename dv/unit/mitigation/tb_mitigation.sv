@@ -104,7 +104,7 @@ module tb_mitigation;
     logic [19:0] addr;
     logic [31:0] data;
     bit          err;
-    int          args[5];
+    int          args[6];
   } op_t;
 
   sample8_t stimulus[$];
@@ -166,6 +166,11 @@ module tb_mitigation;
         o.err = 1'(er);
       end else if (kind == "requant") begin
         code = $fscanf(fd, "%d %d %d", o.args[0], o.args[1], o.args[2]);
+      end else if (kind == "agcw") begin
+        code = $fscanf(fd, "%d %d", o.args[0], o.args[1]);
+      end else if (kind == "agcs") begin
+        code = $fscanf(fd, "%d %d %d %d %d %d", o.args[0], o.args[1], o.args[2], o.args[3],
+                       o.args[4], o.args[5]);
       end else if (kind == "agc") begin
         code = $fscanf(fd, "%d %d %d %d %d", o.args[0], o.args[1], o.args[2], o.args[3],
                        o.args[4]);
@@ -210,6 +215,27 @@ module tb_mitigation;
     end
     while (round.slot != request_slot) @(negedge clk);
     bus(o, line);
+  endtask
+
+  // A timed AGC write of line L acts in slot s of round L + 1: the word write or the settings
+  // with the restart reach the AGC in slot s - 1, as from the band interface's registers.
+  task automatic timed_agc(op_t o);
+    int slot;
+    slot = o.kind == "agcw" ? o.args[1] : o.args[5];
+    while (round.slot != 0) @(negedge clk);
+    while (round.slot != slot - 2) @(negedge clk);
+    @(posedge clk);
+    if (o.kind == "agcw") begin
+      word_wr    <= 1'b1;
+      word_wdata <= 6'(o.args[0]);
+    end else begin
+      agc_cfg <= '{loop: 1'(o.args[0]), window_log2: 4'(o.args[1]), target: 9'(o.args[2]),
+                   gain: 8'(o.args[3]), lock_limit: 16'(o.args[4])};
+      agc_restart <= 1'b1;
+    end
+    @(posedge clk);
+    word_wr     <= 1'b0;
+    agc_restart <= 1'b0;
   endtask
 
   // Lockout pulses by round line. A round line runs from the slot 0 in which the loop below
@@ -295,6 +321,11 @@ module tb_mitigation;
             automatic op_t timed = o;
             automatic int timed_line = line;
             timed_bus(timed, timed_line);
+          join_none
+        end else if (o.kind == "agcw" || o.kind == "agcs") begin
+          fork
+            automatic op_t timed = o;
+            timed_agc(timed);
           join_none
         end else begin
           while (round.slot != 12) @(negedge clk);
