@@ -344,7 +344,7 @@ hybrid         4.2%                          0.34 dB      1.5 dB
 =============  ============================  ===========  =========
 
 ``make test-mitigation`` compares every output sample, AGC word and lockout of
-36,800 rounds with a model written from this chapter. Its cases are pulses of
+36,900 rounds with a model written from this chapter. Its cases are pulses of
 5 to 100 times the noise amplitude in bypass and blank mode, a swap into blank
 mode on a pulse, the adapting notch on a tone, a swap into hybrid mode with a
 pulse across the swap sample and notch 0 keeping its adapted K, a late swap, a
@@ -357,7 +357,7 @@ rounds after it, with notch 0 enabled and adapting and every LOAD bit set. The
 second of them lands on a sample on which notch 0 steps, so a second load of
 notch 0 in the round after the decision would change K_LIVE0.
 
-A third core reset starts 800 rounds of noise alone (standard deviation 10 LSB
+A third core reset starts 900 rounds of noise alone (standard deviation 10 LSB
 per component) in blank mode, with GUARD 0 and a DETECT value under which no
 sample is detected. In them, writes that act in chosen slots and reads taken in
 chosen slots check the rules of the requests-that-meet table and of the
@@ -371,13 +371,17 @@ to the round's update and acting in slot 5 does not. PULSES, BLANKED, SWAPS and
 FLOOR are each read in the last cycle before a change and in its first cycle.
 The model applies each timed write at its slot, and the generator checks each
 floor against the update rule computed from the delayed sample's envelope.
-Last, the AGC loop runs with windows of 8 samples, and writes meet the rounds
+
+The AGC loop then runs with windows of 8 samples, and writes meet the rounds
 that close a window: an AGC word write acting in slot 9 and one acting in slot
 10, and settings writes that restart the window acting in slots 4, 5 and 6, as
 the band interface chapter gives them (AGC). The testbench drives the AGC's
 write and restart inputs in the cycle before the write acts, as the band
 interface's registers do. For each write, the generator checks that the same
-write one slot off changes the AGC words of the next 12 rounds.
+write one slot off changes the AGC words of the next 12 rounds. Then four
+windows lock out with LOCKOUT 0. FLOOR is read in slot 6 and slot 7 of two of
+their rounds, and a FLOOR write acting in slot 7 of a third reads back as the
+written value, where the same write acting in slot 6 would leave the seed.
 
 ``make test-mitigation_cascade`` runs the same stimulus and checks with three
 more swaps after the first reset. The first enables and loads all four notches in

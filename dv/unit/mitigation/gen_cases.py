@@ -29,7 +29,7 @@ LEVEL_STEP = 24000
 RESET_SWAPS = (60, 155)
 # writes and reads in chosen slots, on noise alone after a third reset
 THIRD_RESET = 36000
-SLOT_ROUNDS = 800
+SLOT_ROUNDS = 900
 SLOT_SIGMA = 10.0
 
 
@@ -305,6 +305,19 @@ def slot_ops(op, wr, rd, ops):
         ops[line] = (kind, payload, slot, {"other": other})
     op(p + 120, "agc", 0, 10, 13, 64, 512)
 
+    # Lockout seeds: windows of 8 samples with LOCKOUT 0, and FULL 1 for 24 detections, so that
+    # the windows closing 48, 56, 64 and 72 rounds after the restart lock out. A seed shows from
+    # slot 7 of its round, and a FLOOR write acting in slot 7 wins over it.
+    q = start + 740
+    op(q, "agc", 0, 3, 40, 255, 0)
+    timed(q + 10, "ws", 0x10, 0x01_01_FF, -2)
+    timed(q + 34, "ws", 0x10, 0x01_7F_FF, -2)
+    timed(q + 47, "rs", 0x18, None, 5, edge="last")
+    timed(q + 55, "rs", 0x18, None, 6, edge="first")
+    timed(q + 63, "ws", 0x18, 0x1234, 5, floor="written", lockout=True)
+    rd(q + 64, 0x18)
+    op(q + 100, "agc", 0, 10, 13, 64, 512)
+
 
 def reset_ops(op, wr, rd, g500, beacons):
     """A reset in the round of a swap decision, then two hybrid swaps soon after it."""
@@ -468,8 +481,16 @@ def run_model(total, valid, xi, xq, ops):
         before = {"floor": model.floor, "slots": model.slot_values}
         writes = [(timed[4] + 2, timed[1], timed[2])] if timed and timed[0] == "ws" else []
         agc = agc_round(model, r, ops, valid, xi, xq, word_checks)
+        if timed and timed[0] == "ws" and timed[5].get("floor") == "written":
+            # the same write a slot earlier meets the update or the seed, and must not win
+            earlier = copy.deepcopy(model)
+            earlier.round(bool(valid[r]), int(xi[r]), int(xq[r]), [(timed[4] + 1,) + timed[1:3]])
+            if earlier.floor == timed[2]:
+                sys.exit(f"line {r - 1}: the FLOOR write a slot earlier also leaves it written")
         out, word, lockout, swapped = model.round(bool(valid[r]), int(xi[r]), int(xq[r]), writes,
                                                   agc)
+        if timed and timed[0] == "ws" and timed[5].get("lockout") and not lockout:
+            sys.exit(f"line {r - 1}: the FLOOR write meets no lockout seed")
         words.append(word)
         if r in word_checks:
             other = word_checks.pop(r)
