@@ -24,21 +24,31 @@ module tb_band_if;
   localparam logic [19:0] StartHi = Base + 20'h30;
   localparam logic [19:0] Slip = Base + 20'h34;
   localparam logic [19:0] Recentre = Base + 20'h38;
+  localparam logic [19:0] AgcCtrl = Base + 20'h3C;
+  localparam logic [19:0] Lockout = Base + 20'h44;
+  localparam logic [19:0] Lockouts = Base + 20'h48;
   localparam int unsigned LimitDefault = 63;
   localparam int unsigned TopLevel = 12;
   // rounds a sample waits after the band interface's own round, to match the mitigated bands
   localparam int unsigned PadRounds = 33;
 
-  // After a band reset the first sample stored is on the eighth band edge after the release.
-  // After a core reset the read side drops its request on the fifth core edge after the
-  // release, or on the third core edge after the write side has answered (the third band edge
-  // after the assertion) if that is later. The first sample stored is on the third band edge
-  // after the band edge that follows.
-  localparam int unsigned BandReleaseEdges = 7;
-  localparam int unsigned CoreReleaseCycles = 5;
+  // Reset handshake of the fifo. The other side closes on its second clock edge after the
+  // assertion and answers on its third. The request ends on the fifth edge of its own clock after
+  // the release, or on the third after the answer if that is later. After a band reset the read
+  // side opens on the third core edge after the request ends, and the first sample is stored on
+  // the third band edge after that. After a core reset the first sample is stored on the fourth
+  // band edge after the request ends, and the read side opens on the second core edge after the
+  // third of those band edges.
+  localparam int unsigned ClosedEdges = 2;
   localparam int unsigned AnswerEdges = 3;
   localparam int unsigned AnswerCycles = 3;
+  localparam int unsigned RequestEdges = 5;
+  localparam int unsigned CoreReleaseCycles = 5;
+  localparam int unsigned BandOpenCycles = 3;
+  localparam int unsigned BandFirstEdges = 3;
   localparam int unsigned CoreReleaseEdges = 3;
+  localparam int unsigned CoreOpenEdges = 2;
+  localparam int unsigned CoreOpenCycles = 2;
   // band edges the write side needs to see the first pop after the reads were held
   localparam int unsigned DropLag = 3;
 
@@ -259,18 +269,25 @@ module tb_band_if;
     end
   end
 
-  // requantizer reference
+  // requantizer reference; a change applies from the presented round thresholds_from
   logic [7:0] thresholds[3];
+  logic [7:0] thresholds_next[3];
+  bit         thresholds_pending = 1'b0;
+  longint     thresholds_from;
 
-  function automatic logic [2:0] ref_code(logic [7:0] x);
+  function automatic logic [2:0] ref_code_with(logic [7:0] x, logic [7:0] levels[3]);
     int magnitude;
     int level;
     magnitude = x[7] ? 256 - int'(x) : int'(x);
     level = 0;
     for (int k = 0; k < 3; k++) begin
-      if (magnitude >= int'(thresholds[k])) level++;
+      if (magnitude >= int'(levels[k])) level++;
     end
     return {x[7], 2'(level)};
+  endfunction
+
+  function automatic logic [2:0] ref_code(logic [7:0] x);
+    return ref_code_with(x, thresholds);
   endfunction
 
   function automatic int code_to_timeline(logic [2:0] code);
@@ -286,6 +303,18 @@ module tb_band_if;
       default:        return 5'b00000;
     endcase
   endfunction
+
+  // counted events of the model by the cycle that decides them: the round start of a fault, and
+  // the cycle in which an entry with the gap flag leaves the fifo
+  typedef struct {
+    longint cycle;
+    cause_e cause;
+    int     count;
+  } count_event_t;
+
+  count_event_t fault_events[$];
+  count_event_t drop_events[$];
+  longint       drops_logged = 0;
 
   // The model decides cycle c at the edge that ends it. The round start's sample and cause are
   // in the unit's stage a registers in the next cycle.
@@ -318,6 +347,15 @@ module tb_band_if;
         end
       end
       model.step(model_cycle, round.start, int'(dut.limit));
+      if (model.round_done && model.result.cause != CauseNone) begin
+        fault_events.push_back('{cycle: model_cycle, cause: model.result.cause, count: 1});
+      end
+      if (model.drop_total < drops_logged) drops_logged = 0;
+      if (model.drop_total != drops_logged) begin
+        drop_events.push_back('{cycle: model_cycle, cause: CauseOverflow,
+                                count: int'(model.drop_total - drops_logged)});
+        drops_logged = model.drop_total;
+      end
       if (model.level != int'(dut.seen_level)) begin
         level_errors++;
         if (level_errors <= 10) begin
@@ -413,6 +451,10 @@ module tb_band_if;
     end else if (round.start) begin
       longint r;
       r = longint'(round.index);
+      if (thresholds_pending && r >= thresholds_from) begin
+        thresholds = thresholds_next;
+        thresholds_pending = 1'b0;
+      end
       top_run_prev = top_run_hist[PadRounds];
       top_run = dut.seen_level >= TopLevel ? top_run + 1 : 0;
       for (int k = PadRounds; k > 0; k--) top_run_hist[k] = top_run_hist[k-1];
@@ -557,6 +599,118 @@ module tb_band_if;
     logic [31:0] got;
     read_reg(addr, got);
     check(got == value, $sformatf("%s: read %08h, expected %08h", what, got, value));
+  endtask
+
+  // lockout pulses by round and slot, as round * 14 + slot
+  longint lockout_pulses[$];
+
+  always @(posedge clk) begin
+    if (rst_n && dut.lockout) lockout_pulses.push_back(longint'(round.index) * 14 + round.slot);
+  end
+
+  // A register read requested in the current cycle; it is taken in the next cycle.
+  task automatic read_taken(logic [19:0] addr, output logic [31:0] value, output longint taken);
+    taken = model_cycle + 1;
+    req.valid = 1'b1;
+    req.write = 1'b0;
+    req.addr  = addr;
+    req.wdata = '0;
+    req.wstrb = 4'h0;
+    do @(posedge clk); while (!rsp.ready);
+    value = rsp.rdata;
+    check(!rsp.err, $sformatf("read %05h refused", addr));
+    @(negedge clk);
+    req = '0;
+  endtask
+
+  // Counter timing. A counted event decided in cycle c shows in FAULT_COUNT, FAULT_CAUSE and
+  // RECENTRES (SLIP[31:24]) from cycle c + 2, slot 2 of its round, and the drop count of a gap
+  // entry that leaves the fifo in cycle c shows in DROP_COUNT from c + 2. The probe reads the
+  // register, waits for the unit's next event of the kind, reads again in that cycle (taken one
+  // cycle later, so the count must not show yet) or in the cycle after (taken two cycles later,
+  // so it must), and compares the growth with the model's events.
+  localparam int unsigned CountDelay = 2;
+
+  typedef enum {
+    ProbeFaultCount,
+    ProbeCause,
+    ProbeRecentres,
+    ProbeDrops
+  } probe_e;
+
+  bit probe_busy = 1'b0;
+
+  // the underflow, overflow and missing fields of FAULT_CAUSE are its bytes 0 to 2
+  function automatic int probe_field(probe_e kind, cause_e cause, logic [31:0] value);
+    int field;
+    field = cause == CauseMissing ? 2 : cause == CauseOverflow ? 1 : 0;
+    case (kind)
+      ProbeCause:     return int'(value[8*field+:8]);
+      ProbeRecentres: return int'(value[31:24]);
+      default:        return int'(value);
+    endcase
+  endfunction
+
+  function automatic int events_between(probe_e kind, cause_e cause, longint after, longint upto);
+    int total;
+    total = 0;
+    if (kind == ProbeDrops) begin
+      foreach (drop_events[k]) begin
+        if (drop_events[k].cycle > after && drop_events[k].cycle <= upto) begin
+          total += drop_events[k].count;
+        end
+      end
+    end else begin
+      foreach (fault_events[k]) begin
+        if (fault_events[k].cycle > after && fault_events[k].cycle <= upto &&
+            (kind == ProbeFaultCount || fault_events[k].cause == cause)) begin
+          total++;
+        end
+      end
+    end
+    return total;
+  endfunction
+
+  task automatic probe_count(probe_e kind, cause_e cause, bit late, string what);
+    logic [19:0] addr;
+    logic [31:0] first_value;
+    logic [31:0] second_value;
+    longint      taken_before;
+    longint      taken_after;
+    longint      event_cycle;
+    int          grown;
+    int          expected;
+    probe_busy = 1'b1;
+    addr = kind == ProbeFaultCount ? FaultCount : kind == ProbeCause ? FaultCause :
+        kind == ProbeRecentres ? Slip : DropCount;
+    @(negedge clk);
+    read_taken(addr, first_value, taken_before);
+    forever begin
+      if (kind == ProbeDrops) begin
+        if (dut.rd_pop && dut.rd_gap) break;
+      end else if (round.start) begin
+        if (kind == ProbeFaultCount ? dut.cause != '0 && !dut.cause.reset :
+            kind == ProbeRecentres ? dut.cause.recentre :
+            cause == CauseMissing ? dut.cause.missing :
+            cause == CauseOverflow ? dut.cause.overflow : dut.cause.underflow) begin
+          break;
+        end
+      end
+      @(negedge clk);
+    end
+    event_cycle = model_cycle;
+    if (late) @(negedge clk);
+    read_taken(addr, second_value, taken_after);
+    grown = probe_field(kind, cause, second_value) - probe_field(kind, cause, first_value);
+    expected = events_between(kind, cause, taken_before - CountDelay, taken_after - CountDelay);
+    check(events_between(kind, cause, event_cycle - 1, event_cycle) > 0, $sformatf(
+          "%s: the model counts no event in cycle %0d", what, event_cycle));
+    check(grown == expected, $sformatf(
+          "%s: read taken %0d cycles after the event grew by %0d, the model's events give %0d",
+          what, taken_after - event_cycle, grown, expected));
+    $display("%s: read taken %0d cycles after the event grew by %0d", what,
+             taken_after - event_cycle, grown);
+    probe_busy = 1'b0;
   endtask
 
   task automatic wait_rounds(int unsigned rounds);
@@ -714,6 +868,14 @@ module tb_band_if;
         repeat (AnswerCycles) @(posedge clk);
         answer_seen = 1'b1;
       end
+      begin
+        for (int k = 1; k <= ClosedEdges; k++) begin
+          @(posedge band_clk);
+          @(negedge band_clk);
+          check(dut.wr_in_reset == (k == ClosedEdges), $sformatf(
+                "write side in reset %0b on band edge %0d of a core reset", dut.wr_in_reset, k));
+        end
+      end
     join_none
   endtask
 
@@ -732,6 +894,62 @@ module tb_band_if;
     watch_release = 1'b1;
     wait (!watch_release);
     first_n_after_reset = release_edge + CoreReleaseEdges;
+    model.first_edge = first_n_after_reset;
+    expect_first = 1'b1;
+
+    repeat (CoreOpenEdges) @(posedge band_clk);
+    for (int k = 1; k <= CoreOpenCycles; k++) begin
+      @(posedge clk);
+      @(negedge clk);
+      check(dut.rd_in_reset == (k < CoreOpenCycles), $sformatf(
+            "read side in reset %0b on core edge %0d after the write side opened", dut.rd_in_reset,
+            k));
+    end
+  endtask
+
+  // A band reset closes the read side on the second core edge after the assertion, and the first
+  // round start from there on takes the reset fault. The model starts again after that round.
+  longint band_reset_cycle;
+
+  task automatic band_reset_close();
+    bit closed;
+    closed = 1'b0;
+    for (int k = 1; k <= ClosedEdges; k++) begin
+      @(posedge clk);
+      @(negedge clk);
+      closed = k == ClosedEdges;
+      check(dut.rd_in_reset == closed, $sformatf(
+            "read side in reset %0b on core edge %0d of a band reset", dut.rd_in_reset, k));
+      if (round.start) begin
+        check(dut.cause.reset == closed, $sformatf(
+              "round start on core edge %0d of a band reset takes reset fault %0b", k,
+              dut.cause.reset));
+      end
+    end
+    if (!round.start) begin
+      while (!round.start) @(negedge clk);
+      check(dut.cause.reset, "reset fault at the first round start after the read side closed");
+    end
+    @(negedge clk);
+    check(dut.ent_cause_q.reset, "reset fault entered after its round start");
+    model_pending = 1'b0;
+    model.reset();
+    model_on = 1'b1;
+  endtask
+
+  // The read side answers on the third core edge after the assertion, so a band reset longer than
+  // that ends the request on the fifth band edge after the release.
+  task automatic band_reset_open();
+    check(cycle - band_reset_cycle > AnswerCycles, "band reset ended before the read side answered");
+    repeat (RequestEdges - 1) @(posedge band_clk);
+    for (int k = 1; k <= BandOpenCycles; k++) begin
+      @(posedge clk);
+      @(negedge clk);
+      check(dut.rd_in_reset == (k < BandOpenCycles), $sformatf(
+            "read side in reset %0b on core edge %0d after the request ended", dut.rd_in_reset, k));
+    end
+    first_n_after_reset = n_next + BandFirstEdges - 1;
+    wait (model_on);
     model.first_edge = first_n_after_reset;
     expect_first = 1'b1;
   endtask
@@ -788,6 +1006,7 @@ module tb_band_if;
   initial begin
     logic [31:0] value;
     logic [31:0] seq_before;
+    longint window_round;
     int ppm_runs[3];
     longint unsigned drop_counts[5];
     longint home;
@@ -887,21 +1106,40 @@ module tb_band_if;
     band_half = BandNominal / 2;
     wait_rounds(20 + PadRounds);
 
-    // a missing sample rides as one substitute and the band keeps its place
-    snapshot_faults();
-    @(posedge band_clk);
-    drop_valid_once = 1'b1;
-    wait_rounds(30 + PadRounds);
-    expect_faults(1, 1, 2, 1, "one missing sample");
-    expect_no_shift(1, 1, "one missing sample");
-    expect_running("after missing sample");
+    // a missing sample rides as one substitute and the band keeps its place; each of four
+    // reads FAULT_COUNT or FAULT_CAUSE in the round of the fault, a cycle before or at the
+    // cycle from which the count shows
+    for (int k = 0; k < 4; k++) begin
+      snapshot_faults();
+      fork
+        probe_count(k < 2 ? ProbeFaultCount : ProbeCause, CauseMissing, k % 2 == 1,
+                    $sformatf("missing sample %0d", k));
+      join_none
+      @(posedge band_clk);
+      drop_valid_once = 1'b1;
+      wait_rounds(30 + PadRounds);
+      check(!probe_busy, "missing sample: the probe saw no fault");
+      wait (!probe_busy);
+      expect_faults(1, 1, 2, 1, "one missing sample");
+      expect_no_shift(1, 1, "one missing sample");
+      expect_running("after missing sample");
+    end
 
     // overflow drops, each seen; the dropped samples ride as substitutes and nothing moves
     drop_counts = '{1, 15, 16, 17, 32};
     for (int k = 0; k < 5; k++) begin
       snapshot_faults();
+      // the drop of one sample writes RECENTRE, so it carries no probe
+      if (k > 0) begin
+        fork
+          probe_count(k < 3 ? ProbeDrops : ProbeCause, CauseOverflow, k % 2 == 0,
+                      $sformatf("drop of %0d", drop_counts[k]));
+        join_none
+      end
       drop_samples(drop_counts[k]);
       wait_rounds(20 + PadRounds);
+      check(!probe_busy, "drop: the probe saw no event");
+      wait (!probe_busy);
       expect_faults(1, 1, 1, 1, $sformatf("drop of %0d", drop_counts[k]));
       expect_no_shift(drop_counts[k], drop_counts[k], $sformatf("drop of %0d", drop_counts[k]));
       expect_running("after drop");
@@ -914,12 +1152,17 @@ module tb_band_if;
     // underflow of a few samples: the band stops for 14 rounds and catches up at twice the
     // rate; the late samples are thrown away and the rest keep their rounds
     snapshot_faults();
+    fork
+      probe_count(ProbeCause, CauseUnderflow, 1'b0, "short underflow");
+    join_none
     home = band_phase();
     band_stopped = 1'b1;
     while (band_phase() > home - 14) @(posedge clk);
     band_stopped = 1'b0;
     restore_phase(home, 0.5, 2.0);
     wait_rounds(30 + PadRounds);
+    check(!probe_busy, "short underflow: the probe saw no underflow");
+    wait (!probe_busy);
     expect_faults(1, 1, 0, 1, "short underflow");
     expect_no_shift(2, 20, "short underflow");
     expect_running("after short underflow");
@@ -928,10 +1171,15 @@ module tb_band_if;
     // late, the fifo stays at the bottom and the band is recentred once the limit passes
     snapshot_faults();
     shifts_allowed = 1'b1;
+    fork
+      probe_count(ProbeCause, CauseUnderflow, 1'b1, "band clock stopped");
+    join_none
     band_stopped = 1'b1;
     wait_rounds(12 + PadRounds);
     band_stopped = 1'b0;
     wait_rounds(LimitDefault + 40 + PadRounds);
+    check(!probe_busy, "band clock stopped: the probe saw no underflow");
+    wait (!probe_busy);
     shifts_allowed = 1'b0;
     expect_faults(2, 2, 0, 1, "band clock stopped");
     expect_faults(2, 2, 4, 1, "band clock stopped");
@@ -947,8 +1195,16 @@ module tb_band_if;
     snapshot_faults();
     shifts_allowed = 1'b1;
     edges = drops_seen;
+    fork
+      begin
+        probe_count(ProbeRecentres, CauseRecentre, 1'b0, "first recentring");
+        probe_count(ProbeRecentres, CauseRecentre, 1'b1, "second recentring");
+      end
+    join_none
     band_half = BandNominal / 2 * (1.0 - 5000.0e-6);
     wait_rounds(3200);
+    check(!probe_busy, "band 5000 ppm fast: the probe saw fewer than two recentrings");
+    wait (!probe_busy);
     band_half = BandNominal / 2;
     wait_rounds(LimitDefault + 40 + PadRounds);
     shifts_allowed = 1'b0;
@@ -1025,18 +1281,41 @@ module tb_band_if;
     // requantizer on random data with several threshold sets
     data_mode = DataRandom;
     wait_rounds(30 + PadRounds);
+    // Band A requantizes in slot 1, so a write requested in slot 13 acts in slot 1 of the next
+    // round and applies to its entry, and one requested in slot 0 acts in slot 2 and applies
+    // from the entry of the round after. The thresholds are drawn until the sample of the
+    // boundary round, the first new one or the last old one, has a code that tells them apart.
     for (int k = 0; k < 4; k++) begin
       logic [7:0] t1;
       logic [7:0] t2;
       logic [7:0] t3;
-      t1 = 8'($urandom_range(1, 40));
-      t2 = t1 + 8'($urandom_range(1, 40));
-      t3 = t2 + 8'($urandom_range(1, 47));
-      while (round.slot != 7) @(negedge clk);
+      logic [7:0] old_thresholds[3];
+      longint     first_new;
+      longint     boundary;
+      bit         tells;
+      while (round.slot != (k % 2 == 0 ? 12 : 13)) @(negedge clk);
+      first_new = longint'(round.index) + (k % 2 == 0 ? 1 : 2);
+      boundary = (k % 2 == 0 ? first_new : first_new - 1) + PadRounds + 1 - offset;
+      old_thresholds = thresholds;
+      tells = 1'b0;
+      for (int draw = 0; draw < 200 && !tells; draw++) begin
+        t1 = 8'($urandom_range(1, 40));
+        t2 = t1 + 8'($urandom_range(1, 40));
+        t3 = t2 + 8'($urandom_range(1, 47));
+        thresholds = '{t1, t2, t3};
+        tells = history.exists(boundary) &&
+            {ref_code(history[boundary].i), ref_code(history[boundary].q)} !=
+            {ref_code_with(history[boundary].i, old_thresholds),
+             ref_code_with(history[boundary].q, old_thresholds)};
+      end
+      thresholds = old_thresholds;
+      check(tells, $sformatf("REQUANT %0d: no threshold set tells sample %0d apart", k, boundary));
+      thresholds_next = '{t1, t2, t3};
+      thresholds_from = first_new + PadRounds + 1;
+      thresholds_pending = 1'b1;
       write_reg(Requant, {8'h0, t3, t2, t1});
-      thresholds = '{t1, t2, t3};
-      skip_data_checks = 3 + PadRounds;
       wait_rounds(2000);
+      check(!thresholds_pending, "REQUANT: the new thresholds never applied");
     end
     write_reg(Requant, 32'h0030_2010);
     thresholds = '{8'd16, 8'd32, 8'd48};
@@ -1046,6 +1325,7 @@ module tb_band_if;
     // power statistics over windows of 300 samples
     read_reg(StatSeq, seq_before);
     while (round.slot != 5) @(negedge clk);
+    window_round = longint'(round.index);
     stat_first_round = longint'(round.index) + 2 + PadRounds;
     stat_window = 300;
     stat_mag.delete();
@@ -1053,6 +1333,27 @@ module tb_band_if;
     stat_full.delete();
     stat_on = 1'b1;
     write_reg(StatWindow, 32'd299);
+
+    // The write arrives in slot 6, so the window starts with the next round's sample and its
+    // 300th sample is added in slot 3 of round window_round + 300. STAT_SEQ shows the window from
+    // slot 4: a read taken in slot 3 of that round misses it, and one taken in slot 4 of the round
+    // that closes the second window sees both.
+    begin
+      logic [31:0] seq_start;
+      logic [31:0] seq_probe;
+      longint      taken;
+      read_reg(StatSeq, seq_start);
+      for (int k = 1; k <= 2; k++) begin
+        while (longint'(round.index) != window_round + 300 * k ||
+               round.slot != slot_t'(k + 1)) begin
+          @(negedge clk);
+        end
+        read_taken(StatSeq, seq_probe, taken);
+        check(seq_probe == seq_start + 32'(k - 1) + 32'(k == 2), $sformatf(
+              "STAT_SEQ %0d in slot %0d of the round that closes window %0d, expected %0d",
+              seq_probe - seq_start, k + 2, k, k - 1 + int'(k == 2)));
+      end
+    end
     for (int k = 0; k < 4; k++) begin
       logic [31:0] seq;
       logic [31:0] mag;
@@ -1074,29 +1375,69 @@ module tb_band_if;
     end
     stat_on = 1'b0;
 
+    // LOCKOUTS counts a lockout window from slot 7 of the round that closes it, a cycle after
+    // lockout_o in slot 6. Band A never flags a sample, so its AGC samples are forced flagged
+    // here. In host mode with windows of 4 samples and LIMIT 0 every window locks out, so the
+    // windows close every fourth round: a read taken in slot 7 of the first sees it, and one
+    // taken in slot 6 of the next does not yet see the second.
+    begin
+      logic [31:0] lockouts_start;
+      logic [31:0] lockouts_seen;
+      longint      taken;
+      longint      closing_round;
+      lockout_pulses.delete();
+      force dut.agc_sample = '{valid: dut.ent_valid_q, pulse: 1'b1, iq: dut.ent_q};
+      write_reg(AgcCtrl, 32'h0010_0200);
+      write_reg(Lockout, 32'd0);
+      read_reg(Lockouts, lockouts_start);
+      @(negedge clk);
+      while (!dut.lockout) @(negedge clk);
+      closing_round = longint'(round.index);
+      check(round.slot == 6, $sformatf("lockout_o in slot %0d", round.slot));
+      read_taken(Lockouts, lockouts_seen, taken);
+      check(lockouts_seen == lockouts_start + 1, $sformatf(
+            "LOCKOUTS grew by %0d in slot 7 of the round that closed the first window",
+            lockouts_seen - lockouts_start));
+      while (longint'(round.index) != closing_round + 4 || round.slot != 5) @(negedge clk);
+      read_taken(Lockouts, lockouts_seen, taken);
+      check(lockouts_seen == lockouts_start + 1, $sformatf(
+            "LOCKOUTS grew by %0d in slot 6 of the round that closed the second window",
+            lockouts_seen - lockouts_start));
+      check(lockout_pulses.size() == 2 && lockout_pulses[1] == (closing_round + 4) * 14 + 6,
+            "no second lockout_o in slot 6 four rounds after the first");
+      release dut.agc_sample;
+      write_reg(AgcCtrl, 32'h0010_0C00);
+      write_reg(Lockout, 32'd2048);
+    end
+
     // agc word into the band domain
     write_reg(Agc, 32'h15);
     repeat (12) @(posedge band_clk);
     check(band_agc == 6'h15, $sformatf("band_agc_o %02h after writing 15", band_agc));
 
     // band reset alone in mid traffic: one fault, agc back to reset value, then resent. The
-    // model has no band reset and is started again by the core reset below.
+    // model holds the reset fault's round out and starts again from the round after it.
     data_mode = DataTimeline;
     wait_rounds(30 + PadRounds);
     snapshot_faults();
     model_on = 1'b0;
     @(negedge band_clk);
     band_rst_n = 1'b0;
+    band_reset_cycle = cycle;
     restart_pending = 1'b1;
-    #1;
-    check(band_agc == 6'h20, "band_agc_o during band reset");
-    repeat (5) @(posedge band_clk);
-    @(negedge band_clk);
-    band_rst_n = 1'b1;
-    watch_release = 1'b1;
-    wait (!watch_release);
-    first_n_after_reset = release_edge + BandReleaseEdges;
-    expect_first = 1'b1;
+    fork
+      band_reset_close();
+      begin
+        #1;
+        check(band_agc == 6'h20, "band_agc_o during band reset");
+        repeat (5) @(posedge band_clk);
+        @(negedge band_clk);
+        band_rst_n = 1'b1;
+        watch_release = 1'b1;
+        wait (!watch_release);
+        band_reset_open();
+      end
+    join
     wait_rounds(30 + PadRounds);
     expect_faults(1, 1, 3, 1, "band reset");
     check(!expect_first, "a first sample was delivered after the band reset");

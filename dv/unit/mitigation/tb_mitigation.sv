@@ -104,7 +104,7 @@ module tb_mitigation;
     logic [19:0] addr;
     logic [31:0] data;
     bit          err;
-    int          args[5];
+    int          args[6];
   } op_t;
 
   sample8_t stimulus[$];
@@ -156,8 +156,21 @@ module tb_mitigation;
         o.addr = 20'(a);
         o.data = 32'(d);
         o.err = 1'(er);
+      end else if (kind == "ws" || kind == "rs") begin
+        int a;
+        int d;
+        int er;
+        code = $fscanf(fd, "%h %h %d %d", a, d, er, o.args[0]);
+        o.addr = 20'(a);
+        o.data = 32'(d);
+        o.err = 1'(er);
       end else if (kind == "requant") begin
         code = $fscanf(fd, "%d %d %d", o.args[0], o.args[1], o.args[2]);
+      end else if (kind == "agcw") begin
+        code = $fscanf(fd, "%d %d", o.args[0], o.args[1]);
+      end else if (kind == "agcs") begin
+        code = $fscanf(fd, "%d %d %d %d %d %d", o.args[0], o.args[1], o.args[2], o.args[3],
+                       o.args[4], o.args[5]);
       end else if (kind == "agc") begin
         code = $fscanf(fd, "%d %d %d %d %d", o.args[0], o.args[1], o.args[2], o.args[3],
                        o.args[4]);
@@ -174,20 +187,55 @@ module tb_mitigation;
 
   // one register access, request in slot 11 so that a write lands at the end of slot 12
   task automatic bus(op_t o, int line);
+    bit write;
+    write = o.kind == "w" || o.kind == "ws";
     req.valid = 1'b1;
-    req.write = o.kind == "w";
+    req.write = write;
     req.addr  = o.addr;
-    req.wdata = o.kind == "w" ? o.data : '0;
-    req.wstrb = o.kind == "w" ? 4'hF : 4'h0;
+    req.wdata = write ? o.data : '0;
+    req.wstrb = write ? 4'hF : 4'h0;
     do @(posedge clk); while (!rsp.ready);
     check(rsp.err == o.err, $sformatf("round line %0d: %s %05h err %0b, expected %0b", line,
                                       o.kind, o.addr, rsp.err, o.err));
-    if (o.kind == "r" && !o.err) begin
+    if (!write && !o.err) begin
       check(rsp.rdata == o.data, $sformatf("round line %0d: read %05h = %08h, expected %08h",
                                            line, o.addr, rsp.rdata, o.data));
     end
     @(negedge clk);
     req = '0;
+  endtask
+
+  // A timed access of line L is requested in cycle args[0] of round L + 1, counted from its
+  // slot 0, where -2 and -1 are slots 12 and 13 of round L. It runs beside the round loop.
+  task automatic timed_bus(op_t o, int line);
+    int request_slot;
+    request_slot = (o.args[0] + 14) % 14;
+    if (o.args[0] >= 0) begin
+      while (round.slot != 0) @(negedge clk);
+    end
+    while (round.slot != request_slot) @(negedge clk);
+    bus(o, line);
+  endtask
+
+  // A timed AGC write of line L acts in slot s of round L + 1: the word write or the settings
+  // with the restart reach the AGC in slot s - 1, as from the band interface's registers.
+  task automatic timed_agc(op_t o);
+    int slot;
+    slot = o.kind == "agcw" ? o.args[1] : o.args[5];
+    while (round.slot != 0) @(negedge clk);
+    while (round.slot != slot - 2) @(negedge clk);
+    @(posedge clk);
+    if (o.kind == "agcw") begin
+      word_wr    <= 1'b1;
+      word_wdata <= 6'(o.args[0]);
+    end else begin
+      agc_cfg <= '{loop: 1'(o.args[0]), window_log2: 4'(o.args[1]), target: 9'(o.args[2]),
+                   gain: 8'(o.args[3]), lock_limit: 16'(o.args[4])};
+      agc_restart <= 1'b1;
+    end
+    @(posedge clk);
+    word_wr     <= 1'b0;
+    agc_restart <= 1'b0;
   endtask
 
   // Lockout pulses by round line. A round line runs from the slot 0 in which the loop below
@@ -207,6 +255,7 @@ module tb_mitigation;
     if (rst_n && lockout) begin
       lockout_rounds_seen.push_back(line_now);
       $display("lockout in round line %0d, slot %0d", line_now, round.slot);
+      check(round.slot == 6, $sformatf("lockout pulse in slot %0d, expected slot 6", round.slot));
     end
   end
 
@@ -267,6 +316,17 @@ module tb_mitigation;
         o = ops[line];
         if (o.kind == "w" || o.kind == "r") begin
           bus(o, line);
+        end else if (o.kind == "ws" || o.kind == "rs") begin
+          fork
+            automatic op_t timed = o;
+            automatic int timed_line = line;
+            timed_bus(timed, timed_line);
+          join_none
+        end else if (o.kind == "agcw" || o.kind == "agcs") begin
+          fork
+            automatic op_t timed = o;
+            timed_agc(timed);
+          join_none
         end else begin
           while (round.slot != 12) @(negedge clk);
           @(posedge clk);
