@@ -149,7 +149,7 @@ Event                      Effect
 =========================  ==================================================================
 Own reset asserted         The side closes and clears its pointer at once
 Other side's reset         The side closes within two of its own clock edges and clears its
-asserted                   pointer on the edge that closes it
+asserted                   pointer on its next edge
 Both sides finished        Both pointers are zero, and each side opens once it sees the other
                            side neither requesting nor busy
 =========================  ==================================================================
