@@ -496,3 +496,32 @@ not exist says so.
        from the header now carries them.
      - ``scripts/gen_tb_regs.py --check`` on the committed header and package.
        No software test compiles the header.
+   * - 45
+     - A FLOOR write acting in slot 5 of a round whose floor update is made
+       gets the update's step formed in slot 4 from the floor before the
+       write, so the floor reads the written value plus the old floor's step,
+       which moves the threshold of later rounds and can wrap the 16-bit
+       floor.
+     - medium
+     - The step is formed from the written value when a write lands in the
+       step's slot. Assertion ``StepFromFloorInPlace``.
+     - ``make test-mitigation`` (FLOOR writes acting in slots 4, 5, 6 and 7
+       against the rule, failing on the old blanker)
+   * - 46
+     - A DETECT write acting in slot 1 reaches one detection with its FULL
+       field and not its MULT field, because MULT enters the threshold product
+       in slot 0 while FULL was compared with the live register in slot 1.
+     - low
+     - FULL is taken in slot 0 with MULT. Assertion ``FullTakenWithMult``.
+     - ``make test-mitigation`` (FULL changes acting in slots 0 and 1 against
+       the same change of MULT, pulse and blanked counts, failing on the old
+       blanker)
+   * - 47
+     - An ABORT acting in slot 4 of the last round of a snapshot sample left
+       the capture's round use set, because the stop was a branch behind the
+       cosine load, so a sample was offered in slot 9 with the engine idle.
+     - medium
+     - A stop clears the round's use in every cycle, ahead of the stage
+       branches.
+     - ``make test-acq`` (an ABORT in slot 4 for five snapshot samples and in
+       every slot of one, failing on the old capture)
