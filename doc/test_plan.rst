@@ -385,8 +385,13 @@ which is refused while the word at the bound stays. At that
 word a rising host code slew is refused without a slew count
 and a falling one applies. On a 100-chip code a rising slew
 applies at the largest word ``w`` with ``short(w + 2^30)``
-false and is refused one word above. ``REFUSED`` rises by one
-for each refusing pass and equals the model's count
+false and is refused one word above. Commits that load the
+other of those two words then place a rising slew on the pass
+that applies the commit, where the running word above the
+bound refuses it, and on the first pass after it, where the
+committed word decides (refused, then applied). ``REFUSED``
+rises by one for each refusing pass and equals the model's
+count
 A lock record on its way to its lane when a forward preset of   ``late_lock``
 5,000 rounds lands. It applies late: ``LATE_UPDATE`` 1, the
 ``loop_late`` interrupt and ``late_update`` in one entry of

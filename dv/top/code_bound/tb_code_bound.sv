@@ -79,6 +79,43 @@ module tb_code_bound;
                     step, env.model.refuse_events(), m.code_freq, m.slew_count, refused, word, slews));
   endtask
 
+  // A commit that loads word is made mid-period, and a rising host slew is placed on the
+  // pass offset rounds from the commit's epoch, so offset -1 is the pass that applies the
+  // commit and offset 0 the first pass under the new bank.
+  task automatic slew_at_commit(chan_cfg_t cfg, logic [31:0] word, int offset);
+    longint epoch;
+    longint target;
+    longint hs;
+    longint apply_index;
+    logic [7:0] gen_before;
+    epoch = env.epoch_after(ChanLong, round_now() + 2);
+    check(epoch > 0, "the 100-chip channel has no next code epoch");
+    env.wait_round(epoch + 100);
+
+    // the ring reader keeps off the bus, so the slew's write handshake has a known round
+    env.poll_rings = 1'b0;
+    env.wait_cycles(4000);
+    gen_before = env.model.cand[ChanLong][0].gen;
+    cfg.code_freq = word;
+    cfg.load_freq = 1'b1;
+    cfg.loop_reset = 1'b0;
+    env.commit(ChanLong, cfg);
+    epoch = env.epoch_after(ChanLong, round_now() + 2);
+    target = epoch + offset;
+    check(round_now() + 20 < target, "the slew is set up too late for the commit's epoch");
+    env.wait_round(target - 2);
+    env.host_slew(ChanLong, 1'b0, RisingSlew, 1'b1);
+    hs = env.host.last_hs_cycle - round0_cycle;
+    apply_index = round_of_cycle(hs + 2) + 2;
+    $display("index %0d: commit of word %0d applies at the epoch of %0d, slew due at %0d", round_now(),
+             word, epoch, apply_index);
+    check(apply_index == target, $sformatf("the slew is due at %0d, not at %0d", apply_index, target));
+    env.wait_round(target + 40);
+    check(env.model.cand[ChanLong][0].gen == gen_before + 8'd1,
+          "the model did not apply the commit at the expected epoch");
+    env.poll_rings = 1'b1;
+  endtask
+
   initial begin
     chan_cfg_t cfg;
     longint start_round;
@@ -193,6 +230,15 @@ module tb_code_bound;
     env.host_slew(ChanLong, 1'b0, FallingSlew);
     env.wait_round(round_now() + 40);
     check_state("falling slew one word above", SlewWord + 32'd1, 3, 2, ChanLong);
+
+    // At the pass that applies a commit the slew is judged by the running word, and from
+    // the epoch by the committed one.
+    slew_at_commit(cfg, SlewWord, -1);
+    check_state("slew at the commit's pass, down to the largest word", SlewWord, 4, 2, ChanLong);
+    slew_at_commit(cfg, SlewWord + 32'd1, 0);
+    check_state("slew at the epoch, up one word", SlewWord + 32'd1, 5, 2, ChanLong);
+    slew_at_commit(cfg, SlewWord, 0);
+    check_state("slew at the epoch, down to the largest word", SlewWord, 5, 3, ChanLong);
     env.wait_round(round_now() + LongPeriod);
     env.drain();
     env.check_no_late();

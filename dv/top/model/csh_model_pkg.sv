@@ -2012,6 +2012,8 @@ package csh_model_pkg;
       end
       // a code slew sum that is not negative and would shorten a period below the bound is
       // taken and changes nothing
+      // The model applies a commit at its epoch pass, not at the pass before it that applies
+      // it in the lane, so that pass still judges the sum by the old bank and running word.
       if (!carrier && !w.value[31] && short_period(code_len(m), longint'(m.code_freq) + (64'd1 << 30))) begin
         m.pass_refuse = 1'b1;
         if (verbose) $display("model: channel %0d refuses a code slew sum %h at %0d (code word %h)", m.chan,
