@@ -2568,6 +2568,8 @@ package csh_model_pkg;
       m.prev_hs = hs; m.prev_take_round = take;
     endfunction
 
+    bit stop_after_epoch;
+
     // a replaced commit still applies at a pass where the lane has not taken its successor
     function void pass(csh_chan_model m, longint r, round_sample_t samples[MAX_BANDS],
                        ref csh_chan_model out[$]);
@@ -2586,9 +2588,15 @@ package csh_model_pkg;
         swap_commits(m);
         swapped = 1'b1;
       end
+      // a disable now seen by the pass of the commit's epoch acts after that epoch
+      stop_after_epoch = swapped && bound && m.prev_cmd == CmdDisableNow && round_count >= m.prev_take_round;
       pass_body(m, r, samples, out, 1'b0);
       // the replaced commit, consumed or not, goes back behind its successor
       if (swapped) swap_commits(m);
+      if (stop_after_epoch) begin
+        m.commit_valid = 1'b0;
+        stop_after_epoch = 1'b0;
+      end
       // The channel is idle from the epoch of this pass, which sees the idle state at its
       // start, so a successor seen by this pass arms the channel here and can start it.
       if (m.stopped_at_epoch && m.commit_valid && taken(m, round_count)) begin
@@ -2627,11 +2635,17 @@ package csh_model_pkg;
 
       // The pass that ended the code period made the decisions of an epoch at this pass, so
       // records that this pass sees come after them.
-      arrive_late = !again && m.epoch_next && (m.state == ChPreroll || m.state == ChTracking) &&
-                    !(m.commit_valid && taken(m, round_count) && m.commit_cmd == CmdDisableNow);
+      arrive_late = !again && m.epoch_next && (m.state == ChPreroll || m.state == ChTracking);
       if (!again && !arrive_late) take_arrivals(m, r);
 
       if (m.commit_valid && taken(m, round_count) && m.commit_cmd == CmdDisableNow) begin
+        // The pass before closed the epoch's dump, so a disable now at the epoch's own pass
+        // closes the integration that the epoch opened, with no sample in it.
+        if (arrive_late) begin
+          m.epoch_next = 1'b0;
+          code_epoch(m, r, 1'b0);
+          take_arrivals(m, r);
+        end
         if (m.state == ChTracking && m.integrating) begin
           close_dump(m, r, 1'b1, round_count);
         end
@@ -2661,6 +2675,12 @@ package csh_model_pkg;
         // an epoch at sample r takes a commit that the pass of sample r - 1 saw
         code_epoch(m, r, m.commit_valid && taken(m, round_count - 1));
         if (arrive_late) take_arrivals(m, r);
+        if (stop_after_epoch && m.state != ChIdle) begin
+          if (m.state == ChTracking && m.integrating) close_dump(m, r, 1'b1, round_count);
+          m.state = ChIdle;
+          m.integrating = 1'b0;
+          m.clear_acc();
+        end
         // idle from this epoch on, so this pass discards every waiting record
         if (m.state == ChIdle) begin
           discard_waiting(m);
