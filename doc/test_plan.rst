@@ -725,6 +725,15 @@ model's count of passes that discarded a record
 ``INTCTL_POSTS``, ``DISCARDED``, ``LATE_UPDATE`` and
 ``LATE_COUNT`` at the end, against the model's dumps and
 records
+A re-committed channel whose dump at the next epoch posts one   ``queue_replace``
+period in a burst of posts from every channel, with a disable
+now at the pass after that epoch whose dump posts two periods
+and replaces the first post in the integration-control queue.
+A commit with ``loop_reset`` and a disable now at the pass
+after its epoch, whose two dumps send lock records into a
+burst, the second replacing the first in the lock queue.
+``INTCTL_DEFERRED`` and ``LOCK_LOST`` equal the model's
+replacements, at least one in each queue
 ==============================================================  ==========================
 
 A host record offered in the cycle of the loop record's grant can take that
