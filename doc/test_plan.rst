@@ -389,9 +389,10 @@ false and is refused one word above. Commits that load the
 other of those two words then place a rising slew on the pass
 that applies the commit, where the running word above the
 bound refuses it, and on the first pass after it, where the
-committed word decides (refused, then applied). ``REFUSED``
-rises by one for each refusing pass and equals the model's
-count
+committed word decides (refused, then applied). A slew at
+the pass of a re-code from 25 chips at the bound to 100 chips
+is refused under the old length. ``REFUSED`` rises by one for
+each refusing pass and equals the model's count
 A lock record on its way to its lane when a forward preset of   ``late_lock``
 5,000 rounds lands. It applies late: ``LATE_UPDATE`` 1, the
 ``loop_late`` interrupt and ``late_update`` in one entry of

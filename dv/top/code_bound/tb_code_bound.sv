@@ -9,6 +9,7 @@ module tb_code_bound;
   localparam int SatBoc = 0;
   localparam int Chan = 4;
   localparam int ChanLong = 18;
+  localparam int ChanRecode = 9;
 
   // 25 chips: the largest code word whose period is not below 255 samples
   localparam longint Period = 255;
@@ -79,45 +80,43 @@ module tb_code_bound;
                     step, env.model.refuse_events(), m.code_freq, m.slew_count, refused, word, slews));
   endtask
 
-  // A commit that loads word is made mid-period, and a rising host slew is placed on the
+  // The commit is made early in a code period, and a rising host slew is placed on the
   // pass offset rounds from the commit's epoch, so offset -1 is the pass that applies the
   // commit and offset 0 the first pass under the new bank.
-  task automatic slew_at_commit(chan_cfg_t cfg, logic [31:0] word, int offset);
+  task automatic slew_at_commit(int c, chan_cfg_t cfg, int offset);
     longint epoch;
     longint target;
     longint hs;
     longint apply_index;
     logic [7:0] gen_before;
-    epoch = env.epoch_after(ChanLong, round_now() + 2);
-    check(epoch > 0, "the 100-chip channel has no next code epoch");
-    env.wait_round(epoch + 100);
 
     // the ring reader keeps off the bus, so the slew's write handshake has a known round
     env.poll_rings = 1'b0;
     env.wait_cycles(4000);
-    gen_before = env.model.cand[ChanLong][0].gen;
-    cfg.code_freq = word;
-    cfg.load_freq = 1'b1;
-    cfg.loop_reset = 1'b0;
-    env.commit(ChanLong, cfg);
-    epoch = env.epoch_after(ChanLong, round_now() + 2);
+    epoch = env.epoch_after(c, round_now() + 2);
+    check(epoch > 0, $sformatf("channel %0d has no next code epoch", c));
+    env.wait_round(epoch + 20);
+    gen_before = env.model.cand[c][0].gen;
+    env.commit(c, cfg);
+    epoch = env.epoch_after(c, round_now() + 2);
     target = epoch + offset;
     check(round_now() + 20 < target, "the slew is set up too late for the commit's epoch");
     env.wait_round(target - 2);
-    env.host_slew(ChanLong, 1'b0, RisingSlew, 1'b1);
+    env.host_slew(c, 1'b0, RisingSlew, 1'b1);
     hs = env.host.last_hs_cycle - round0_cycle;
     apply_index = round_of_cycle(hs + 2) + 2;
-    $display("index %0d: commit of word %0d applies at the epoch of %0d, slew due at %0d", round_now(),
-             word, epoch, apply_index);
+    $display("index %0d: commit of %0d chips at word %0d applies at the epoch of %0d, slew due at %0d",
+             round_now(), cfg.code.len_m1 + 1, cfg.code_freq, epoch, apply_index);
     check(apply_index == target, $sformatf("the slew is due at %0d, not at %0d", apply_index, target));
     env.wait_round(target + 40);
-    check(env.model.cand[ChanLong][0].gen == gen_before + 8'd1,
+    check(env.model.cand[c][0].gen == gen_before + 8'd1,
           "the model did not apply the commit at the expected epoch");
     env.poll_rings = 1'b1;
   endtask
 
   initial begin
     chan_cfg_t cfg;
+    chan_cfg_t short_cfg;
     longint start_round;
     longint grid;
     int accepted;
@@ -233,12 +232,31 @@ module tb_code_bound;
 
     // At the pass that applies a commit the slew is judged by the running word, and from
     // the epoch by the committed one.
-    slew_at_commit(cfg, SlewWord, -1);
+    cfg.load_freq = 1'b1;
+    cfg.code_freq = SlewWord;
+    slew_at_commit(ChanLong, cfg, -1);
     check_state("slew at the commit's pass, down to the largest word", SlewWord, 4, 2, ChanLong);
-    slew_at_commit(cfg, SlewWord + 32'd1, 0);
+    cfg.code_freq = SlewWord + 32'd1;
+    slew_at_commit(ChanLong, cfg, 0);
     check_state("slew at the epoch, up one word", SlewWord + 32'd1, 5, 2, ChanLong);
-    slew_at_commit(cfg, SlewWord, 0);
+    cfg.code_freq = SlewWord;
+    slew_at_commit(ChanLong, cfg, 0);
     check_state("slew at the epoch, down to the largest word", SlewWord, 5, 3, ChanLong);
+
+    // The length is the old bank's too. A channel on 25 chips at the bound is re-coded to
+    // 100 chips at the largest word, and the slew at the commit's pass is refused, where
+    // the new length alone would let it apply.
+    env.load_code_ram(ChanRecode, env.code_chips[s.code], RESP_OKAY, accepted);
+    short_cfg = env.sat_config(SatBoc, round_now() + 400, '{128, 64, 0, -64, -128});
+    short_cfg.code_freq = BoundWord;
+    short_cfg.loop_reset = 1'b1;
+    env.commit(ChanRecode, short_cfg);
+    env.wait_round(longint'(short_cfg.start_index) + 3 * Period);
+    check_state("25 chips at the bound", BoundWord, 5, 0, ChanRecode);
+    cfg.code_freq = SlewWord;
+    cfg.loop_reset = 1'b0;
+    slew_at_commit(ChanRecode, cfg, -1);
+    check_state("slew at the pass that re-codes to 100 chips", SlewWord, 6, 0, ChanRecode);
     env.wait_round(round_now() + LongPeriod);
     env.drain();
     env.check_no_late();
