@@ -230,7 +230,8 @@ Test                   Result under Verilator
 ``pps_event``          passed on the present tree (``make ci``)
 ``slew_stale``         passed on a tree that lacked the timing changes, the channel manager's
                        registered write enable and the cover counters
-``code_bound``         passed on a tree with the lane's changes alone
+``code_bound``,        passed on a tree with the model's rule for a disable now at the pass of
+``queue_replace``      a code epoch and the slews placed at a commit's pass
 ``random_mix``,        passed on an earlier tree with the model's
 ``preset_running``,    changes alone and none of the design changes
 ``reset_domains``,
