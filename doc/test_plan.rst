@@ -385,8 +385,14 @@ which is refused while the word at the bound stays. At that
 word a rising host code slew is refused without a slew count
 and a falling one applies. On a 100-chip code a rising slew
 applies at the largest word ``w`` with ``short(w + 2^30)``
-false and is refused one word above. ``REFUSED`` rises by one
-for each refusing pass and equals the model's count
+false and is refused one word above. Commits that load the
+other of those two words then place a rising slew on the pass
+that applies the commit, where the running word above the
+bound refuses it, and on the first pass after it, where the
+committed word decides (refused, then applied). A slew at
+the pass of a re-code from 25 chips at the bound to 100 chips
+is refused under the old length. ``REFUSED`` rises by one for
+each refusing pass and equals the model's count
 A lock record on its way to its lane when a forward preset of   ``late_lock``
 5,000 rounds lands. It applies late: ``LATE_UPDATE`` 1, the
 ``loop_late`` interrupt and ``late_update`` in one entry of
@@ -720,6 +726,15 @@ model's count of passes that discarded a record
 ``INTCTL_POSTS``, ``DISCARDED``, ``LATE_UPDATE`` and
 ``LATE_COUNT`` at the end, against the model's dumps and
 records
+A re-committed channel whose dump at the next epoch posts one   ``queue_replace``
+period in a burst of posts from every channel, with a disable
+now at the pass after that epoch whose dump posts two periods
+and replaces the first post in the integration-control queue.
+A commit with ``loop_reset`` and a disable now at the pass
+after its epoch, whose two dumps send lock records into a
+burst, the second replacing the first in the lock queue.
+``INTCTL_DEFERRED`` and ``LOCK_LOST`` equal the model's
+replacements, at least one in each queue
 ==============================================================  ==========================
 
 A host record offered in the cycle of the loop record's grant can take that
