@@ -205,6 +205,11 @@ module csh_corr_lane
   // pending updates
   upd_outcome_t upd_outcome;
   logic         intctl_take;
+  logic         s1_running;
+
+  // stage 2's running decode, a cycle early for the take of the slew sums
+  assign s1_running = !(pipe_q[1].ctl.state == ChIdle || pipe_q[1].ctl.state == ChArmed)
+      && !pipe_q[1].ctl.dnow;
 
   csh_lane_update #(
       .LaneIndex(LaneIndex),
@@ -217,6 +222,7 @@ module csh_corr_lane
       .upd_i          (upd_i),
       .head_slot_i    (head_slot_q),
       .head_index_i   (round_i.index),
+      .running_early_i(s1_running),
       .running_i      (pipe_d[2].running),
       .reseed_gen_i   (pipe_q[1].misc.reseed_gen),
       .len_m1_i       (pipe_q[1].active_len_m1),

@@ -206,6 +206,15 @@ package csh_corr_lane_pkg;
     slew_part_t ahead;
   } slew_wait_t;
 
+  // a slew record taken for the slot of a pass between its head read and its take, with the
+  // part it joined
+  typedef struct packed {
+    logic              host;
+    logic              base;
+    logic              ahead;
+    logic [SLEW_W-1:0] value;
+  } slew_taken_t;
+
   typedef struct packed {
     upd_meta_t        meta;
     logic             cn0_vld;

@@ -25,6 +25,7 @@ module csh_lane_update
     input logic [CHIP_W-1:0] len_m1_i,
     input logic [ NCO_W-1:0] code_freq_i,
     input logic              slewing_i,
+    input logic              running_early_i,
     input logic              running_i,
 
     // stage 3 of the pass
@@ -66,14 +67,15 @@ module csh_lane_update
   // and the port only selects. The next pass of the slot counts the discard.
   gen_t [    SLOTS-1:0]            reseed_q;
   logic [    SLOTS-1:0][    G-1:0] slot_write;
+  logic [    SLOTS-1:0]            slot_here;
   logic [    SLOTS-1:0]            slot_base;
+  logic [    SLOTS-1:0]            slot_ahead;
   logic [    SLOTS-1:0]            slot_dropped;
   logic [SlewKinds-1:0][SLOTS-1:0] wb_drop;
   logic [SlewKinds-1:0][SLOTS-1:0] wb_empty;
   logic [    SLOTS-1:0]            dropped_q;
   logic [    SLOTS-1:0]            dropped_d;
   logic [SlotCodes-1:0]            dropped_read;
-  logic [SlotCodes-1:0]            slot_base_read;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -116,7 +118,12 @@ module csh_lane_update
     assign reseed = reseed_q[s];
     assign gen_diff = upd_i.gen - reseed;
     assign old = !upd_i.host && gen_diff[GEN_W-1];
-    assign slot_base[s] = !upd_i.host && gen_diff == '0;
+    assign slot_here[s] = here;
+
+    // The sums select each part by its own flag, and only the ahead part waits for the sign of
+    // the difference. The base part needs equality alone, and the host part no compare.
+    assign slot_base[s] = !upd_i.host && upd_i.gen == reseed;
+    assign slot_ahead[s] = !upd_i.host && upd_i.gen != reseed && !gen_diff[GEN_W-1];
 
     for (genvar g = 0; g < G; g++) begin : g_group
       if (g == GrpCodeSl || g == GrpCarrSl) begin : g_slew_write
@@ -131,8 +138,7 @@ module csh_lane_update
         || (dropped_q[s] && head_slot_i != slot_t'(s));
   end
 
-  assign dropped_read   = SlotCodes'(dropped_q);
-  assign slot_base_read = SlotCodes'(slot_base);
+  assign dropped_read = SlotCodes'(dropped_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -285,6 +291,11 @@ module csh_lane_update
     return count == '0 ? '0 : '{partial: sum.partial, carry: sum.carry, count: count};
   endfunction
 
+  // two parts of the same records and value, whatever their carry-save rows
+  function automatic logic part_same(slew_part_t a, slew_part_t b);
+    return a.count == b.count && a.partial + a.carry == b.partial + b.carry;
+  endfunction
+
   // four addends as one carry-save pair
   function automatic carry_save_t add4(logic [SLEW_W-1:0] a, logic [SLEW_W-1:0] b,
                                        logic [SLEW_W-1:0] c, logic [SLEW_W-1:0] d);
@@ -297,30 +308,6 @@ module csh_lane_update
     gen_t diff;
     diff = a - b;
     return diff[GEN_W-1];
-  endfunction
-
-  // a sum with one more record, which starts it when start is set
-  // ahead_older tells that the record is older than every ahead record the sum keeps, or that it
-  // keeps none; the caller forms it apart from any drop of the sum, to keep it off that path
-  function automatic slew_wait_t wait_add(slew_wait_t sum, logic start, upd_meta_t rec, logic base,
-                                          logic ahead_older, logic [SLEW_W-1:0] value);
-    slew_wait_t next;
-    next = sum;
-    if (start) begin
-      next.apply_index = rec.apply_index;
-    end
-    if (rec.host) begin
-      next.host = part_add(sum.host, value);
-    end else if (base) begin
-      next.base = part_add(sum.base, value);
-      next.base_gen = rec.gen;
-    end else begin
-      next.ahead = part_add(sum.ahead, value);
-      if (ahead_older) begin
-        next.ahead_gen = rec.gen;
-      end
-    end
-    return next;
   endfunction
 
   slew_wait_t [SlewKinds-1:0] rd_slew;
@@ -355,100 +342,132 @@ module csh_lane_update
     // first host or ahead record until its next head read: a sum that no pass has kept yet takes
     // one of them when its write-back drops loop parts, because those records would have started
     // the sum.
-    index_t                 first_s1_q;
-    index_t                 first_s2_q;
-    logic                   ahead_s1_q;
-    logic                   ahead_s2_q;
-    gen_t                   ahead_gen_s1_q;
-    gen_t                   ahead_gen_s2_q;
-    logic   [    SLOTS-1:0] ahead_write;
-    logic   [SlotCodes-1:0] ahead_read;
-    index_t [    SLOTS-1:0] host_first_q;
-    index_t [    SLOTS-1:0] host_first_d;
-    logic   [    SLOTS-1:0] host_seen_q;
-    logic   [    SLOTS-1:0] host_seen_d;
-    index_t [    SLOTS-1:0] kept_first_q;
-    index_t [    SLOTS-1:0] kept_first_d;
-    logic   [    SLOTS-1:0] kept_seen_q;
-    logic   [    SLOTS-1:0] kept_seen_d;
-    logic   [    SLOTS-1:0] held_q;
-    logic   [    SLOTS-1:0] held_d;
+    index_t                  first_s1_q;
+    index_t                  first_s2_q;
+    gen_t                    ahead_gen_s1_q;
+    gen_t                    ahead_gen_s2_q;
+    index_t      [SLOTS-1:0] host_first_q;
+    index_t      [SLOTS-1:0] host_first_d;
+    logic        [SLOTS-1:0] host_seen_q;
+    logic        [SLOTS-1:0] host_seen_d;
+    index_t      [SLOTS-1:0] kept_first_q;
+    index_t      [SLOTS-1:0] kept_first_d;
+    logic        [SLOTS-1:0] kept_seen_q;
+    logic        [SLOTS-1:0] kept_seen_d;
+    logic        [SLOTS-1:0] held_q;
+    logic        [SLOTS-1:0] held_d;
 
-    always_comb begin
-      for (int s = 0; s < SLOTS; s++) begin
-        ahead_write[s] = slot_write[s][Group] && !upd_i.host && !slot_base[s];
+    // Records for the slots in stages 0 and 1 are compared once more with the reseed generation
+    // of that slot, so that what a take leaves comes from registers and stays off the fan-out of
+    // the sums' selects.
+    gen_t                    head_reseed;
+    gen_t                    s1_reseed;
+    slew_taken_t             taken_head;
+    slew_taken_t             taken_s1;
+    slew_taken_t             taken_s1_q;
+    slew_taken_t             taken_first_q;
+    slew_taken_t             taken_second_q;
+
+    function automatic slew_taken_t taken_for(logic here, gen_t reseed);
+      slew_taken_t taken;
+      logic        loop;
+      loop = here && upd_write[Group] && !upd_i.host;
+      taken.host = here && upd_write[Group] && upd_i.host;
+      taken.base = loop && upd_i.gen == reseed;
+      taken.ahead = loop && upd_i.gen != reseed && !gen_older(upd_i.gen, reseed);
+      taken.value = wr_slew;
+      return taken;
+    endfunction
+
+    assign head_reseed = reseed_read[head_slot_i];
+    assign s1_reseed = reseed_read[s1_q.slot];
+    assign taken_head = taken_for(upd_slot == head_slot_i, head_reseed);
+    assign taken_s1 = taken_for(upd_slot == s1_q.slot, s1_reseed);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        taken_s1_q <= '0;
+        taken_first_q <= '0;
+        taken_second_q <= '0;
+      end else begin
+        taken_s1_q <= taken_head;
+        taken_first_q <= taken_s1_q;
+        taken_second_q <= taken_s1;
       end
     end
-
-    assign ahead_read = SlotCodes'(ahead_write);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         first_s1_q <= '0;
         first_s2_q <= '0;
-        ahead_s1_q <= 1'b0;
-        ahead_s2_q <= 1'b0;
         ahead_gen_s1_q <= '0;
         ahead_gen_s2_q <= '0;
       end else begin
         first_s1_q <= upd_meta.apply_index;
         first_s2_q <= tag_read[s1_q.slot][Group] == s1_q.tag[Group] ? upd_meta.apply_index
             : first_s1_q;
-        ahead_s1_q <= ahead_read[head_slot_i];
         ahead_gen_s1_q <= upd_i.gen;
-        ahead_s2_q <= ahead_s1_q || ahead_read[s1_q.slot];
-        ahead_gen_s2_q <= ahead_s1_q && (!ahead_read[s1_q.slot] || gen_older(
+        ahead_gen_s2_q <= taken_s1_q.ahead && (!taken_s1.ahead || gen_older(
             ahead_gen_s1_q, upd_i.gen
         )) ? ahead_gen_s1_q : upd_i.gen;
       end
     end
 
-    // The take subtracts what the pass read at its head, leaving the records written since.
-    tag_t       rest_writes;
+    // The take leaves the records taken since its head read, at most one a cycle, each as one
+    // row of a carry-save pair.
+    function automatic slew_part_t taken_part(logic first, logic second);
+      slew_part_t part;
+      part.partial = first ? taken_first_q.value : '0;
+      part.carry   = second ? taken_second_q.value : '0;
+      part.count   = SLEW_CNT_W'(first) + SLEW_CNT_W'(second);
+      return part;
+    endfunction
+
     slew_part_t rest_host;
     slew_part_t rest_base;
     slew_part_t rest_ahead;
     slew_wait_t rest;
-    slew_wait_t rest_added;
 
     assign take = s2_clear[Group];
-    assign take_rest = tag_read[s2_q.slot][Group] != s2_q.tag[Group];
-    assign rest_writes = tag_read[s2_q.slot][Group] - s2_q.tag[Group];
-    assign rest_host = part_rest(wait_read[s2_q.slot].host, s2_slew_q[k].host);
-    assign rest_base = part_rest(wait_read[s2_q.slot].base, s2_slew_q[k].base);
-    assign rest_ahead = part_rest(wait_read[s2_q.slot].ahead, s2_slew_q[k].ahead);
+    assign take_rest = |{taken_first_q.host, taken_first_q.base, taken_first_q.ahead,
+        taken_second_q.host, taken_second_q.base, taken_second_q.ahead};
+    assign rest_host = taken_part(taken_first_q.host, taken_second_q.host);
+    assign rest_base = taken_part(taken_first_q.base, taken_second_q.base);
+    assign rest_ahead = taken_part(taken_first_q.ahead, taken_second_q.ahead);
     assign rest = '{
             apply_index: first_s2_q,
-            base_gen: rest_base.count == '0 ? '0 : wait_read[s2_q.slot].base_gen,
+            base_gen: rest_base.count == '0 ? '0 : reseed_read[s2_q.slot],
             ahead_gen: rest_ahead.count == '0 ? '0 : ahead_gen_s2_q,
             host: rest_host,
             base: rest_base,
             ahead: rest_ahead
         };
-    assign rest_added = wait_add(
-        rest,
-        !take_rest,
-        upd_meta,
-        slot_base_read[s2_q.slot],
-        rest_ahead.count == '0 || gen_older(
-            upd_i.gen, ahead_gen_s2_q
-        ),
-        wr_slew
-    );
 
     // Every slot adds a write to what it holds by itself, so the update port only selects the
-    // slot. The sums are formed before the take decision, which arrives late and only selects.
+    // slot. The take and the drops choose what the record joins from registers alone, and the
+    // record then selects each part by a flag of its own.
     for (genvar s = 0; s < SLOTS; s++) begin : g_slot
       logic       write;
+      logic       host_add;
+      logic       base_add;
+      logic       ahead_add;
       logic       head;
+      logic       take_here;
       logic       drop_base;
       logic       drop_ahead;
+      logic       start;
       logic       ahead_older;
       slew_wait_t kept;
-      slew_wait_t added;
+      slew_wait_t joined;
+      slew_wait_t next;
 
       assign write = slot_write[s][Group];
       assign head = head_slot_i == slot_t'(s);
+      assign take_here = take && s2_q.slot == slot_t'(s);
+
+      assign host_add = slot_here[s] && upd_write[Group] && upd_i.host;
+      assign base_add = slot_here[s] && upd_write[Group] && slot_base[s];
+      assign ahead_add = slot_here[s] && upd_write[Group] && slot_ahead[s];
 
       // A write-back that moves the reseed generation drops the loop parts it passes, in the
       // next cycle. Loop slews taken since the head read were judged against the generation
@@ -481,33 +500,58 @@ module csh_lane_update
         end
       end
 
-      assign ahead_older = drop_ahead || wait_q[s].ahead.count == '0 || gen_older(
-          upd_i.gen, wait_q[s].ahead_gen
-      );
-      assign added = wait_add(
-          kept, !pending[s] || wb_empty[k][s], upd_meta, slot_base[s], ahead_older, wr_slew
-      );
-
-      // only the take selects late
+      // what the record joins, and whether it starts the sum
+      // The ahead compare is formed apart from the drop and the take, to keep it off that path.
       always_comb begin
-        if (take && s2_q.slot == slot_t'(s)) begin
+        if (take_here) begin
+          joined = take_rest ? rest : '0;
           if (write) begin
-            wait_d[s] = rest_added;
+            start = !take_rest;
           end else begin
-            wait_d[s] = take_rest ? rest : '0;
+            start = 1'b0;
           end
+          ahead_older = rest_ahead.count == '0 || gen_older(upd_i.gen, ahead_gen_s2_q);
         end else begin
-          wait_d[s] = write ? added : kept;
+          joined = kept;
+          start = write && (!pending[s] || wb_empty[k][s]);
+          ahead_older = drop_ahead || wait_q[s].ahead.count == '0 ||
+              gen_older(upd_i.gen, wait_q[s].ahead_gen);
         end
+      end
+
+      // record added to its own part
+      always_comb begin
+        next = joined;
+        if (start) begin
+          next.apply_index = upd_meta.apply_index;
+        end
+        if (host_add) begin
+          next.host = part_add(joined.host, wr_slew);
+        end
+        if (base_add) begin
+          next.base = part_add(joined.base, wr_slew);
+          next.base_gen = upd_i.gen;
+        end
+        if (ahead_add) begin
+          next.ahead = part_add(joined.ahead, wr_slew);
+          if (ahead_older) begin
+            next.ahead_gen = upd_i.gen;
+          end
+        end
+      end
+
+      always_comb begin
+        wait_d[s] = next;
         held_d[s] = s2_q.slot == slot_t'(s) ? s2_q.pending[Group] && !take : held_q[s];
-        host_seen_d[s] = (write && upd_i.host) || (host_seen_q[s] && !head);
-        host_first_d[s] = write && upd_i.host && (head || !host_seen_q[s]) ?
+        host_seen_d[s] = host_add || (host_seen_q[s] && !head);
+        host_first_d[s] = host_add && (head || !host_seen_q[s]) ?
             upd_meta.apply_index : host_first_q[s];
-        kept_seen_d[s] = (write && !slot_base[s]) || (kept_seen_q[s] && !head);
-        kept_first_d[s] = write && !slot_base[s] && (head || !kept_seen_q[s]) ?
+        kept_seen_d[s] = host_add || ahead_add || (kept_seen_q[s] && !head);
+        kept_first_d[s] = (host_add || ahead_add) && (head || !kept_seen_q[s]) ?
             upd_meta.apply_index : kept_first_q[s];
       end
 
+      `CSH_ASSERT(WriteInOnePart, write == $onehot({host_add, base_add, ahead_add}), clk_i, rst_ni)
       `CSH_ASSERT(EmptyWhenNotWaiting, !pending[s] |-> wait_q[s] == '0, clk_i, rst_ni)
       `CSH_ASSERT(BaseOfReseed,
                   wait_q[s].base.count != '0 |-> wait_q[s].base_gen == reseed_q[s] || moved_q[s],
@@ -541,12 +585,28 @@ module csh_lane_update
     end
 
     `CSH_ASSERT(TakeOnlyWaiting, take |-> pending[s2_q.slot], clk_i, rst_ni)
+
+    // the rest checked against the difference of the sum and its head read
+    tag_t       rest_writes;
+    slew_part_t rest_host_diff;
+    slew_part_t rest_base_diff;
+    slew_part_t rest_ahead_diff;
+
+    assign rest_writes = tag_read[s2_q.slot][Group] - s2_q.tag[Group];
+    assign rest_host_diff = part_rest(wait_read[s2_q.slot].host, s2_slew_q[k].host);
+    assign rest_base_diff = part_rest(wait_read[s2_q.slot].base, s2_slew_q[k].base);
+    assign rest_ahead_diff = part_rest(wait_read[s2_q.slot].ahead, s2_slew_q[k].ahead);
+
     `CSH_ASSERT(RestOfTwoCycles, take && take_rest |-> 32'(rest_writes) <= 2, clk_i, rst_ni)
+    `CSH_ASSERT(RestIsDifference, part_same(rest_host, rest_host_diff) && part_same(
+                rest_base, rest_base_diff) && part_same(rest_ahead, rest_ahead_diff
+                ) && (rest_base.count == '0 || rest.base_gen == wait_read[s2_q.slot].base_gen),
+                clk_i, rst_ni)
+    `CSH_ASSERT(RestWhenWritten, take_rest == (rest_writes != '0), clk_i, rst_ni)
     `CSH_ASSERT(
         RestCountsWrites,
         32'(rest_host.count) + 32'(rest_base.count) + 32'(rest_ahead.count) == 32'(rest_writes),
         clk_i, rst_ni)
-    `CSH_ASSERT(RestAheadSeen, take && rest_ahead.count != '0 |-> ahead_s2_q, clk_i, rst_ni)
     `CSH_ASSERT(TakeAllWhenNoneAdded, take && !take_rest |-> wait_q[s2_q.slot] == s2_slew_q[k],
                 clk_i, rst_ni)
     `CSH_COVER(SlewAdded, upd_write[Group] && pending[upd_slot], clk_i, rst_ni)
@@ -692,6 +752,7 @@ module csh_lane_update
   logic                                    s2_word_slew_short_q;
   logic                                    s2_run_slew_short_q;
   logic                                    s2_slewing_q;
+  logic                                    s2_running_q;
   upd_freq_t                               s2_freq_q;
   upd_status_t                             s2_status_q;
   upd_intctl_t                             s2_intctl_q;
@@ -717,11 +778,13 @@ module csh_lane_update
       s2_word_slew_short_q <= 1'b0;
       s2_run_slew_short_q <= 1'b0;
       s2_slewing_q <= 1'b0;
+      s2_running_q <= 1'b0;
     end else begin
       s2_word_short_q <= s1_word_short;
       s2_word_slew_short_q <= s1_word_slew_short;
       s2_run_slew_short_q <= s1_run_slew_short;
       s2_slewing_q <= slewing_i;
+      s2_running_q <= running_early_i;
       s2_q <= s1_q;
       s2_freq_q <= s1_freq_q;
       s2_slew_q <= s1_slew_q;
@@ -747,8 +810,11 @@ module csh_lane_update
   assign s2_host[GrpStatus] = s2_status_q.meta.host;
   assign s2_host[GrpIntCtl] = s2_intctl_q.meta.host;
 
+  // The running decode is taken from stage 1, so that the take reaches the sums from registers.
+  `CSH_ASSERT(RunningDecodedEarly, s2_running_q == running_i, clk_i, rst_ni)
+
   for (genvar g = 0; g < G; g++) begin : g_decide
-    assign s2_drop[g]  = s2_q.pending[g] && (!running_i || (!s2_host[g] && s2_older_q[g]));
+    assign s2_drop[g]  = s2_q.pending[g] && (!s2_running_q || (!s2_host[g] && s2_older_q[g]));
     assign s2_keep[g]  = s2_q.pending[g] && !s2_drop[g];
     assign s2_apply[g] = s2_keep[g] && s2_due_q[g];
     assign s2_late[g]  = s2_keep[g] && s2_q.unseen[g] && s2_past_q[g];
