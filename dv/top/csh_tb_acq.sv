@@ -312,28 +312,29 @@ package csh_tb_acq_pkg;
     // the ring, and acq_done and acq_handoff enabled, since acq_done is timed on irq_o
     task automatic setup_ring();
       logic [31:0] enable;
+      if (ring.record_bytes != ACQ_RECORD_BYTES) begin
+        $fatal(1, "acquisition ring set up with %0d-byte records, the register header gives %0d",
+               ring.record_bytes, ACQ_RECORD_BYTES);
+      end
       env.setup_ring(ACQ_RING, ring);
       env.host.read_ok(csh_regs::irq_enable(), enable);
       env.host.write_ok(csh_regs::irq_enable(),
                         enable | (32'd1 << IRQ_ACQ_DONE) | (32'd1 << IRQ_ACQ_HANDOFF));
     endtask
 
-    // WR moves by whole records. A distance from RD that is not whole records, or a record
-    // of another type, is a misread, and the reads stop there instead of looping.
+    // a WR that is not whole records past RD, or a record of another type, is a misread,
+    // and the reads stop there
     task automatic read_ring();
       logic [31:0] wr;
-      longint pending;
+      int count;
       env.host.read_ok(csh_regs::ring(ACQ_RING, 'h0C), wr);
-      pending = (longint'(wr) - ring.rd + ring.size_bytes) % ring.size_bytes;
-      if (ring.record_bytes != ACQ_RECORD_BYTES || longint'(wr) >= ring.size_bytes ||
-          pending % ring.record_bytes != 0) begin
-        fail($sformatf("acquisition ring WR %0d is not whole %0d-byte records from RD %0d (size %0d)",
-                       wr, ring.record_bytes, ring.rd, ring.size_bytes));
+      count = env.ring_records(ring, wr);
+      if (ring.misread) begin
         stop = 1'b1;
         return;
       end
 
-      repeat (pending / ring.record_bytes) begin
+      repeat (count) begin
         logic [ACQ_WORDS-1:0][63:0] words;
         acq_rec_t rec;
         for (int k = 0; k < ACQ_WORDS; k++) words[k] = env.ring_word(ring, ring.rd, k);

@@ -44,6 +44,13 @@ package csh_tb_env_pkg;
   localparam int RING_STATUS = int'(CSH_RING_STATUS(0) - CSH_RING_BASE_LO(0));
   localparam int RING_DROPS = int'(CSH_RING_DROPS(0) - CSH_RING_BASE_LO(0));
 
+  // record lengths from the register header
+  localparam int PROMPT_RECORD_BYTES = 8 * int'(CSH_PROMPT_WORDS);
+
+  function automatic int meas_record_bytes(int channels);
+    return 8 * int'(CSH_MEAS_HEADER_WORDS + CSH_MEAS_ENTRY_WORDS * channels);
+  endfunction
+
   function automatic longint prompt_power(prompt_rec_t p);
     return longint'(p.p_i) * longint'(p.p_i) + longint'(p.p_q) * longint'(p.p_q);
   endfunction
@@ -118,9 +125,15 @@ package csh_tb_env_pkg;
       board = new(model);
       start_index = new[num_bands];
       model_lag = 16;
-      meas_ring = new("measurement", 40'h10_0000_0000, 64 * 1024,
-                      8 * (2 + MEAS_ENTRY_WORDS * channels));
-      prompt_ring = new("prompt", 40'h20_0000_0000, 16 * 1024, 32);
+      // the records are decoded with the design's types, so their sizes must match the header
+      if ($bits(prompt_rec_t) != 64 * CSH_PROMPT_WORDS || $bits(meas_header_t) != 64 * CSH_MEAS_HEADER_WORDS ||
+          $bits(meas_entry_t) != 64 * CSH_MEAS_ENTRY_WORDS) begin
+        $fatal(1, "record types of %0d, %0d and %0d bits, the register header gives %0d, %0d and %0d words",
+               $bits(prompt_rec_t), $bits(meas_header_t), $bits(meas_entry_t), CSH_PROMPT_WORDS,
+               CSH_MEAS_HEADER_WORDS, CSH_MEAS_ENTRY_WORDS);
+      end
+      meas_ring = new("measurement", 40'h10_0000_0000, 64 * 1024, meas_record_bytes(channels));
+      prompt_ring = new("prompt", 40'h20_0000_0000, 16 * 1024, PROMPT_RECORD_BYTES);
       watchdog_limit = 64'd50_000_000;
       poll_rings = 1'b1;
     endfunction
@@ -796,17 +809,35 @@ package csh_tb_env_pkg;
       return memory.read64(ring.base + ((offset + 8 * k) % ring.size_bytes));
     endfunction
 
+    // records from RD up to WR
+    // A WR outside the ring or not a whole number of records past RD fails the test and stops
+    // the reads of that ring, because stepping RD by records would never meet it.
+    function int ring_records(csh_ring ring, logic [31:0] wr);
+      longint distance;
+      if (ring.misread) return 0;
+      distance = (longint'(wr) - ring.rd + ring.size_bytes) % ring.size_bytes;
+      if (longint'(wr) < ring.size_bytes && distance % ring.record_bytes == 0) begin
+        return int'(distance / ring.record_bytes);
+      end
+      ring.misread = 1'b1;
+      fail($sformatf({"%s ring at %h of %0d bytes with %0d-byte records, read at cycle %0d from RD %0d: ",
+                      "expected WR below %0d and a whole number of records past RD, got WR %0d, ",
+                      "%0d bytes past RD"}, ring.name, ring.base, ring.size_bytes, ring.record_bytes,
+                     cycle, ring.rd, ring.size_bytes, wr, distance));
+      return 0;
+    endfunction
+
     // reads every record between RD and WR and hands it to the scoreboard
     task automatic read_ring(int r, csh_ring ring);
       logic [31:0] wr;
       int words;
+      int count;
       host.read_ok(csh_regs::ring(r, RING_WR), wr);
-      if (longint'(wr) >= ring.size_bytes) begin
-        fail($sformatf("%s ring WR %0d outside size %0d", ring.name, wr, ring.size_bytes));
-        return;
-      end
+      count = ring_records(ring, wr);
+      if (ring.misread) return;
+
       words = ring.record_bytes / 8;
-      while (ring.rd != longint'(wr)) begin
+      repeat (count) begin
         logic [63:0] w[];
         w = new[words];
         for (int k = 0; k < words; k++) w[k] = ring_word(ring, ring.rd, k);

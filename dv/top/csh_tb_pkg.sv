@@ -689,6 +689,7 @@ package csh_tb_pkg;
     int          record_bytes;
     longint      rd;
     int          records;
+    bit          misread;
 
     function new(string n, longint b, int size, int rec);
       name = n;

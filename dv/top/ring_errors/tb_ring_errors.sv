@@ -78,9 +78,8 @@ module tb_ring_errors;
     env.attach_band(0, u_harness.band_vif[0]);
     env.attach_band(1, u_harness.band_vif[1]);
     // small prompt ring, so that it fills while it is not read
-    env.prompt_ring = new("prompt", 40'h20_0000_0F00, 8 * 45, 32);
-    env.meas_ring = new("measurement", 40'h10_0000_0A00, 8 * 1200,
-                        8 * (2 + MEAS_ENTRY_WORDS * Channels));
+    env.prompt_ring = new("prompt", 40'h20_0000_0F00, 8 * 45, PROMPT_RECORD_BYTES);
+    env.meas_ring = new("measurement", 40'h10_0000_0A00, 8 * 1200, meas_record_bytes(Channels));
     env.load_case();
     // measurement records lost to error responses are neither written nor skipped
     env.board.check_skipped = 1'b0;

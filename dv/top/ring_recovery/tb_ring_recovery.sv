@@ -133,7 +133,7 @@ module tb_ring_recovery;
     env.prompts_may_drop = 1'b1;
     env.attach_band(0, u_harness.band_vif[0]);
     env.attach_band(1, u_harness.band_vif[1]);
-    env.prompt_ring = new("prompt", 40'h20_0000_0000, PromptRingBytes, 32);
+    env.prompt_ring = new("prompt", 40'h20_0000_0000, PromptRingBytes, PROMPT_RECORD_BYTES);
     env.load_case();
     // measurement records lost to error responses are neither written nor skipped
     env.board.check_skipped = 1'b0;
