@@ -267,6 +267,7 @@ module csh_chan_mgr_fv
   localparam logic [1:0] OpShadowWrite = 2'd1;
   localparam logic [1:0] OpCommit = 2'd2;
   localparam logic [1:0] OpHandoff = 2'd3;
+  localparam logic [CHIP_W-1:0] KeptChipsM1 = CHIP_W'(254);
 
   logic      written;
   chan_cfg_t row;
@@ -296,6 +297,9 @@ module csh_chan_mgr_fv
       whole_slot_cmd : assert (whole_request);
       whole_held : assert (!offered_q || (commit_valid_o == offered_valid_q &&
                                           commit_o == offered_rec_q));
+      // CommitKeptWordShortCode in the design is the simulation form
+      whole_kept_word : assert (!(|commit_valid_o && commit_o.cmd == CmdCommit) ||
+                                commit_o.cfg.load_freq || commit_o.cfg.code.len_m1 >= KeptChipsM1);
       once_host_request : assert (!taken_host || (req_commit && !host_taken_q));
       once_answer : assert (!(reg_rsp_o.ready && req_commit) ||
                             reg_rsp_o.err == !(host_taken_q || taken_host));
@@ -314,6 +318,10 @@ module csh_chan_mgr_fv
                             (handoff_valid_i && handoff_i == csh_chan_mgr.handoff_q &&
                              routed(handoff_i.chan) && csh_chan_mgr.cmd_q == CmdCommit));
       inv_host_taken : assert (!host_taken_q || reg_rsp_o.ready);
+      inv_kept_word : assert (!(csh_chan_mgr.state_q == StateApply ||
+                                csh_chan_mgr.state_q == StateCommit) ||
+                              csh_chan_mgr.kept_word_short_q ==
+                                  (!row.load_freq && row.code.len_m1 < KeptChipsM1));
       inv_commit_op : assert (csh_chan_mgr.state_q != StateCommit ||
                               csh_chan_mgr.op_q == OpCommit || csh_chan_mgr.op_q == OpHandoff);
       inv_slew_request : assert (!(csh_chan_mgr.state_q == StateIndex ||

@@ -226,9 +226,21 @@ module csh_chan_mgr
   assign period_short = {code_chips, fetched_row.code_freq} <
       ScaledW'({fetched_row.code_freq, MinPeriodLog2'(0)});
 
-  // a start chip past the code, a code rate of half a chip per sample or more, or a short code
+  // Without load_freq the lane keeps its running code word, which loop updates can take to any
+  // value, so a code under 255 chips is refused whatever the row's code_freq.
+  localparam int unsigned MinKeptChips = 255;
+
+  logic kept_word_short;
+  logic kept_word_short_q;
+
+  assign kept_word_short = !fetched_row.load_freq &&
+      fetched_row.code.len_m1 < CHIP_W'(MinKeptChips - 1);
+
+  // a start chip past the code, a code rate of half a chip per sample or more, a short period,
+  // or a short code that keeps its word
   assign row_illegal = cmd_q == CmdCommit &&
-      (row_q.start_chip > row_q.code.len_m1 || row_q.code_freq[NCO_W-1] || period_short_q);
+      (row_q.start_chip > row_q.code.len_m1 || row_q.code_freq[NCO_W-1] || period_short_q ||
+       kept_word_short_q);
   assign row_written_pad = (2 ** CHAN_W)'(row_written_q);
 
   // word of the row, and the row with one word merged under its strobes
@@ -470,11 +482,13 @@ module csh_chan_mgr
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      row_q          <= '0;
-      period_short_q <= 1'b0;
+      row_q             <= '0;
+      period_short_q    <= 1'b0;
+      kept_word_short_q <= 1'b0;
     end else if (fetch_q) begin
-      row_q          <= fetched_row;
-      period_short_q <= period_short;
+      row_q             <= fetched_row;
+      period_short_q    <= period_short;
+      kept_word_short_q <= kept_word_short;
     end
   end
 
@@ -693,6 +707,12 @@ module csh_chan_mgr
   assign commit_start = state_q == StIdle && req_new && fetch_start && !in_shadow_page;
   `CSH_ASSERT(CommitAnsweredInBound, commit_start |-> ##[1:CommitBound] reg_rsp_o.ready, clk_i,
               rst_ni)
+
+  // a commit that keeps the running code word carries a code of 255 chips or more
+  logic offer_kept_word_short;
+  assign offer_kept_word_short = |commit_valid_o && commit_o.cmd == CmdCommit &&
+      !commit_o.cfg.load_freq && commit_o.cfg.code.len_m1 < CHIP_W'(MinKeptChips - 1);
+  `CSH_ASSERT_NEVER(CommitKeptWordShortCode, offer_kept_word_short, clk_i, rst_ni)
 `endif
 
   `CSH_ASSERT_STATIC(LanesInRange, NumLanes >= 1 && NumLanes <= MAX_LANES)

@@ -392,9 +392,9 @@ module commit_sweep
     int gen_before;
     chan_cfg_t row;
 
-    // row A, then the next epoch with room before it
+    // Row A, then the next epoch with room before it. The rows keep load_freq, because a commit
+    // without it is refused for codes this short, and it reloads the word the channel runs at.
     row = row_of(len_a, 0);
-    row.load_freq = 1'b0;
     write_row(row);
     epoch = ref_epoch;
     while (cycle_of(epoch, Chan) + first_offset < cyc + 4) begin
@@ -463,8 +463,8 @@ module commit_sweep
   endtask
 
   // Events that the channel manager counts, reported by the lane 12 cycles after the head cycle
-  // of their pass. Channels 3 and 4 share the lane with the swept channel and were never written,
-  // so their rows are zero: a code of one chip at a code word of 0, which a commit accepts.
+  // of their pass. Channels 3 and 4 share the lane with the swept channel. Their rows hold a code
+  // of one chip at a code word of 0, with load_freq set on channel 3 so that a commit accepts it.
   localparam int unsigned LateChan = 3;
   localparam int unsigned IdleChan = 4;
 
@@ -486,7 +486,9 @@ module commit_sweep
     longint refuse_head;
     longint discard_head;
 
-    // a start index of 0 has passed, so the pass that starts the channel reports late_start
+    // load_freq (bit 31 of word 4), then a commit whose start index of 0 has passed, so the pass
+    // that starts the channel reports late_start
+    write_at_once(WIN_SHADOW + 20'(LateChan * 256 + 4 * 4), 32'h8000_0000, launch);
     write_at_once(CommitAddr, 32'(LateChan), launch);
     start_head = head_after(take_after_launch(launch, LateChan), LateChan);
 

@@ -324,6 +324,13 @@ module tb_chan_mgr;
         MinPeriod * longint'(row.code_freq);
   endfunction
 
+  // without load_freq the lane keeps its own code word, so a code under 255 chips is refused
+  localparam int unsigned MinKeptChips = 255;
+
+  function automatic bit kept_word_short(chan_cfg_t row);
+    return !row.load_freq && int'(row.code.len_m1) + 1 < MinKeptChips;
+  endfunction
+
   // rewrite a random row so that its start chip and code rate are ones a commit accepts
   task automatic legalize_row(int unsigned chan);
     chan_cfg_t row;
@@ -331,6 +338,7 @@ module tb_chan_mgr;
     row = shadow_ref[chan];
     row.code_freq[31] = 1'b0;
     if (period_short(row)) row.code_freq = row.code_freq >> 8;
+    if (kept_word_short(row)) row.load_freq = 1'b1;
     if (row.start_chip > row.code.len_m1) row.start_chip = row.code.len_m1;
     padded = (19 * 32)'(row);
     for (int w = 0; w < 19; w++) shadow_write(chan, w, padded[w*32+:32], 4'hF);
@@ -346,7 +354,7 @@ module tb_chan_mgr;
     commits_checked++;
     row = shadow_ref[chan];
     refuse = !disable_now && (row.start_chip > row.code.len_m1 || row.code_freq[31] ||
-                              period_short(row));
+                              period_short(row) || kept_word_short(row));
     if (refuse) commits_refused++;
     reg_access(1'b1, Commit, {23'h0, disable_now, 1'b0, 7'(chan)}, 4'hF, rdata, err);
     check(err == refuse, $sformatf("commit of channel %0d answered err=%0b, expected %0b", chan,
@@ -519,6 +527,7 @@ module tb_chan_mgr;
           row = shadow_ref[chan];
           row.code.len_m1 = CHIP_W'(lengths[n] - 1);
           row.start_chip = '0;
+          row.load_freq = 1'b1;
           row.code_freq = 32'((longint'(lengths[n]) << 32) / MinPeriod);
           if (side == 0) row.code_freq = row.code_freq - 1;
           if (side == 2) row.code_freq = row.code_freq + 1;
@@ -532,6 +541,38 @@ module tb_chan_mgr;
       end
       check(commits_refused - refused_before == 5, $sformatf(
             "%0d short codes refused at the period bound, expected 5",
+            commits_refused - refused_before));
+    end
+
+    // Commits without load_freq on both sides of 255 chips, each at a word that passes the
+    // period test, and the same short codes with load_freq set. The 25-chip word gives a period
+    // just above 255 samples, and the 254-chip word is the fastest one a commit accepts.
+    begin
+      static int unsigned lengths[4] = '{1, 25, 254, 255};
+      static logic [31:0] words[4] = '{32'd0, 32'd421_075_225, 32'h7FFF_FFFF, 32'h7FFF_FFFF};
+      int unsigned refused_before;
+      refused_before = commits_refused;
+      foreach (lengths[n]) begin
+        for (int load = 0; load < 2; load++) begin
+          chan_cfg_t row;
+          logic [19*32-1:0] padded;
+          int unsigned chan;
+          chan = (n * 23 + load * 11 + 3) % NumChannels;
+          row = shadow_ref[chan];
+          row.code.len_m1 = CHIP_W'(lengths[n] - 1);
+          row.start_chip = CHIP_W'(lengths[n] - 1);
+          row.code_freq = words[n];
+          row.load_freq = load[0];
+          padded = (19 * 32)'(row);
+          for (int w = 0; w < 19; w++) shadow_write(chan, w, padded[w*32+:32], 4'hF);
+          check(!period_short(row) && kept_word_short(row) == (load == 0 && n < 3), $sformatf(
+                "%0d chips at rate %08h with load_freq %0d: model says short %0b, %0b", lengths[n],
+                row.code_freq, load, period_short(row), kept_word_short(row)));
+          commit_channel(chan, 1'b0);
+        end
+      end
+      check(commits_refused - refused_before == 3, $sformatf(
+            "%0d commits without load_freq refused around 255 chips, expected 3",
             commits_refused - refused_before));
     end
 
@@ -634,6 +675,8 @@ module tb_chan_mgr;
     shadow_check(30, 2);
     shadow_check(83, 18);
     shadow_write(30, 2, 32'h1234_5678, 4'hF);
+    // load_freq alone in word 4, because the one-chip code of a cleared row needs it
+    shadow_write(30, 4, 32'h8000_0000, 4'hF);
     commit_channel(30, 1'b0);
 
     $display("%0d commits (%0d refused) and %0d slews checked, longest COMMIT answer %0d cycles",
