@@ -82,7 +82,10 @@ banks and commits) is answered with SLVERR instead of being sent. The code perio
 ``(len_m1 + 1) * 2^32 < 255 * code_freq`` is made as
 ``(len_m1 + 1) * 2^32 + code_freq < 256 * code_freq``, whose two sides are
 bit fields, so it needs a comparator and no adder. It is taken from the row
-as it is read and registered with it.
+as it is read and registered with it. The test for a row with ``load_freq``
+clear and ``len_m1`` below 254 is a compare with a constant, made and
+registered beside it. Assertion ``CommitKeptWordShortCode`` checks that no
+such row reaches a lane.
 
 Because accesses are served one at a time, a shadow write that follows a
 COMMIT is never mixed into that commit. Applying the commit, arming the slot
@@ -158,13 +161,17 @@ slot, command and row and for an answer only after the lane took the commit
 (the longest answer was 38 cycles), the status of every channel, commits of
 codes of 1, 2, 17, 64 and 127 chips at the fastest code word that gives a
 period of at least 255 samples and at the word below it (accepted) and above
-it (refused), 150 host slews across the 2^24 index carry, the five counters
+it (refused) with ``load_freq`` set, commits with ``load_freq`` clear of
+codes of 1, 25 and 254 chips (refused) and 255 chips (accepted) at words that
+pass the period test, the same three short codes with ``load_freq`` set
+(accepted), 150 host slews across the 2^24 index carry, the five counters
 and three interrupts against random lane events, a read of each counter served
 one and two cycles after a single event (counted only by the second), and a
 core reset while a commit waits.
 
 Alongside, the same testbench joins the host interface, a one-lane channel
 manager and a real lane, and sweeps two COMMIT writes to a tracking channel.
+The rows set ``load_freq`` and reload the code word the channel runs at.
 Each handshake is swept over 28 consecutive cycles (two rounds) before the
 head cycle of the channel's pass on a code epoch. With the second handshake
 after the first around that pass, every pair runs once with both commits
@@ -176,9 +183,10 @@ each commit and the epoch where it applies from the handshake and response
 cycles on the AXI4-Lite port by the rule of the interface chapter, and
 compares the index, generation and sample count of every dump of the channel.
 Every pair matched, replacements and commits applied one after the other
-alike. After the sweep, a COMMIT of an unwritten row with a start index long
-past, a positive code slew to that channel in pre-roll (refused, because its
-code of one chip at a code word of 0 would be short at the slew step) and a
+alike. After the sweep, a COMMIT of a row that holds only ``load_freq``,
+with a start index long past, a positive code slew to that channel in
+pre-roll (refused, because its code of one chip at a code word of 0 would be
+short at the slew step) and a
 code slew to an idle channel must raise the lane's ``late_start``,
 ``refused`` and ``discarded`` pulses exactly 12 cycles after the head cycle of
 the pass that the interface rules give, and no other pulse.

@@ -214,18 +214,25 @@ bank in one operation and arms the channel. The ``COMMIT`` write is answered
 when the lane has taken the commit, at most 40 core cycles after the write
 handshake. Shadow writes after that belong to the next commit. A commit whose
 row has ``start_chip`` above ``code.len_m1``, a ``code_freq`` of 2^31 or
-more, or a code period below 255 samples is refused with SLVERR and nothing is
-sent to the lane. The code period is below 255 samples when
+more, a code period below 255 samples, or ``load_freq`` clear with a code of
+fewer than 255 chips (``code.len_m1`` below 254) is refused with SLVERR and
+nothing is sent to the lane. The code period is below 255 samples when
 ``(code.len_m1 + 1) * 2^32 < 255 * code_freq``, which can only hold for codes
 of fewer than 128 chips. A channel starts with one-period integrations and
 keeps its integration length across a commit until the dump manager changes
 it. Loop and lock records apply 256 rounds after their dump, and with a
 shorter period the records of the next one-period dump would reach the lane
 first and replace them, so the channel's loops would never update (see
-Delivery of update records). The check uses the committed
-``code_freq``, and the lane applies the same bound to every later code word
-and code slew. At a pass, with ``len`` the code length of the bank active at
-the head of the pass and ``short(x)`` meaning ``len * 2^32 < 255 * x``, the
+Delivery of update records). The period check uses the committed
+``code_freq``. Without ``load_freq`` a running channel keeps its own code
+word, which the check cannot see and which can be any value below 2^32 after
+loop updates. Only a code of 255 chips or more has periods of at least 255
+samples at every such word. The refusal of shorter codes without
+``load_freq`` does not depend on the channel's state, so a commit that starts
+an idle channel on such a code must set ``load_freq`` too. The lane applies
+the same bound to every later code word and code slew. At a pass, with ``len``
+the code length of the bank active at the head of the pass and ``short(x)``
+meaning ``len * 2^32 < 255 * x``, the
 lane refuses the code word ``w`` of a due frequency record when ``short(w)``
 holds, or when ``short(w + 2^30)`` holds and the slew remainder is above zero
 at the head of the pass or a code slew sum that is not negative applies at it.

@@ -33,10 +33,13 @@ CARR_SLEW[c]       0x804     31:0   \-     Carrier slew of channel ``c``, signed
 Bytes of COMMIT, CODE_SLEW and CARR_SLEW that a write does not strobe count as
 0. A COMMIT write with a channel at or above the channel count returns SLVERR
 and sends nothing. So does a commit (CMD 0) whose row has ``start_chip`` above
-``code.len_m1``, bit 31 of ``code_freq`` set, or a code period below 255
-samples (``(code.len_m1 + 1) * 2^32 < 255 * code_freq``), after the row has
-been read. A COMMIT write is answered once the lane has taken the
-commit, and a slew write once the update arbiter has taken the update record.
+``code.len_m1``, bit 31 of ``code_freq`` set, a code period below 255
+samples (``(code.len_m1 + 1) * 2^32 < 255 * code_freq``), or ``load_freq``
+clear with ``code.len_m1`` below 254, after the row has been read. A
+running channel keeps its code word at a commit without ``load_freq``, and
+the period test cannot check that word. A COMMIT write is answered once the
+lane has taken the commit, and a slew write once the update arbiter has taken
+the update record.
 A refused slew access (a read, or a channel at or above the channel count)
 sends nothing and is answered as fast as a CHAN_STATUS read.
 CHAN_STATUS shows the lane's slot status in the cycle in which the channel
