@@ -225,6 +225,8 @@ whole_slot_cmd               A commit goes to the lane and slot of its channel w
                              command written
 whole_held                   An offered commit stays unchanged, lane and fields, until a
                              lane takes it
+whole_kept_word              A commit (CMD 0) with ``load_freq`` clear carries a code of
+                             255 chips or more
 once_host_request            A host commit is taken only while a COMMIT write waits, and
                              at most once for it
 once_answer                  A COMMIT write is answered OKAY exactly when its commit was
@@ -434,7 +436,11 @@ after reset, and delivers to the last lane, at step 3, and a source has waited
 case, and the cover task run with a depth of 3 reaches no delivery. The dump
 manager forwards a dump and holds one back for its channel at step 3, and a
 lane is passed over twice at step 5 (``dump_mgr/reach``). ``make formal`` as a
-whole, with its default of 8 jobs, was not run on this commit.
+whole, with its default of 8 jobs, was not run on this commit. The table's
+channel manager rows predate ``whole_kept_word``. With it,
+``make formal-chan_mgr FORMAL_JOBS=1`` passed all four tasks, in 40 s
+(``whole``), 38 s (``once``), 3 s (``reset``) and 22 s (``reach``) on a
+shared machine.
 
 The reset tasks found that the update arbiter and the lane took a record or a
 commit offered while ``rst_ni`` was low. Both ports now stay closed until the
@@ -467,6 +473,12 @@ The channel manager's fault was applied to a copy of the present tree under
 left out it fails at step 4 on ``whole_row``, when the lane takes the commit.
 The handoff unit test on the same copy fails on ``CommitWholeRow`` and on its
 own check of the committed row.
+
+A second copy of the present tree, outside the repository, drops the refusal
+of a row with ``load_freq`` clear and a code under 255 chips. The task
+``whole`` fails in its base case at step 4 on ``whole_kept_word``, and the
+channel manager test fails on ``CommitKeptWordShortCode`` and on its own
+check of the COMMIT answer.
 
 An undecided proof fails ``make formal`` as a counterexample would. The lane
 fault first bites 11 cycles after reset, beyond the base case of depth 4, and
