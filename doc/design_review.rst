@@ -525,3 +525,31 @@ not exist says so.
        branches.
      - ``make test-acq`` (an ABORT in slot 4 for five snapshot samples and in
        every slot of one, failing on the old capture)
+   * - 48
+     - A commit with ``load_freq`` clear that re-codes a running channel to a
+       shorter code keeps the lane's running code word, while the commit check
+       looked only at the row's ``code_freq``. A 100-chip code at word
+       610,559,076 re-coded to 25 chips runs periods of about 176 samples, so
+       loop and lock records are replaced before they apply and the loop
+       engine's input queue can fill.
+     - high
+     - A commit with ``load_freq`` clear and a code of fewer than 255 chips is
+       refused with SLVERR, because a code of 255 chips or more has periods of
+       at least 255 samples at every code word. Assertion
+       ``CommitKeptWordShortCode``.
+     - ``make test-chan_mgr`` (1, 25, 254 and 255 chips with ``load_freq``
+       clear and set, failing on the old channel manager), ``make
+       formal-chan_mgr`` (``whole_kept_word``), ``make test-code_bound`` at
+       the top
+   * - 49
+     - The top-level ring readers stepped RD one record at a time until it
+       equalled WR, so a record length that differed between the block and
+       the testbench spun the reader in zero simulated time, past the cycle
+       watchdog.
+     - medium
+     - Each reader counts the records from the distance of RD to WR and fails,
+       and stops reading that ring, when WR lies outside the ring or not a
+       whole number of records past RD.
+     - ``make test-main_path``, ``make test-ring_errors``, ``make
+       test-ring_recovery``, ``make test-acq_ring``; the failure was shown on
+       copies of the testbench with wrong record lengths
