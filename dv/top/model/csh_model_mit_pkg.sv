@@ -32,6 +32,22 @@ package csh_model_mit_pkg;
     bit     lockout;
   } agc_event_t;
 
+  // a host register write, placed at a point of the round in which it acts:
+  // 0 before the detection, 1 before the floor update, 2 before the floor seed, 3 after it
+  typedef enum int {
+    SetFloor,
+    SetDetect,
+    SetGuard,
+    SetRequant
+  } mit_setting_e;
+
+  typedef struct {
+    longint       round;
+    int           point;
+    mit_setting_e what;
+    int           value[3];
+  } mit_write_t;
+
   function automatic longint sat16(longint x);
     if (x > 32767) return 32767;
     if (x < -32768) return -32768;
@@ -221,6 +237,17 @@ package csh_model_mit_pkg;
     csh_agc_model agc;
     longint       floor_write_round[$];
     int           floor_write_value[$];
+    mit_write_t   timed[$];
+    // REQUANT follows the timed writes alone once one is placed
+    bit           own_threshold;
+    // floor after each point of a round, kept for the rounds a test asks for
+    bit           keep_floor[longint];
+    int           floor_at[longint][4];
+    bit           floor_updated[longint];
+    // rounds in which PULSES and BLANKED count, kept when a test asks
+    bit           keep_counts;
+    longint       pulse_rounds[$];
+    longint       blanked_rounds[$];
 
     function new(int b, bit mitigated);
       band = b;
@@ -254,6 +281,70 @@ package csh_model_mit_pkg;
       blanked = 0;
       seeds = 0;
       agc = new();
+      own_threshold = 1'b0;
+      keep_counts = 1'b0;
+    endfunction
+
+    // a host write that holds its new value from slot `slot` of round `round`. FLOOR meets
+    // the update (slot 5) and the seed (slot 6) in the cycle of the write, DETECT and GUARD
+    // apply from the next round's detection, and REQUANT from the output selected in the
+    // next slot 12 behind mitigation and from the next pop on band A
+    function void write_at(mit_setting_e what, longint round, int slot, int value[3]);
+      mit_write_t w;
+      w.what = what;
+      w.value = value;
+      w.round = round;
+      case (what)
+        SetFloor: w.point = (slot == 0) ? 0 : ((slot <= 5) ? 1 : ((slot == 6) ? 2 : 3));
+        SetDetect, SetGuard: begin
+          w.point = 0;
+          if (slot != 0) w.round = round + 1;
+        end
+        default: begin
+          if (has_mit) begin
+            // selected in slot 12 of the round after the delay-line read
+            w.round = ((slot <= 12) ? round : round + 1) - 1;
+            w.point = 3;
+          end else begin
+            w.round = (slot == 0) ? round : round + 1;
+            w.point = 0;
+          end
+          own_threshold = 1'b1;
+        end
+      endcase
+      if (w.round < next_round) begin
+        $fatal(1, "band %0d: a write for round %0d comes after the model ran it", band, w.round);
+      end
+      timed.push_back(w);
+    endfunction
+
+    // writes due at a point of round r, in the order they were made
+    function void apply_due(longint r, int point);
+      int k;
+      k = 0;
+      while (k < timed.size()) begin
+        if (timed[k].round < r || (timed[k].round == r && timed[k].point <= point)) begin
+          mit_write_t w;
+          w = timed[k];
+          timed.delete(k);
+          case (w.what)
+            SetFloor: floor_value = w.value[0] & 'hFFFF;
+            SetDetect: begin
+              mult = w.value[0] & 255;
+              full_level = (w.value[0] >> 8) & 255;
+              shift = (w.value[0] >> 16) & 15;
+            end
+            SetGuard: begin
+              pre = w.value[0] & 31;
+              post = (w.value[0] >> 8) & 255;
+            end
+            default: threshold = '{w.value[0], w.value[1], w.value[2]};
+          endcase
+        end else begin
+          k++;
+        end
+      end
+      if (keep_floor.exists(r)) floor_at[r][point] = floor_value;
     endfunction
 
     // a host FLOOR write in round r; tests place it where no valid sample meets it
@@ -283,6 +374,7 @@ package csh_model_mit_pkg;
         void'(floor_write_round.pop_front());
         floor_value = floor_write_value.pop_front() & 'hFFFF;
       end
+      apply_due(r, 0);
       if (!has_mit) begin
         band_out_t o;
         int seed;
@@ -297,6 +389,7 @@ package csh_model_mit_pkg;
         return;
       end
       detect(fresh, popped);
+      apply_due(r, 1);
       m = r + 2;
       delayed(r, m);
     endfunction
@@ -339,20 +432,26 @@ package csh_model_mit_pkg;
         full = 1'b0;
       end
       envelope = magnitude8(s.i) + magnitude8(s.q);
-      if (s.valid && pulse) pulses++;
+      if (s.valid && pulse) begin
+        pulses++;
+        if (keep_counts) pulse_rounds.push_back(r);
+      end
 
       // floor update, then the AGC window and its seed
       if (s.valid && !pulse) begin
         longint diff;
         diff = (longint'(envelope) <<< 7) - longint'(floor_value);
         floor_value = int'(longint'(floor_value) + (diff >>> shift)) & 'hFFFF;
+        if (keep_floor.exists(r)) floor_updated[r] = 1'b1;
       end
+      apply_due(r, 2);
       if (s.valid) begin
         if (agc.take(r, envelope, pulse, 1'b1, seed)) begin
           floor_value = seed & 'hFFFF;
           seeds++;
         end
       end
+      apply_due(r, 3);
 
       // swap decision for the sample entering the notches
       if (armed && (m - swap_index) >= 0) begin
@@ -419,6 +518,7 @@ package csh_model_mit_pkg;
         if ((live.mode == MitBlank && pulse) || (live.mode == MitHybrid && full)) begin
           o.blanked = 1'b1;
           blanked++;
+          if (keep_counts) blanked_rounds.push_back(r + 1);
         end else begin
           o.i = requant_q5(vi, threshold);
           o.q = requant_q5(vq, threshold);

@@ -1584,7 +1584,7 @@ package csh_model_pkg;
     function void sample_of(int b, longint r, output round_sample_t s);
       band_out_t o;
       s.known = !bands[b].is_fuzzy(r);
-      paths[b].threshold = requant[b].threshold;
+      if (!paths[b].own_threshold) paths[b].threshold = requant[b].threshold;
       while (paths[b].next_round <= r - 1) begin
         raw_sample_t popped;
         bit   valid;
