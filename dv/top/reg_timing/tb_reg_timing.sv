@@ -1059,6 +1059,42 @@ module tb_reg_timing;
     timed_commit(c, short_row(start), 1'b1);
   endtask
 
+  // CLEAR_STATS of the dump manager clears the events up to U + 1, so the forward of a
+  // closing pass (head + 13) is cleared from U = head + 12 and counted from U = head + 11.
+  // That of the lock unit clears the events up to U, and a dump of invalid samples is
+  // skipped two cycles after the lock unit takes it (head + 15), so it is cleared from
+  // U = head + 15 and counted from U = head + 14.
+  task automatic clear_stats();
+    int c;
+    longint start;
+    c = 12;
+    start = index_at(cycle) + 100;
+    timed_commit(c, short_row(start));
+    for (int k = 0; k < 4; k++) begin
+      longint head;
+      reg_access clear;
+      reg_access count;
+      bit cleared;
+      head = cycle_at(csh_round_map::count_of(start + 512 + 256 * (k + 1) - 1), c % SLOTS);
+      cleared = (k % 2 == 0);
+      if (k < 2) begin
+        clear = wr(20'(CSH_DUMP_CTRL), CSH_DUMP_CTRL_CLEAR_STATS, RowDump, "DUMP_CTRL CLEAR_STATS at a forward");
+        single(clear, head + (cleared ? 12 : 11));
+        count = rd(20'(CSH_DUMPS_FORWARDED), RowDump, "DUMPS_FORWARDED after CLEAR_STATS");
+      end else begin
+        clear = wr(csh_regs::lock_ctrl(), CSH_LOCK_CTRL_CLEAR_STATS | 32'h0305, RowLock,
+                   "LOCK_CTRL CLEAR_STATS at a skipped dump");
+        single(clear, head + (cleared ? 15 : 14));
+        count = rd(20'(CSH_LOCK_SKIPPED), RowLock, "LOCK_SKIPPED after CLEAR_STATS");
+      end
+      single(count, head + 60);
+      check(count.rdata == (cleared ? 32'd0 : 32'd1),
+            $sformatf("%s with U %0d cycles from the closing head: %s reads %0d", clear.what, clear.u - head,
+                      count.what, count.rdata));
+    end
+    timed_commit(c, short_row(start), 1'b1);
+  endtask
+
   initial begin
     #1;
     env = new(u_harness.axil, u_harness.axi, 2, u_harness.misc, Channels);
@@ -1098,6 +1134,7 @@ module tb_reg_timing;
     event_marks();
     channel_state();
     dump_counter();
+    clear_stats();
     $display("%0d accesses timed in all, %0d of them launched later than the cycle after their handshake",
              timed, late_launches);
     check(timed > 1000, $sformatf("only %0d accesses timed", timed));
