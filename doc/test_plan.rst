@@ -220,6 +220,17 @@ mode (two copies of the block)
 A reset of band A and one of band B in mid traffic, with the    ``mit_band_reset``
 AGC loops closed and band B in hybrid mode, an AGC read and a
 FLOOR write in the first core cycle after each
+FLOOR written to act in slots 0, 3, 5, 6, 7 and 12 of a round   ``mit_write_timing``
+with a floor update and read back in that round. DETECT
+writes that change only FULL or only MULT, acting in slots 1,
+0 and 13 and restored six rounds later from slots 7, 0 and 6
+(SHIFT 15, no guard), and POST 5 acting in slot 0 of a
+detection's round, with PULSES and BLANKED after each case.
+REQUANT for four rounds from slots 0 and 2 on band A and 12
+and 13 on band B, STAT_WINDOW from slots 1, 3 and 4, and AGC
+in host mode
+POST 5 acting in slot 1 of a detection's round and band A's     ``mit_write_faults``
+REQUANT acting in slot 1 (known failure)
 ==============================================================  ==========================
 
 Each band is stopped for 45 band clocks before its reset, so that the model
@@ -297,6 +308,11 @@ Four windowed searches of signals whose code epochs lie 1.5 to  ``acq_accuracy``
 95 Hz from a bin. Every record must detect at the hypothesis
 of the signal's epoch and agree with the floating-point search
 of the same samples
+ABORT acting in slot 4 of the last round of snapshot sample 2   ``acq_abort_sample``
+to 6 of a capture started with NOW, each followed by a START
+in slot 12 of the same round: the capture index of every
+START, no search counted and no ``acq_done``, and the record
+of the last capture
 ==============================================================  ==========================
 
 Late updates and recentring
@@ -463,6 +479,10 @@ an armed channel, a code RAM read decided in the last code RAM
 cycle before a disable now takes effect and in the first after
 it, and DUMPS_FORWARDED read around the forward of a lone
 channel's dump
+CLEAR_STATS of the dump manager with U one and two cycles       ``reg_timing``
+before the forward of a lone channel's dump, and of the lock
+unit with U in the cycle in which the lock unit skips a dump
+of invalid samples and one cycle before
 Presets with U in each slot 0 to 13, forward by 1,500 to        ``preset_running``
 2,761 rounds and backward by 150 to 319, while seven channels
 track on both lanes, three in closed loop, and a channel on a
