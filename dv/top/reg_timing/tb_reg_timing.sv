@@ -1095,6 +1095,48 @@ module tb_reg_timing;
     timed_commit(c, short_row(start), 1'b1);
   endtask
 
+  // the measurement ring decides each epoch's record in slot 0 of the epoch round, and a
+  // record taken from U + 3 sees the new CTRL: ENABLE cleared with U three cycles before
+  // that slot writes no record, and cleared with U two cycles before lets it be written
+  task automatic ring_ctrl();
+    longint first;
+    longint period;
+    reg_access a;
+    logic [31:0] wr_before;
+    period = 400;
+    single_now(wr(csh_regs::ring(0, 'h14), 32'd0, RowRing, "ring 0 CTRL off"));
+    single_now(wr(csh_regs::ring(0, 'h00), env.meas_ring.base[31:0], RowRing, "ring 0 BASE_LO"));
+    single_now(wr(csh_regs::ring(0, 'h04), {24'd0, env.meas_ring.base[39:32]}, RowRing, "ring 0 BASE_HI"));
+    single_now(wr(csh_regs::ring(0, 'h08), 32'(env.meas_ring.size_bytes), RowRing, "ring 0 SIZE"));
+    single_now(wr(csh_regs::ring(0, 'h14), 32'd1, RowRing, "ring 0 CTRL on"));
+    single_now(wr(20'(CSH_TB_EPOCH_PERIOD), 32'(period), RowTimebase, "EPOCH_PERIOD"));
+    first = index_at(cycle) + 100;
+    single_now(wr(20'(CSH_TB_EPOCH_FIRST_LO), first[31:0], RowTimebase, "EPOCH_FIRST_LO"));
+    single_now(wr(20'(CSH_TB_EPOCH_FIRST_HI), {16'd0, first[47:32]}, RowTimebase, "EPOCH_FIRST_HI"));
+    single_now(wr(20'(CSH_TB_CTRL), 32'(CSH_TB_CTRL_EPOCH_EN), RowTimebase, "CTRL with EPOCH_EN"));
+    a = rd(csh_regs::ring(0, 'h0C), RowRing, "ring 0 WR");
+    single(a, cycle_at(csh_round_map::count_of(first + period / 2), 0));
+    wr_before = a.rdata;
+    for (int k = 0; k < 4; k++) begin
+      longint decide;
+      reg_access after;
+      bit written;
+      decide = cycle_at(csh_round_map::count_of(first + period * (k + 1)), 0);
+      written = (k % 2 == 1);
+      a = wr(csh_regs::ring(0, 'h14), 32'd0, RowRing, "ring 0 CTRL off at an epoch");
+      single(a, decide - (written ? 2 : 3));
+      after = rd(csh_regs::ring(0, 'h0C), RowRing, "ring 0 WR after an epoch");
+      single(after, decide + SLOTS * (period / 2));
+      check((after.rdata != wr_before) == written,
+            $sformatf("ring 0 CTRL cleared with U %0d cycles before slot 0 of epoch round %0d: WR %0d, before %0d",
+                      decide - a.u, first + period * (k + 1), after.rdata, wr_before));
+      wr_before = after.rdata;
+      single_now(wr(csh_regs::ring(0, 'h14), 32'd1, RowRing, "ring 0 CTRL on"));
+    end
+    check(wr_before != 32'd0, "no measurement record was written");
+    single_now(wr(20'(CSH_TB_CTRL), 32'd0, RowTimebase, "CTRL clear"));
+  endtask
+
   initial begin
     #1;
     env = new(u_harness.axil, u_harness.axi, 2, u_harness.misc, Channels);
@@ -1135,6 +1177,7 @@ module tb_reg_timing;
     channel_state();
     dump_counter();
     clear_stats();
+    ring_ctrl();
     $display("%0d accesses timed in all, %0d of them launched later than the cycle after their handshake",
              timed, late_launches);
     check(timed > 1000, $sformatf("only %0d accesses timed", timed));
