@@ -269,11 +269,17 @@ misses samples for a long time empties the FIFO, which is an underflow and, once
 the limit passes, a recentring with a shift of 0 when the band comes back on
 time.
 
+An overflow is counted when the entry stored after the dropped samples is read
+at a round start, not when the write side drops them. Its drop count is added
+to DROP_COUNT when that entry leaves the FIFO, which need not be in the cycle of
+that round start.
+
 The registers follow the pop rounds, 34 rounds ahead of the rounds that present
 the samples and pulse ``fault_o``. The table gives the cycle from which each
 register holds its new value. A register read returns the value of the cycle
 after its request arrives (Pipeline), so a read that arrives one cycle earlier
-already sees it.
+already sees it. A read taken in the cycle before the one given misses the
+change.
 
 ==========================  ===============================================  ================
 Register                    Changes in                                       New value from
@@ -287,6 +293,9 @@ START_INDEX, start          The round after the one whose start ends the     Slo
 STATUS.RUNNING              The round whose start changes the state          Slot 1
 DROP_COUNT                  The cycle ``c`` in which the entry with the      Cycle ``c + 2``
                             gap flag leaves the FIFO, in any slot
+STAT_SEQ                    The round whose sample completes the window      Slot 4
+LOCKOUTS                    The round that closes a lockout window           Slot 7
+                            (``lockout_o`` in slot 6)
 ==========================  ===============================================  ================
 
 Between a recentring and the end of its wait, RECENTRES has already counted it
@@ -329,19 +338,31 @@ holds through a core reset. With the band clock 100 ppm
 fast or slow for 25,000 rounds no fault was seen.
 
 The testbench carries a model of the write side and of the rules in Read side
-and Recentring, stepped once a core cycle from the band clock edges. Outside
-the band reset case it compares the count of entries seen in every cycle, and
-the sample and cause of every round start, with the model. After a core reset
-it places band clock edges in chosen slots, so that a late entry is seen in any
-slot from 6 to 13 with the entry of the round seen after it in any later slot
-up to slot 1, and a missing sample is followed by an entry that is first seen
-in any slot from 9 to 2. It then runs the band clock at periods from 1.05 to
-35.5 core cycles per sample (1.05 and 1.1 at the edge of the requirement on
-the band clock period), each from a random phase after a stop, with
-missing samples, and checks every presented sample, the fault counters, SLIP
-and DROP_COUNT against the model. In these runs no sample that was seen by the
-round start of its round was lost, and no cause differed from the one that the
-entries seen at the round start give.
+and Recentring, stepped once a core cycle from the band clock edges. It
+compares the count of entries seen in every cycle, and the sample and cause of
+every round start, with the model, except from the assertion of the band reset
+to the end of the round that takes its reset fault. The model starts again
+after that round. After a core reset it places band clock edges in chosen
+slots, so that a late entry is seen in any slot from 6 to 13 with the entry of
+the round seen after it in any later slot up to slot 1, and a missing sample is
+followed by an entry that is first seen in any slot from 9 to 2. It then runs
+the band clock at periods from 1.05 to 35.5 core cycles per sample (1.05 and
+1.1 at the edge of the requirement on the band clock period), each from a
+random phase after a stop, with missing samples, and checks every presented
+sample, the fault counters, SLIP and DROP_COUNT against the model. In these
+runs no sample that was seen by the round start of its round was lost, and no
+cause differed from the one that the entries seen at the round start give.
+
+The testbench also checks the edge on which the other side closes for one band
+reset and one core reset, and the edge from which the read side opens and the
+first sample stored after those resets and after the first core reset of the
+test, as the table in Resets gives them. It reads FAULT_COUNT, the underflow,
+overflow and missing fields of FAULT_CAUSE, RECENTRES, DROP_COUNT, STAT_SEQ and
+LOCKOUTS at events of theirs, once in the last cycle before the change that the
+register table gives and once in its first cycle, against the model's events
+or the window rules. Band A never flags a sample, so for LOCKOUTS the testbench
+forces the AGC samples flagged, with windows of 4 samples and LOCKOUT 0. The
+reset field of FAULT_CAUSE is only read long after its event.
 
 Resets
 ------
@@ -355,45 +376,59 @@ there on that domain's own clock. No core flop therefore sees ``rd_empty``,
 edges when the band is reset, and no band flop sees the AGC handshake change
 between band clock edges when the core is reset.
 
-The other side of the FIFO closes within two of its own clock edges after a
-reset is asserted, flushes itself and stays closed until both sides have
-finished. Samples that the write side stores in the first band clocks of a
-core reset are flushed with the rest and never reach the read side.
+Each side of the FIFO leaves its reset through a handshake. A side in reset
+raises a request. The other side closes on its second clock edge after the
+assertion, and flushes itself and answers on its third. The request ends on
+the fifth clock edge of its own side after the release, or on the third clock
+edge of its own side after the answer if that is later. Both sides then open
+as the table gives, with the edge on which the request ends called ``R``.
+Edges are counted from the first edge after the event, and the table holds for
+a reset of one side while the other side runs.
+
+=========================  ==============================================  ==============================================
+Step                       Band reset                                      Core reset
+=========================  ==============================================  ==============================================
+Other side closed          From the second core clock edge after the       From the second band clock edge after the
+                           assertion                                       assertion
+Answer                     Third core clock edge after the assertion       Third band clock edge after the assertion
+Request ends (``R``)       Fifth band clock edge after the release, or     Fifth core clock edge after the release, or
+                           third band clock edge after the answer          third core clock edge after the answer
+Read side open             From the third core clock edge after ``R``      From the second core clock edge after the
+                                                                           third band clock edge after ``R``
+First sample stored        Third band clock edge after the core clock      Fourth band clock edge after ``R``
+                           edge that opens the read side
+=========================  ==============================================  ==============================================
+
+At the nominal clock ratio a band reset of a few band clocks thus stores its
+first sample on the eighth band clock edge after the release. The samples that
+the write side stores on the first two band clock edges of a core reset are
+flushed with the rest and never reach the read side.
 
 The read side sees the band reset as a fault of cause reset, once per
-assertion, at the first round start after its side of the FIFO has closed, and
-then waits in Wait for the FIFO to fill again. A FIFO that is already in reset
-when the core leaves reset is not counted.
+assertion, at the first round start from the core clock edge that closes its
+side, that is in the first round start cycle that begins on that edge or
+later, and goes to Wait. A FIFO that is already in reset when the core leaves
+reset is not counted. After either reset the read side delivers again at the
+first round start at which the head register holds an entry and it sees at
+least 8 entries (Read side).
 
-The first sample stored after a reset is given below, with the band clock edge
-after the release counted as the first. Each count assumes that no synchronizer
-flop goes metastable, and every first flop that does can add one edge of its
-clock.
-
-===========  ==================================================================
-Reset        First sample stored
-===========  ==================================================================
-Band         On the eighth band clock edge after the release
-Core         On the third band clock edge after the band clock edge that
-             follows the end of the read side's request. The request ends on
-             the fifth core clock edge after the release, or on the third core
-             clock edge after the write side's answer if that is later. The
-             write side answers on the third band clock edge after the core
-             reset is asserted
-===========  ==================================================================
+Each count assumes that no synchronizer flop goes metastable and that no edge
+of one clock falls at the same instant as an edge of the other. Every first
+flop that does go metastable can add one edge of its clock.
 
 Requantizer
 -----------
 
 The requantizer maps each 8-bit component ``x`` to a 3-bit code ``{s, m}``.
-``s`` is the sign bit of ``x``, and ``m`` counts the thresholds T1, T2 and T3 of
-REQUANT that are at or below ``|x|`` (``|-128|`` is 128). The code stands for
-``(s ? -1 : 1) * (2*m + 1)``. The thresholds should be ascending, but the rule
-holds for any values. The ``blanked`` flag of ``sample_o`` is always 0. A new
-REQUANT value applies to the entry popped at the next round start after the
-write. Bands B and C use the same REQUANT thresholds in their mitigation unit,
-where they apply to the output selected in the next slot 12 (see the
-mitigation chapter).
+``s`` is the sign bit of ``x``, and ``m`` counts the thresholds T1, T2 and T3
+of REQUANT that are at or below ``|x|`` (``|-128|`` is 128). The code stands
+for ``(s ? -1 : 1) * (2*m + 1)``. The thresholds should be ascending, but the
+rule holds for any values. The ``blanked`` flag of ``sample_o`` is always 0.
+Band A requantizes in slot 1, so a REQUANT write that acts by slot 1 of a round
+applies to the entry popped at that round's start, and a later one to the entry
+of the next round. Bands B and C use the same REQUANT thresholds in their
+mitigation unit, where they apply to the output selected in the next slot 12
+(see the mitigation chapter).
 
 Power statistics
 ----------------
@@ -446,10 +481,15 @@ end of the window:
    ``clamp(ACC + E * GAIN, 0, 2^18 - 1)`` and the word is ``ACC[17:12]``.
    In host mode the integrator and the word hold.
 
-The new word is in place in slot 9 of the round that closed the window. A
-write to AGC sets the word and the integrator to ``word * 2^12`` in both modes,
-and wins over a loop update in the same cycle. A write to AGC_CTRL,
-AGC_TARGET or LOCKOUT restarts the window and clears its sums. The window,
+The integrator is written at the end of slot 9, so the new word is in place
+from slot 10 of the round that closed the window. A write to AGC sets the word
+and the integrator to ``word * 2^12`` in both modes. A write that acts in slot
+10 of that round wins over the update, and one that acts earlier in the round
+has the update's step added to the written integrator. A write to AGC_CTRL,
+AGC_TARGET or LOCKOUT restarts the window and clears its sums. Such a write
+that acts by slot 4 of the round whose sample would complete the window
+restarts it before that sample joins. One that acts in slot 5 meets the window
+end and wins, so that window makes no update, as for STAT_WINDOW. The window,
 target and gain of an update are those in force when its window closed. Band A
 never locks out.
 
@@ -479,7 +519,9 @@ Slot   Step
 
 A register request is registered before it is decoded, so a write takes effect
 and a read is taken in the cycle after the request arrives, and the response
-follows a cycle later.
+follows a cycle later. The register holds a written value from the second cycle
+after the request arrives, and this chapter says that the write acts in that
+cycle.
 
 Late entries in Run are discarded in any slot, surplus entries in Wait in any
 slot but 0, and the FIFO is emptied for a recentring in any slot.
