@@ -221,16 +221,15 @@ A reset of band A and one of band B in mid traffic, with the    ``mit_band_reset
 AGC loops closed and band B in hybrid mode, an AGC read and a
 FLOOR write in the first core cycle after each
 FLOOR written to act in slots 0, 3, 5, 6, 7 and 12 of a round   ``mit_write_timing``
-with a floor update and read back in that round. DETECT
-writes that change only FULL or only MULT, acting in slots 1,
-0 and 13 and restored six rounds later from slots 7, 0 and 6
-(SHIFT 15, no guard), and POST 5 acting in slot 0 of a
-detection's round, with PULSES and BLANKED after each case.
-REQUANT for four rounds from slots 0 and 2 on band A and 12
-and 13 on band B, STAT_WINDOW from slots 1, 3 and 4, and AGC
-in host mode
-POST 5 acting in slot 1 of a detection's round and band A's     ``mit_write_faults``
-REQUANT acting in slot 1 (known failure)
+with a floor update and SHIFT in slots 4 and 5, each read
+back in that round. DETECT writes that change only FULL or
+only MULT, acting in slots 1, 0 and 13 and restored six
+rounds later from slots 7, 0 and 6 (SHIFT 15, no guard), and
+POST 5 acting in slots 0 to 3 of a detection's round, with
+PULSES and BLANKED after each case. REQUANT from slots 0 to 2
+on band A and 12 and 13 on band B, STAT_WINDOW from slots 1,
+3 and 4, AGC in host mode, and AGC in slots 9 and 10 of a
+window's last round with band A's loop on
 ==============================================================  ==========================
 
 Each band is stopped for 45 band clocks before its reset, so that the model

@@ -7,7 +7,6 @@ dv/top/csh_tb_pkg.sv
 dv/top/csh_tb_env.sv
 dv/top/csh_tb_timed.sv
 dv/top/csh_tb_harness.sv
-dv/top/mit_write_timing/mit_write_cases.sv
 dv/cover/csh_cover_lane.sv
 dv/cover/csh_cover_sync.sv
 dv/cover/csh_cover_chan.sv

@@ -38,7 +38,12 @@ package csh_model_mit_pkg;
     SetFloor,
     SetDetect,
     SetGuard,
-    SetRequant
+    SetRequant,
+    SetAgc,
+    SetAgcCtrl,
+    // the parts of a DETECT write, which reach a round by different slots
+    SetLevels,
+    SetShift
   } mit_setting_e;
 
   typedef struct {
@@ -244,6 +249,9 @@ package csh_model_mit_pkg;
     bit           keep_floor[longint];
     int           floor_at[longint][4];
     bit           floor_updated[longint];
+    // the AGC integrator at the end of a round, kept for the rounds a test asks for
+    bit           keep_acc[longint];
+    longint       acc_at[longint];
     // rounds in which PULSES and BLANKED count, kept when a test asks
     bit           keep_counts;
     longint       pulse_rounds[$];
@@ -285,33 +293,49 @@ package csh_model_mit_pkg;
       keep_counts = 1'b0;
     endfunction
 
-    // a host write that holds its new value from slot `slot` of round `round`. FLOOR meets
-    // the update (slot 5) and the seed (slot 6) in the cycle of the write, DETECT and GUARD
-    // apply from the next round's detection, and REQUANT from the output selected in the
-    // next slot 12 behind mitigation and from the next pop on band A
+    // a host write that holds its new value from slot `slot` of round `round`, placed by
+    // the requests-that-meet rules of the mitigation chapter and the band interface
+    // chapter's Requantizer and AGC sections
     function void write_at(mit_setting_e what, longint round, int slot, int value[3]);
       mit_write_t w;
       w.what = what;
       w.value = value;
       w.round = round;
+      w.point = 0;
       case (what)
         SetFloor: w.point = (slot == 0) ? 0 : ((slot <= 5) ? 1 : ((slot == 6) ? 2 : 3));
-        SetDetect, SetGuard: begin
-          w.point = 0;
+        SetDetect: begin
+          // MULT and FULL by slot 0 reach the round's detection, SHIFT by slot 4 its update
+          w.what = SetLevels;
           if (slot != 0) w.round = round + 1;
+          place(w);
+          w.what = SetShift;
+          w.round = round;
+          if (slot <= 4) w.point = 1;
+          else w.round = round + 1;
         end
-        default: begin
+        SetGuard: if (slot > 2) w.round = round + 1;
+        SetRequant: begin
           if (has_mit) begin
             // selected in slot 12 of the round after the delay-line read
             w.round = ((slot <= 12) ? round : round + 1) - 1;
             w.point = 3;
-          end else begin
-            w.round = (slot == 0) ? round : round + 1;
-            w.point = 0;
+          end else if (slot > 1) begin
+            w.round = round + 1;
           end
           own_threshold = 1'b1;
         end
+        // the integrator takes the window's step at the end of slot 9
+        SetAgc: if (slot >= 10) w.point = 3;
+        // a restart by slot 4 comes before the round's sample joins the window; a later
+        // one can meet the window's end, which tests do not place
+        SetAgcCtrl: if (slot > 4) $fatal(1, "band %0d: AGC_CTRL placed in slot %0d", band, slot);
+        default: ;
       endcase
+      place(w);
+    endfunction
+
+    function void place(mit_write_t w);
       if (w.round < next_round) begin
         $fatal(1, "band %0d: a write for round %0d comes after the model ran it", band, w.round);
       end
@@ -329,14 +353,21 @@ package csh_model_mit_pkg;
           timed.delete(k);
           case (w.what)
             SetFloor: floor_value = w.value[0] & 'hFFFF;
-            SetDetect: begin
+            SetLevels: begin
               mult = w.value[0] & 255;
               full_level = (w.value[0] >> 8) & 255;
-              shift = (w.value[0] >> 16) & 15;
             end
+            SetShift: shift = (w.value[0] >> 16) & 15;
             SetGuard: begin
               pre = w.value[0] & 31;
               post = (w.value[0] >> 8) & 255;
+            end
+            SetAgc: agc.set_word(w.value[0]);
+            SetAgcCtrl: begin
+              agc.loop = (w.value[0] & 1) != 0;
+              agc.window_log2 = (w.value[0] >> 8) & 15;
+              agc.gain = (w.value[0] >> 16) & 255;
+              agc.restart();
             end
             default: threshold = '{w.value[0], w.value[1], w.value[2]};
           endcase
@@ -345,6 +376,7 @@ package csh_model_mit_pkg;
         end
       end
       if (keep_floor.exists(r)) floor_at[r][point] = floor_value;
+      if (point == 3 && keep_acc.exists(r)) acc_at[r] = agc.acc;
     endfunction
 
     // a host FLOOR write in round r; tests place it where no valid sample meets it
@@ -386,6 +418,7 @@ package csh_model_mit_pkg;
         if (popped.valid) begin
           void'(agc.take(r, magnitude8(popped.i) + magnitude8(popped.q), 1'b0, 1'b0, seed));
         end
+        apply_due(r, 3);
         return;
       end
       detect(fresh, popped);
