@@ -235,11 +235,13 @@ window's last round with band A's loop on
 Each band is stopped for 45 band clocks before its reset, so that the model
 knows every sample that the band delivered. ``reset_domains`` resets band A 24
 band clocks after stopping it and compares every record over the reset with
-the model. It cuts band B off while it delivers samples and leaves out that
-band's samples from two rounds before the reset to the new start, because the
-band interface chapter gives the close of the FIFO's read side only as within
-two clock edges (Resets). A reset that cuts off a band while it delivers
-samples is otherwise covered by the unit tests only.
+the model. It cuts band B off while it delivers samples and compares that
+band exactly too. Its samples end at the round whose start takes the reset
+fault, the first round start cycle that begins on or after the second core
+clock edge after the assertion (band interface chapter, Resets), and the
+entries still in the FIFO are flushed. A reset that cuts off a band while it
+delivers samples with mitigation or the AGC loop on is covered by the unit
+tests only.
 
 Synchronization
 ---------------

@@ -768,6 +768,17 @@ package csh_model_pkg;
       seg_end[seg_end.size() - 1] = file_pos;
     endfunction
 
+    // a band reset whose fault the read side takes at the start of round fault_round (an
+    // index): that round and the later ones get substitutes, because the FIFO is flushed
+    function void reset_at(longint fault_round);
+      int last;
+      longint pos;
+      last = seg_round.size() - 1;
+      if (last < 0) return;
+      pos = seg_file[last] + (fault_round + csh_model_mit_pkg::BAND_LATENCY - seg_round[last]);
+      if (pos < seg_end[last]) seg_end[last] = pos;
+    endfunction
+
     // rounds whose validity the testbench cannot predict (around a band reset)
     function void add_fuzzy(longint from_round, longint to_round);
       fuzzy_from.push_back(from_round);

@@ -286,12 +286,9 @@ module tb_reset_domains;
 
     other = 1 - b;
 
-    // Band A stops first and its FIFO empties into the rounds of its samples, so every
-    // round from the stop to the new start gets an invalid sample, whichever round takes
-    // the reset fault, and the model compares them all. Band B is cut off while it delivers.
-    // The read side closes within two core clock edges of the reset, which the chapter
-    // does not pin down, so the samples from two rounds before the reset to the new start
-    // are not compared there. The model waits for the new start.
+    // Band A stops first and its FIFO empties into the rounds of its samples. Band B is cut
+    // off while it delivers, and the entries still in its FIFO are flushed from the round
+    // start that takes the reset fault on. The model waits for the new start.
     if (b == 0) begin
       env.bands[b].stop();
       env.model.bands[b].end_segment(env.bands[b].file_pos);
@@ -306,14 +303,26 @@ module tb_reset_domains;
     r0 = round_now();
     if (b != 0) begin
       env.model.bands[b].known_until = r0 + 4;
-      env.model.bands[b].add_fuzzy(r0 - 2, 64'h7FFF_FFFF_FFFF);
       env.bands[b].stop();
+      env.model.bands[b].end_segment(env.bands[b].file_pos);
     end
     wait_band_edges(b, 1);
     #(SAMPLE_PERIOD_NS / 4);
     if (b == 0) u_harness.band_io[0].rst_n = 1'b0;
     else u_harness.band_io[1].rst_n = 1'b0;
     $display("band %0d reset in round %0d", b, r0);
+
+    // the read side closes on the second core clock edge after the assertion, and the
+    // first round start cycle that begins on that edge or later takes the reset fault
+    fork
+      begin
+        longint fault_count;
+        repeat (2) @(posedge u_harness.clk);
+        fault_count = (cycle + 1 - round0_cycle + longint'(SLOTS) - 1) / longint'(SLOTS);
+        env.model.bands[b].reset_at(csh_round_map::index_of(fault_count));
+        $display("band %0d reset fault at the start of round %0d", b, csh_round_map::index_of(fault_count));
+      end
+    join_none
 
     // samples presented during the reset must not be stored
     force_junk(b, 1'b1);
@@ -350,7 +359,6 @@ module tb_reset_domains;
                                     new_start, r0));
 
     // the first sample stored after a band reset is that of the eighth band clock edge
-    if (b != 0) env.model.bands[b].fuzzy_to[env.model.bands[b].fuzzy_to.size() - 1] = new_start - 1;
     env.model.bands[b].add_segment(new_start, env.bands[b].seg_start[seg] + 7);
     env.model.bands[b].known_until = 64'h7FFF_FFFF_FFFF;
     env.start_index[b] = new_start;
