@@ -228,8 +228,9 @@ rounds later from slots 7, 0 and 6 (SHIFT 15, no guard), and
 POST 5 acting in slots 0 to 3 of a detection's round, with
 PULSES and BLANKED after each case. REQUANT from slots 0 to 2
 on band A and 12 and 13 on band B, STAT_WINDOW from slots 1,
-3 and 4, AGC in host mode, and AGC in slots 9 and 10 of a
-window's last round with band A's loop on
+3 and 4, AGC in host mode, AGC in slots 9 and 10 of a
+window's last round with band A's loop on, and SWAP.ARM in
+slots 2 and 3 of the round that decides the swap
 ==============================================================  ==========================
 
 Each band is stopped for 45 band clocks before its reset, so that the model

@@ -208,6 +208,42 @@ module tb_mit_write_timing;
     acc_cases.push_back('{round: q + 15, slot: agc_slot, word: word, read: acc});
   endtask
 
+  // a swap to the same hybrid bank at the sample that enters the notches in round p,
+  // armed by a write acting in arm_slot of p; the decision in slot 2 takes an ARM that
+  // acts by slot 2 and is late by one sample otherwise
+  task automatic arm_case(int arm_slot);
+    csh_mit_bank bank;
+    logic [31:0] status;
+    logic [31:0] swaps_before;
+    logic [31:0] swaps_after;
+    longint p;
+    bit late;
+    bank = env.mit_bank(MitHybrid);
+    env.host.read_ok(csh_regs::mitigation(BandB, 'h24), swaps_before);
+    env.host.write_ok(csh_regs::mitigation(BandB, 'h40), bank.ctrl_word());
+    for (int j = 0; j < NOTCHES; j++) begin
+      env.host.write_ok(csh_regs::mitigation(BandB, 'h44 + 8 * j), 32'(bank.k[j] & 'hFFFF));
+      env.host.write_ok(csh_regs::mitigation(BandB, 'h48 + 8 * j), 32'(bank.g[j] & 'h7FFF));
+    end
+    timed.hold();
+    p = now_count() + 40;
+    timed.write_acting(csh_regs::mitigation(BandB, 'h08), 32'(p + 2), cycle_at(p - 30, 0), ROW_MIT, "SWAP_LO");
+    timed.write_acting(csh_regs::mitigation(BandB, 'h0C), 32'd0, cycle_at(p - 20, 0), ROW_MIT, "SWAP_HI");
+    timed.write_acting(csh_regs::mitigation(BandB, 'h04), 32'd1, cycle_at(p, arm_slot), ROW_MIT,
+                       $sformatf("SWAP ARM acting in slot %0d of the decision round", arm_slot));
+    timed.let_go();
+    env.model.paths[BandB].arm_at(bank, p + 2, p, arm_slot);
+    env.run_rounds(10);
+    env.host.read_ok(csh_regs::mitigation(BandB, 'h00), status);
+    env.host.read_ok(csh_regs::mitigation(BandB, 'h24), swaps_after);
+    late = (arm_slot > 2);
+    $display("round %0d: ARM acting in slot %0d for sample %0d, STATUS %h, SWAPS %0d to %0d", p, arm_slot, p + 2,
+             status, swaps_before, swaps_after);
+    check(status[1] == 1'b0 && status[2] == late && swaps_after == swaps_before + 1,
+          $sformatf("ARM acting in slot %0d of the decision round: STATUS %h (LATE expected %0d), SWAPS %0d to %0d",
+                    arm_slot, status, late, swaps_before, swaps_after));
+  endtask
+
   // thresholds for four rounds, from a write acting in first_slot of round q to one
   // acting in second_slot of round q + 3
   task automatic requant_case(int b, int first_slot, int second_slot);
@@ -367,6 +403,9 @@ module tb_mit_write_timing;
     timed.hold();
     mit_write(SetDetect, DetectOffset, detect_word('hFF, 127, 4), now_count() + 4, 0, "DETECT with SHIFT 4");
     timed.let_go();
+
+    arm_case(2);
+    arm_case(3);
 
     // thresholds of band A at the requantizer (slot 1), of band B at the output select
     requant_case(BandA, 1, 2);

@@ -43,15 +43,10 @@ package csh_model_mit_pkg;
     SetAgcCtrl,
     // the parts of a DETECT write, which reach a round by different slots
     SetLevels,
-    SetShift
+    SetShift,
+    SetArm
   } mit_setting_e;
 
-  typedef struct {
-    longint       round;
-    int           point;
-    mit_setting_e what;
-    int           value[3];
-  } mit_write_t;
 
   function automatic longint sat16(longint x);
     if (x > 32767) return 32767;
@@ -114,6 +109,15 @@ package csh_model_mit_pkg;
       return w;
     endfunction
   endclass
+
+  typedef struct {
+    longint       round;
+    int           point;
+    mit_setting_e what;
+    int           value[3];
+    csh_mit_bank  bank;
+    longint       index;
+  } mit_write_t;
 
   // AGC statistic and loop of one band interface
   class csh_agc_model;
@@ -335,6 +339,18 @@ package csh_model_mit_pkg;
       place(w);
     endfunction
 
+    // SWAP.ARM written to act in slot `slot` of round `round`, with the standby bank and
+    // SWAP_INDEX written earlier; the swap decision of slot 2 sees an ARM that acts by slot 2
+    function void arm_at(csh_mit_bank b, longint index, longint round, int slot);
+      mit_write_t w;
+      w.what = SetArm;
+      w.round = (slot <= 2) ? round : round + 1;
+      w.point = 0;
+      w.bank = b.copy();
+      w.index = index;
+      place(w);
+    endfunction
+
     function void place(mit_write_t w);
       if (w.round < next_round) begin
         $fatal(1, "band %0d: a write for round %0d comes after the model ran it", band, w.round);
@@ -363,6 +379,7 @@ package csh_model_mit_pkg;
               post = (w.value[0] >> 8) & 255;
             end
             SetAgc: agc.set_word(w.value[0]);
+            SetArm: arm(w.bank, w.index);
             SetAgcCtrl: begin
               agc.loop = (w.value[0] & 1) != 0;
               agc.window_log2 = (w.value[0] >> 8) & 15;
