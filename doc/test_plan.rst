@@ -485,6 +485,11 @@ CLEAR_STATS of the dump manager with U one and two cycles       ``reg_timing``
 before the forward of a lone channel's dump, and of the lock
 unit with U in the cycle in which the lock unit skips a dump
 of invalid samples and one cycle before
+The measurement ring's CTRL cleared with U two and three        ``reg_timing``
+cycles before slot 0 of an epoch round, and RD written past
+the only record of a ring of two records with U one to four
+cycles before it: WR and DROPS show whether the epoch's
+record was taken with the old or the new value
 Presets with U in each slot 0 to 13, forward by 1,500 to        ``preset_running``
 2,761 rounds and backward by 150 to 319, while seven channels
 track on both lanes, three in closed loop, and a channel on a

@@ -1137,6 +1137,59 @@ module tb_reg_timing;
     single_now(wr(20'(CSH_TB_CTRL), 32'd0, RowTimebase, "CTRL clear"));
   endtask
 
+  // a ring of two measurement records holds one record and 8 bytes short of a second, so
+  // the second epoch's record is admitted only when an RD write past the first reaches
+  // the ring by its decision. A record taken in U + 2 or earlier sees the old RD, the
+  // ring takes none in U + 3 and U + 4, and the decision moves to U + 5 and sees the new
+  // one. U from one to four cycles before slot 0 of the epoch round is swept.
+  task automatic ring_rd();
+    longint first;
+    longint period;
+    int record_bytes;
+    record_bytes = env.meas_ring.record_bytes;
+    period = 400;
+    single_now(wr(20'(CSH_TB_EPOCH_PERIOD), 32'(period), RowTimebase, "EPOCH_PERIOD"));
+    first = index_at(cycle) + 100;
+    single_now(wr(20'(CSH_TB_EPOCH_FIRST_LO), first[31:0], RowTimebase, "EPOCH_FIRST_LO"));
+    single_now(wr(20'(CSH_TB_EPOCH_FIRST_HI), {16'd0, first[47:32]}, RowTimebase, "EPOCH_FIRST_HI"));
+    single_now(wr(20'(CSH_TB_CTRL), 32'(CSH_TB_CTRL_EPOCH_EN), RowTimebase, "CTRL with EPOCH_EN"));
+    for (int k = 0; k < 4; k++) begin
+      longint one;
+      longint two;
+      reg_access a;
+      reg_access wr_after;
+      reg_access drops_before;
+      reg_access drops_after;
+      bit admitted;
+      one = first + period * (2 * k + 1);
+      two = one + period;
+      admitted = (k >= 2);
+
+      // an empty ring of two records, then the first record
+      single(wr(csh_regs::ring(0, 'h14), 32'd0, RowRing, "ring 0 CTRL off"), cycle_at(csh_round_map::count_of(one - 50), 0));
+      single_now(wr(csh_regs::ring(0, 'h08), 32'(2 * record_bytes), RowRing, "ring 0 SIZE of two records"));
+      single_now(wr(csh_regs::ring(0, 'h14), 32'd1, RowRing, "ring 0 CTRL on"));
+      a = rd(csh_regs::ring(0, 'h0C), RowRing, "ring 0 WR after one record");
+      single(a, cycle_at(csh_round_map::count_of(one + period / 2), 0));
+      check(a.rdata == 32'(record_bytes), $sformatf("ring 0 WR %0d after one record of %0d bytes", a.rdata,
+                                                   record_bytes));
+      drops_before = rd(csh_regs::ring(0, 'h1C), RowRing, "ring 0 DROPS");
+      single_now(drops_before);
+
+      // RD past the first record, with U 1 to 4 cycles before the second record's decision
+      a = wr(csh_regs::ring(0, 'h10), 32'(record_bytes), RowRing, "ring 0 RD past the first record");
+      single(a, cycle_at(csh_round_map::count_of(two), 0) - (k + 1));
+      wr_after = rd(csh_regs::ring(0, 'h0C), RowRing, "ring 0 WR after the second epoch");
+      single(wr_after, cycle_at(csh_round_map::count_of(two + period / 2), 0));
+      drops_after = rd(csh_regs::ring(0, 'h1C), RowRing, "ring 0 DROPS after the second epoch");
+      single_now(drops_after);
+      check((wr_after.rdata == 32'd0) == admitted && (drops_after.rdata == drops_before.rdata + 1) == !admitted,
+            $sformatf("ring 0 RD written with U %0d cycles before slot 0 of epoch round %0d: WR %0d, DROPS %0d to %0d",
+                      k + 1, two, wr_after.rdata, drops_before.rdata, drops_after.rdata));
+    end
+    single_now(wr(20'(CSH_TB_CTRL), 32'd0, RowTimebase, "CTRL clear"));
+  endtask
+
   initial begin
     #1;
     env = new(u_harness.axil, u_harness.axi, 2, u_harness.misc, Channels);
@@ -1178,6 +1231,7 @@ module tb_reg_timing;
     dump_counter();
     clear_stats();
     ring_ctrl();
+    ring_rd();
     $display("%0d accesses timed in all, %0d of them launched later than the cycle after their handshake",
              timed, late_launches);
     check(timed > 1000, $sformatf("only %0d accesses timed", timed));
