@@ -523,6 +523,22 @@ with start index 300 starts there, not late
 Measurement records written after the jump to the wrap are read but not
 compared, because the scoreboard places a record by its index.
 
+The cycle from which a write acts is tested at the top for the time base, the
+interrupt registers, the channel manager, the band interface (REQUANT,
+STAT_WINDOW, AGC), the mitigation unit (FLOOR, DETECT, GUARD, SWAP.ARM), the
+measurement ring (CTRL, RD), CLEAR_STATS of the dump manager and the lock unit,
+and the acquisition START and ABORT. The following are not tested at the top.
+The loop engine's CTRL, AID, NOM and coefficient writes against the issue of a
+dump, and the dump manager's INTCFG, SYNCCFG and SECCODE writes against the
+take of a dump, need a model that makes the loop record at the issue and the
+integration decision at the take, while the reference model makes both when
+the dump closes. The lock unit's thresholds and WINDOW_LOG2, the ring's SIZE,
+RECENTRE, AGC_TARGET and LOCKOUT are not written while the block runs, and
+AGC_CTRL only in slot 0, away from the slot 5 rule of a window's end.
+The acquisition registers that a START copies, and CODE_MEM, can only be
+written before the START, because the register slave serves one access at a
+time.
+
 Band drift
 ----------
 
