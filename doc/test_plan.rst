@@ -220,16 +220,29 @@ mode (two copies of the block)
 A reset of band A and one of band B in mid traffic, with the    ``mit_band_reset``
 AGC loops closed and band B in hybrid mode, an AGC read and a
 FLOOR write in the first core cycle after each
+FLOOR written to act in slots 0, 3, 5, 6, 7 and 12 of a round   ``mit_write_timing``
+with a floor update and SHIFT in slots 4 and 5, each read
+back in that round. DETECT writes that change only FULL or
+only MULT, acting in slots 1, 0 and 13 and restored six
+rounds later from slots 7, 0 and 6 (SHIFT 15, no guard), and
+POST 5 acting in slots 0 to 3 of a detection's round, with
+PULSES and BLANKED after each case. REQUANT from slots 0 to 2
+on band A and 12 and 13 on band B, STAT_WINDOW from slots 1,
+3 and 4, AGC in host mode, AGC in slots 9 and 10 of a
+window's last round with band A's loop on, and SWAP.ARM in
+slots 2 and 3 of the round that decides the swap
 ==============================================================  ==========================
 
 Each band is stopped for 45 band clocks before its reset, so that the model
 knows every sample that the band delivered. ``reset_domains`` resets band A 24
 band clocks after stopping it and compares every record over the reset with
-the model. It cuts band B off while it delivers samples and leaves out that
-band's samples from two rounds before the reset to the new start, because the
-band interface chapter gives the close of the FIFO's read side only as within
-two clock edges (Resets). A reset that cuts off a band while it delivers
-samples is otherwise covered by the unit tests only.
+the model. It cuts band B off while it delivers samples and compares that
+band exactly too. Its samples end at the round whose start takes the reset
+fault, the first round start cycle that begins on or after the second core
+clock edge after the assertion (band interface chapter, Resets), and the
+entries still in the FIFO are flushed. A reset that cuts off a band while it
+delivers samples with mitigation or the AGC loop on is covered by the unit
+tests only.
 
 Synchronization
 ---------------
@@ -297,6 +310,11 @@ Four windowed searches of signals whose code epochs lie 1.5 to  ``acq_accuracy``
 95 Hz from a bin. Every record must detect at the hypothesis
 of the signal's epoch and agree with the floating-point search
 of the same samples
+ABORT acting in slot 4 of the last round of snapshot sample 2   ``acq_abort_sample``
+to 6 of a capture started with NOW, each followed by a START
+in slot 12 of the same round: the capture index of every
+START, no search counted and no ``acq_done``, and the record
+of the last capture
 ==============================================================  ==========================
 
 Late updates and recentring
@@ -469,6 +487,15 @@ an armed channel, a code RAM read decided in the last code RAM
 cycle before a disable now takes effect and in the first after
 it, and DUMPS_FORWARDED read around the forward of a lone
 channel's dump
+CLEAR_STATS of the dump manager with U one and two cycles       ``reg_timing``
+before the forward of a lone channel's dump, and of the lock
+unit with U in the cycle in which the lock unit skips a dump
+of invalid samples and one cycle before
+The measurement ring's CTRL cleared with U two and three        ``reg_timing``
+cycles before slot 0 of an epoch round, and RD written past
+the only record of a ring of two records with U one to four
+cycles before it: WR and DROPS show whether the epoch's
+record was taken with the old or the new value
 Presets with U in each slot 0 to 13, forward by 1,500 to        ``preset_running``
 2,761 rounds and backward by 150 to 319, while seven channels
 track on both lanes, three in closed loop, and a channel on a
@@ -501,6 +528,22 @@ with start index 300 starts there, not late
 
 Measurement records written after the jump to the wrap are read but not
 compared, because the scoreboard places a record by its index.
+
+The cycle from which a write acts is tested at the top for the time base, the
+interrupt registers, the channel manager, the band interface (REQUANT,
+STAT_WINDOW, AGC), the mitigation unit (FLOOR, DETECT, GUARD, SWAP.ARM), the
+measurement ring (CTRL, RD), CLEAR_STATS of the dump manager and the lock unit,
+and the acquisition START and ABORT. The following are not tested at the top.
+The loop engine's CTRL, AID, NOM and coefficient writes against the issue of a
+dump, and the dump manager's INTCFG, SYNCCFG and SECCODE writes against the
+take of a dump, need a model that makes the loop record at the issue and the
+integration decision at the take, while the reference model makes both when
+the dump closes. The lock unit's thresholds and WINDOW_LOG2, the ring's SIZE,
+RECENTRE, AGC_TARGET and LOCKOUT are not written while the block runs, and
+AGC_CTRL only in slot 0, away from the slot 5 rule of a window's end.
+The acquisition registers that a START copies, and CODE_MEM, can only be
+written before the START, because the register slave serves one access at a
+time.
 
 Band drift
 ----------

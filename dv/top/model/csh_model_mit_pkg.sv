@@ -32,6 +32,22 @@ package csh_model_mit_pkg;
     bit     lockout;
   } agc_event_t;
 
+  // a host register write, placed at a point of the round in which it acts:
+  // 0 before the detection, 1 before the floor update, 2 before the floor seed, 3 after it
+  typedef enum int {
+    SetFloor,
+    SetDetect,
+    SetGuard,
+    SetRequant,
+    SetAgc,
+    SetAgcCtrl,
+    // the parts of a DETECT write, which reach a round by different slots
+    SetLevels,
+    SetShift,
+    SetArm
+  } mit_setting_e;
+
+
   function automatic longint sat16(longint x);
     if (x > 32767) return 32767;
     if (x < -32768) return -32768;
@@ -93,6 +109,15 @@ package csh_model_mit_pkg;
       return w;
     endfunction
   endclass
+
+  typedef struct {
+    longint       round;
+    int           point;
+    mit_setting_e what;
+    int           value[3];
+    csh_mit_bank  bank;
+    longint       index;
+  } mit_write_t;
 
   // AGC statistic and loop of one band interface
   class csh_agc_model;
@@ -221,6 +246,20 @@ package csh_model_mit_pkg;
     csh_agc_model agc;
     longint       floor_write_round[$];
     int           floor_write_value[$];
+    mit_write_t   timed[$];
+    // REQUANT follows the timed writes alone once one is placed
+    bit           own_threshold;
+    // floor after each point of a round, kept for the rounds a test asks for
+    bit           keep_floor[longint];
+    int           floor_at[longint][4];
+    bit           floor_updated[longint];
+    // the AGC integrator at the end of a round, kept for the rounds a test asks for
+    bit           keep_acc[longint];
+    longint       acc_at[longint];
+    // rounds in which PULSES and BLANKED count, kept when a test asks
+    bit           keep_counts;
+    longint       pulse_rounds[$];
+    longint       blanked_rounds[$];
 
     function new(int b, bit mitigated);
       band = b;
@@ -254,6 +293,107 @@ package csh_model_mit_pkg;
       blanked = 0;
       seeds = 0;
       agc = new();
+      own_threshold = 1'b0;
+      keep_counts = 1'b0;
+    endfunction
+
+    // a host write that holds its new value from slot `slot` of round `round`, placed by
+    // the requests-that-meet rules of the mitigation chapter and the band interface
+    // chapter's Requantizer and AGC sections
+    function void write_at(mit_setting_e what, longint round, int slot, int value[3]);
+      mit_write_t w;
+      w.what = what;
+      w.value = value;
+      w.round = round;
+      w.point = 0;
+      case (what)
+        SetFloor: w.point = (slot == 0) ? 0 : ((slot <= 5) ? 1 : ((slot == 6) ? 2 : 3));
+        SetDetect: begin
+          // MULT and FULL by slot 0 reach the round's detection, SHIFT by slot 4 its update
+          w.what = SetLevels;
+          if (slot != 0) w.round = round + 1;
+          place(w);
+          w.what = SetShift;
+          w.round = round;
+          if (slot <= 4) w.point = 1;
+          else w.round = round + 1;
+        end
+        SetGuard: if (slot > 2) w.round = round + 1;
+        SetRequant: begin
+          if (has_mit) begin
+            // selected in slot 12 of the round after the delay-line read
+            w.round = ((slot <= 12) ? round : round + 1) - 1;
+            w.point = 3;
+          end else if (slot > 1) begin
+            w.round = round + 1;
+          end
+          own_threshold = 1'b1;
+        end
+        // the integrator takes the window's step at the end of slot 9
+        SetAgc: if (slot >= 10) w.point = 3;
+        // a restart by slot 4 comes before the round's sample joins the window; a later
+        // one can meet the window's end, which tests do not place
+        SetAgcCtrl: if (slot > 4) $fatal(1, "band %0d: AGC_CTRL placed in slot %0d", band, slot);
+        default: ;
+      endcase
+      place(w);
+    endfunction
+
+    // SWAP.ARM written to act in slot `slot` of round `round`, with the standby bank and
+    // SWAP_INDEX written earlier; the swap decision of slot 2 sees an ARM that acts by slot 2
+    function void arm_at(csh_mit_bank b, longint index, longint round, int slot);
+      mit_write_t w;
+      w.what = SetArm;
+      w.round = (slot <= 2) ? round : round + 1;
+      w.point = 0;
+      w.bank = b.copy();
+      w.index = index;
+      place(w);
+    endfunction
+
+    function void place(mit_write_t w);
+      if (w.round < next_round) begin
+        $fatal(1, "band %0d: a write for round %0d comes after the model ran it", band, w.round);
+      end
+      timed.push_back(w);
+    endfunction
+
+    // writes due at a point of round r, in the order they were made
+    function void apply_due(longint r, int point);
+      int k;
+      k = 0;
+      while (k < timed.size()) begin
+        if (timed[k].round < r || (timed[k].round == r && timed[k].point <= point)) begin
+          mit_write_t w;
+          w = timed[k];
+          timed.delete(k);
+          case (w.what)
+            SetFloor: floor_value = w.value[0] & 'hFFFF;
+            SetLevels: begin
+              mult = w.value[0] & 255;
+              full_level = (w.value[0] >> 8) & 255;
+            end
+            SetShift: shift = (w.value[0] >> 16) & 15;
+            SetGuard: begin
+              pre = w.value[0] & 31;
+              post = (w.value[0] >> 8) & 255;
+            end
+            SetAgc: agc.set_word(w.value[0]);
+            SetArm: arm(w.bank, w.index);
+            SetAgcCtrl: begin
+              agc.loop = (w.value[0] & 1) != 0;
+              agc.window_log2 = (w.value[0] >> 8) & 15;
+              agc.gain = (w.value[0] >> 16) & 255;
+              agc.restart();
+            end
+            default: threshold = '{w.value[0], w.value[1], w.value[2]};
+          endcase
+        end else begin
+          k++;
+        end
+      end
+      if (keep_floor.exists(r)) floor_at[r][point] = floor_value;
+      if (point == 3 && keep_acc.exists(r)) acc_at[r] = agc.acc;
     endfunction
 
     // a host FLOOR write in round r; tests place it where no valid sample meets it
@@ -283,6 +423,7 @@ package csh_model_mit_pkg;
         void'(floor_write_round.pop_front());
         floor_value = floor_write_value.pop_front() & 'hFFFF;
       end
+      apply_due(r, 0);
       if (!has_mit) begin
         band_out_t o;
         int seed;
@@ -294,9 +435,11 @@ package csh_model_mit_pkg;
         if (popped.valid) begin
           void'(agc.take(r, magnitude8(popped.i) + magnitude8(popped.q), 1'b0, 1'b0, seed));
         end
+        apply_due(r, 3);
         return;
       end
       detect(fresh, popped);
+      apply_due(r, 1);
       m = r + 2;
       delayed(r, m);
     endfunction
@@ -339,20 +482,26 @@ package csh_model_mit_pkg;
         full = 1'b0;
       end
       envelope = magnitude8(s.i) + magnitude8(s.q);
-      if (s.valid && pulse) pulses++;
+      if (s.valid && pulse) begin
+        pulses++;
+        if (keep_counts) pulse_rounds.push_back(r);
+      end
 
       // floor update, then the AGC window and its seed
       if (s.valid && !pulse) begin
         longint diff;
         diff = (longint'(envelope) <<< 7) - longint'(floor_value);
         floor_value = int'(longint'(floor_value) + (diff >>> shift)) & 'hFFFF;
+        if (keep_floor.exists(r)) floor_updated[r] = 1'b1;
       end
+      apply_due(r, 2);
       if (s.valid) begin
         if (agc.take(r, envelope, pulse, 1'b1, seed)) begin
           floor_value = seed & 'hFFFF;
           seeds++;
         end
       end
+      apply_due(r, 3);
 
       // swap decision for the sample entering the notches
       if (armed && (m - swap_index) >= 0) begin
@@ -419,6 +568,7 @@ package csh_model_mit_pkg;
         if ((live.mode == MitBlank && pulse) || (live.mode == MitHybrid && full)) begin
           o.blanked = 1'b1;
           blanked++;
+          if (keep_counts) blanked_rounds.push_back(r + 1);
         end else begin
           o.i = requant_q5(vi, threshold);
           o.q = requant_q5(vq, threshold);

@@ -1059,6 +1059,137 @@ module tb_reg_timing;
     timed_commit(c, short_row(start), 1'b1);
   endtask
 
+  // CLEAR_STATS of the dump manager clears the events up to U + 1, so the forward of a
+  // closing pass (head + 13) is cleared from U = head + 12 and counted from U = head + 11.
+  // That of the lock unit clears the events up to U, and a dump of invalid samples is
+  // skipped two cycles after the lock unit takes it (head + 15), so it is cleared from
+  // U = head + 15 and counted from U = head + 14.
+  task automatic clear_stats();
+    int c;
+    longint start;
+    c = 12;
+    start = index_at(cycle) + 100;
+    timed_commit(c, short_row(start));
+    for (int k = 0; k < 4; k++) begin
+      longint head;
+      reg_access clear;
+      reg_access count;
+      bit cleared;
+      head = cycle_at(csh_round_map::count_of(start + 512 + 256 * (k + 1) - 1), c % SLOTS);
+      cleared = (k % 2 == 0);
+      if (k < 2) begin
+        clear = wr(20'(CSH_DUMP_CTRL), CSH_DUMP_CTRL_CLEAR_STATS, RowDump, "DUMP_CTRL CLEAR_STATS at a forward");
+        single(clear, head + (cleared ? 12 : 11));
+        count = rd(20'(CSH_DUMPS_FORWARDED), RowDump, "DUMPS_FORWARDED after CLEAR_STATS");
+      end else begin
+        clear = wr(csh_regs::lock_ctrl(), CSH_LOCK_CTRL_CLEAR_STATS | 32'h0305, RowLock,
+                   "LOCK_CTRL CLEAR_STATS at a skipped dump");
+        single(clear, head + (cleared ? 15 : 14));
+        count = rd(20'(CSH_LOCK_SKIPPED), RowLock, "LOCK_SKIPPED after CLEAR_STATS");
+      end
+      single(count, head + 60);
+      check(count.rdata == (cleared ? 32'd0 : 32'd1),
+            $sformatf("%s with U %0d cycles from the closing head: %s reads %0d", clear.what, clear.u - head,
+                      count.what, count.rdata));
+    end
+    timed_commit(c, short_row(start), 1'b1);
+  endtask
+
+  // the measurement ring decides each epoch's record in slot 0 of the epoch round, and a
+  // record taken from U + 3 sees the new CTRL: ENABLE cleared with U three cycles before
+  // that slot writes no record, and cleared with U two cycles before lets it be written
+  task automatic ring_ctrl();
+    longint first;
+    longint period;
+    reg_access a;
+    logic [31:0] wr_before;
+    period = 400;
+    single_now(wr(csh_regs::ring(0, 'h14), 32'd0, RowRing, "ring 0 CTRL off"));
+    single_now(wr(csh_regs::ring(0, 'h00), env.meas_ring.base[31:0], RowRing, "ring 0 BASE_LO"));
+    single_now(wr(csh_regs::ring(0, 'h04), {24'd0, env.meas_ring.base[39:32]}, RowRing, "ring 0 BASE_HI"));
+    single_now(wr(csh_regs::ring(0, 'h08), 32'(env.meas_ring.size_bytes), RowRing, "ring 0 SIZE"));
+    single_now(wr(csh_regs::ring(0, 'h14), 32'd1, RowRing, "ring 0 CTRL on"));
+    single_now(wr(20'(CSH_TB_EPOCH_PERIOD), 32'(period), RowTimebase, "EPOCH_PERIOD"));
+    first = index_at(cycle) + 100;
+    single_now(wr(20'(CSH_TB_EPOCH_FIRST_LO), first[31:0], RowTimebase, "EPOCH_FIRST_LO"));
+    single_now(wr(20'(CSH_TB_EPOCH_FIRST_HI), {16'd0, first[47:32]}, RowTimebase, "EPOCH_FIRST_HI"));
+    single_now(wr(20'(CSH_TB_CTRL), 32'(CSH_TB_CTRL_EPOCH_EN), RowTimebase, "CTRL with EPOCH_EN"));
+    a = rd(csh_regs::ring(0, 'h0C), RowRing, "ring 0 WR");
+    single(a, cycle_at(csh_round_map::count_of(first + period / 2), 0));
+    wr_before = a.rdata;
+    for (int k = 0; k < 4; k++) begin
+      longint decide;
+      reg_access after;
+      bit written;
+      decide = cycle_at(csh_round_map::count_of(first + period * (k + 1)), 0);
+      written = (k % 2 == 1);
+      a = wr(csh_regs::ring(0, 'h14), 32'd0, RowRing, "ring 0 CTRL off at an epoch");
+      single(a, decide - (written ? 2 : 3));
+      after = rd(csh_regs::ring(0, 'h0C), RowRing, "ring 0 WR after an epoch");
+      single(after, decide + SLOTS * (period / 2));
+      check((after.rdata != wr_before) == written,
+            $sformatf("ring 0 CTRL cleared with U %0d cycles before slot 0 of epoch round %0d: WR %0d, before %0d",
+                      decide - a.u, first + period * (k + 1), after.rdata, wr_before));
+      wr_before = after.rdata;
+      single_now(wr(csh_regs::ring(0, 'h14), 32'd1, RowRing, "ring 0 CTRL on"));
+    end
+    check(wr_before != 32'd0, "no measurement record was written");
+    single_now(wr(20'(CSH_TB_CTRL), 32'd0, RowTimebase, "CTRL clear"));
+  endtask
+
+  // a ring of two measurement records holds one record and 8 bytes short of a second, so
+  // the second epoch's record is admitted only when an RD write past the first reaches
+  // the ring by its decision. A record taken in U + 2 or earlier sees the old RD, the
+  // ring takes none in U + 3 and U + 4, and the decision moves to U + 5 and sees the new
+  // one. U from one to four cycles before slot 0 of the epoch round is swept.
+  task automatic ring_rd();
+    longint first;
+    longint period;
+    int record_bytes;
+    record_bytes = env.meas_ring.record_bytes;
+    period = 400;
+    single_now(wr(20'(CSH_TB_EPOCH_PERIOD), 32'(period), RowTimebase, "EPOCH_PERIOD"));
+    first = index_at(cycle) + 100;
+    single_now(wr(20'(CSH_TB_EPOCH_FIRST_LO), first[31:0], RowTimebase, "EPOCH_FIRST_LO"));
+    single_now(wr(20'(CSH_TB_EPOCH_FIRST_HI), {16'd0, first[47:32]}, RowTimebase, "EPOCH_FIRST_HI"));
+    single_now(wr(20'(CSH_TB_CTRL), 32'(CSH_TB_CTRL_EPOCH_EN), RowTimebase, "CTRL with EPOCH_EN"));
+    for (int k = 0; k < 4; k++) begin
+      longint one;
+      longint two;
+      reg_access a;
+      reg_access wr_after;
+      reg_access drops_before;
+      reg_access drops_after;
+      bit admitted;
+      one = first + period * (2 * k + 1);
+      two = one + period;
+      admitted = (k >= 2);
+
+      // an empty ring of two records, then the first record
+      single(wr(csh_regs::ring(0, 'h14), 32'd0, RowRing, "ring 0 CTRL off"), cycle_at(csh_round_map::count_of(one - 50), 0));
+      single_now(wr(csh_regs::ring(0, 'h08), 32'(2 * record_bytes), RowRing, "ring 0 SIZE of two records"));
+      single_now(wr(csh_regs::ring(0, 'h14), 32'd1, RowRing, "ring 0 CTRL on"));
+      a = rd(csh_regs::ring(0, 'h0C), RowRing, "ring 0 WR after one record");
+      single(a, cycle_at(csh_round_map::count_of(one + period / 2), 0));
+      check(a.rdata == 32'(record_bytes), $sformatf("ring 0 WR %0d after one record of %0d bytes", a.rdata,
+                                                   record_bytes));
+      drops_before = rd(csh_regs::ring(0, 'h1C), RowRing, "ring 0 DROPS");
+      single_now(drops_before);
+
+      // RD past the first record, with U 1 to 4 cycles before the second record's decision
+      a = wr(csh_regs::ring(0, 'h10), 32'(record_bytes), RowRing, "ring 0 RD past the first record");
+      single(a, cycle_at(csh_round_map::count_of(two), 0) - (k + 1));
+      wr_after = rd(csh_regs::ring(0, 'h0C), RowRing, "ring 0 WR after the second epoch");
+      single(wr_after, cycle_at(csh_round_map::count_of(two + period / 2), 0));
+      drops_after = rd(csh_regs::ring(0, 'h1C), RowRing, "ring 0 DROPS after the second epoch");
+      single_now(drops_after);
+      check((wr_after.rdata == 32'd0) == admitted && (drops_after.rdata == drops_before.rdata + 1) == !admitted,
+            $sformatf("ring 0 RD written with U %0d cycles before slot 0 of epoch round %0d: WR %0d, DROPS %0d to %0d",
+                      k + 1, two, wr_after.rdata, drops_before.rdata, drops_after.rdata));
+    end
+    single_now(wr(20'(CSH_TB_CTRL), 32'd0, RowTimebase, "CTRL clear"));
+  endtask
+
   initial begin
     #1;
     env = new(u_harness.axil, u_harness.axi, 2, u_harness.misc, Channels);
@@ -1098,6 +1229,9 @@ module tb_reg_timing;
     event_marks();
     channel_state();
     dump_counter();
+    clear_stats();
+    ring_ctrl();
+    ring_rd();
     $display("%0d accesses timed in all, %0d of them launched later than the cycle after their handshake",
              timed, late_launches);
     check(timed > 1000, $sformatf("only %0d accesses timed", timed));
