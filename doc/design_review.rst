@@ -506,7 +506,9 @@ not exist says so.
      - The step is formed from the written value when a write lands in the
        step's slot. Assertion ``StepFromFloorInPlace``.
      - ``make test-mitigation`` (FLOOR writes acting in slots 4, 5, 6 and 7
-       against the rule, failing on the old blanker)
+       against the rule, failing on the old blanker), ``make
+       test-mit_write_timing`` at the top (a FLOOR write acting in slot 5
+       against the model)
    * - 46
      - A DETECT write acting in slot 1 reaches one detection with its FULL
        field and not its MULT field, because MULT enters the threshold product
@@ -515,7 +517,9 @@ not exist says so.
      - FULL is taken in slot 0 with MULT. Assertion ``FullTakenWithMult``.
      - ``make test-mitigation`` (FULL changes acting in slots 0 and 1 against
        the same change of MULT, pulse and blanked counts, failing on the old
-       blanker)
+       blanker), ``make test-mit_write_timing`` at the top (a FULL
+       change from slot 1 against a MULT change, PULSES, BLANKED and the
+       records against the model)
    * - 47
      - An ABORT acting in slot 4 of the last round of a snapshot sample left
        the capture's round use set, because the stop was a branch behind the
@@ -524,7 +528,10 @@ not exist says so.
      - A stop clears the round's use in every cycle, ahead of the stage
        branches.
      - ``make test-acq`` (an ABORT in slot 4 for five snapshot samples and in
-       every slot of one, failing on the old capture)
+       every slot of one, failing on the old capture), ``make
+       test-acq_abort_sample`` at the top, where the stray sample fails only
+       the block's own assertion ``CaptureOnlyWhenRunning``, because the next
+       capture start clears it before it reaches a port
    * - 48
      - A commit with ``load_freq`` clear that re-codes a running channel to a
        shorter code keeps the lane's running code word, while the commit check
