@@ -590,13 +590,28 @@ package csh_tb_env_pkg;
       model.loop_cfg[c] = cfg;
     endtask
 
+    // answer that the model gives a COMMIT write; disable now sends its row unchecked
+    function logic [1:0] commit_answer(commit_cmd_e cmd, chan_cfg_t cfg);
+      if (cmd == CmdCommit && csh_model::commit_refused(cfg)) return RESP_SLVERR;
+      return RESP_OKAY;
+    endfunction
+
+    // the answer against the model's, and the model takes the commit only when it accepts it
+    function void commit_taken(int c, commit_cmd_e cmd, chan_cfg_t cfg, logic [1:0] resp);
+      logic [1:0] expected;
+      expected = commit_answer(cmd, cfg);
+      check(resp == expected, $sformatf("commit of channel %0d answered %0d, the model gives %0d", c,
+                                        resp, expected));
+      if (expected == RESP_OKAY) model.commit(c, cmd, cfg, host.last_hs_cycle - round0_cycle);
+      else $display("commit of channel %0d refused", c);
+    endfunction
+
     // commit of the shadow row; the model learns when the write was taken
     task automatic commit(int c, chan_cfg_t cfg, commit_cmd_e cmd = CmdCommit);
       logic [1:0] resp;
       if (cmd == CmdCommit) write_shadow(c, cfg);
       host.write(csh_regs::commit(), 32'(c) | (cmd == CmdDisableNow ? 32'h100 : 32'h0), resp);
-      check(resp == RESP_OKAY, $sformatf("commit of channel %0d answered %0d", c, resp));
-      model.commit(c, cmd, cfg, host.last_hs_cycle - round0_cycle);
+      commit_taken(c, cmd, cfg, resp);
       check(host.last_resp_cycle - host.last_hs_cycle <= 40 + 8,
             $sformatf("commit of channel %0d answered after %0d cycles", c,
                       host.last_resp_cycle - host.last_hs_cycle));
@@ -679,8 +694,7 @@ package csh_tb_env_pkg;
       end
       while (cycle < target - 1) @(posedge host.vif.clk);
       host.write(csh_regs::commit(), 32'(c), resp, 4'hF, 1'b1);
-      check(resp == RESP_OKAY, $sformatf("commit of channel %0d answered %0d", c, resp));
-      model.commit(c, CmdCommit, cfg, host.last_hs_cycle - round0_cycle);
+      commit_taken(c, CmdCommit, cfg, resp);
       $display("commit of channel %0d: handshake %0d cycles from its pass in round %0d", c,
                host.last_hs_cycle - (cycle_of_round(r) + longint'(c % 14)), r);
     endtask
@@ -953,8 +967,7 @@ package csh_tb_env_pkg;
       logic [1:0] resp;
       host.write(csh_regs::commit(), 32'(c) | (cmd == CmdDisableNow ? 32'h100 : 32'h0), resp,
                  4'hF, no_delay);
-      check(resp == RESP_OKAY, $sformatf("commit of channel %0d answered %0d", c, resp));
-      model.commit(c, cmd, cfg, host.last_hs_cycle - round0_cycle);
+      commit_taken(c, cmd, cfg, resp);
       check(host.last_resp_cycle - host.last_hs_cycle <= 40 + 8,
             $sformatf("commit of channel %0d answered after %0d cycles", c,
                       host.last_resp_cycle - host.last_hs_cycle));

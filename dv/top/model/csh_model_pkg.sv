@@ -1417,6 +1417,18 @@ package csh_model_pkg;
       return (len <<< 32) < longint'(csh_corr_lane_pkg::MIN_CODE_PERIOD) * x;
     endfunction
 
+    // COMMIT rows answered with SLVERR and never sent to the lane
+    static function bit commit_refused(chan_cfg_t row);
+      longint len;
+      len = longint'(row.code.len_m1) + 1;
+      if (row.start_chip > row.code.len_m1 || row.code_freq[31]) return 1'b1;
+      if (short_period(len, longint'(row.code_freq))) return 1'b1;
+      // The lane keeps its running word, which can be any value below 2^32. Such a word
+      // moves less than a chip a sample, so only a code of MIN_CODE_PERIOD chips or more
+      // is sure of a long enough period.
+      return !row.load_freq && len < longint'(csh_corr_lane_pkg::MIN_CODE_PERIOD);
+    endfunction
+
     function void note_discard(csh_chan_model m);
       m.flags_seen.discarded = 1'b1;
       m.pass_discard = 1'b1;
