@@ -134,7 +134,7 @@ module tb_commit_disable;
   // later one, finds an idle channel and starts it at the first pass that sees it and has
   // reached its start index.
   task automatic trial(int c, int offset, int kind, inout longint epoch, input longint start = -1,
-                       input bit load_on_disable = 1'b0);
+                       input bit own_words = 1'b0);
     outcome_t x;
     chan_cfg_t first;
     chan_cfg_t second;
@@ -156,8 +156,10 @@ module tb_commit_disable;
     second = variant_config((v + 1) % Variants, x.start_index);
     first = second;
     first.disable_ch = 1'b1;
-    first.load_freq = load_on_disable;
-    if (load_on_disable) begin
+    // A row with load_freq clear on this code is refused, so every disabling commit loads
+    // words, the running ones unless the trial gives its own.
+    first.load_freq = 1'b1;
+    if (own_words) begin
       first.carr_freq = second.carr_freq + DisableCarrStep;
       first.code_freq = second.code_freq - DisableCodeStep;
     end

@@ -106,11 +106,11 @@ module tb_commit_replace;
     longint second_seen;
     int v;
 
+    // Both rows load the running words, because a row with load_freq clear on this code
+    // is refused.
     v = variant[c];
     first = variant_config((v + 1) % Variants, 0);
-    first.load_freq = 1'b0;
     second = variant_config((v + 2) % Variants, 0);
-    second.load_freq = 1'b0;
 
     env.write_shadow(c, first);
     commit_write_at(c, first, epoch, first_offset);

@@ -53,8 +53,9 @@ module tb_queue_replace;
     x0 = env.epoch_after(c, round_now() + 40);
     check(x0 > 0, $sformatf("channel %0d has no next code epoch", c));
     gen_before = env.model.cand[c][0].gen;
+    // The re-commit loads the running words, because a row with load_freq clear on this
+    // code is refused.
     plain = cfg;
-    plain.load_freq = 1'b0;
     plain.loop_reset = 1'b0;
     env.commit(c, plain);
 
@@ -111,7 +112,6 @@ module tb_queue_replace;
     env.poll_rings = 1'b0;
     gen_before = env.model.cand[c][0].gen;
     reset_cfg = cfg;
-    reset_cfg.load_freq = 1'b0;
     reset_cfg.loop_reset = 1'b1;
     env.commit(c, reset_cfg);
     for (int k = 0; k < Channels; k++) env.set_intcfg(k, Periods, phase, 1'b1);

@@ -171,12 +171,13 @@ module tb_slew_stale;
                     records, n));
   endtask
 
-  // a plain commit of the running configuration that re-seeds the loops, applied at the
-  // channel's next code epoch at least 20 rounds ahead
+  // A plain commit of the running configuration that re-seeds the loops, applied at the
+  // channel's next code epoch at least 20 rounds ahead. It loads the running words, because
+  // a row with load_freq clear on this code is refused.
   task automatic reseed_commit(int c, chan_cfg_t cfg, output longint epoch);
     csh_chan_model m;
     epoch = env.epoch_after(c, round_now() + 20);
-    cfg.load_freq = 1'b0;
+    cfg.load_freq = 1'b1;
     cfg.loop_reset = 1'b1;
     env.commit(c, cfg);
     m = env.model.cand[c][0];
