@@ -393,6 +393,14 @@ committed word decides (refused, then applied). A slew at
 the pass of a re-code from 25 chips at the bound to 100 chips
 is refused under the old length. ``REFUSED`` rises by one for
 each refusing pass and equals the model's count
+Commits with ``load_freq`` clear, which keep the running code   ``code_bound``
+word. A re-code of the 100-chip channel at ``w`` to 25 chips
+with the bound word in its row is refused with SLVERR, as is
+one to 254 chips, and one to 255 chips applies. With
+``load_freq`` set, a 25-chip row one word above the bound is
+refused and one at the bound applies. After each refused
+commit ``CHAN_STATUS`` shows no commit pending and the same
+generation, and the channel keeps its bank and records
 A lock record on its way to its lane when a forward preset of   ``late_lock``
 5,000 rounds lands. It applies late: ``LATE_UPDATE`` 1, the
 ``loop_late`` interrupt and ``late_update`` in one entry of
@@ -440,8 +448,9 @@ Case                                                            Test
 The first response cycle of every row of the timing table, for  ``reg_timing``
 accesses whose U falls in five round slots (all 14 for the
 coefficient, code RAM, COMMIT and shadow rows), refused
-accesses of each row (a start chip past the code and a
-254-sample period among them), DECERR windows, and unaligned
+accesses of each row (a start chip past the code, a 254-sample
+period and ``load_freq`` clear on a 15-chip code among them),
+DECERR windows, and unaligned
 and strobe-free accesses answered from U
 A write and a read presented in the same cycle, a write and a   ``reg_timing``
 read waiting together behind a slower access, and six runs of

@@ -22,6 +22,8 @@ module tb_code_bound;
   // 100 chips: the largest code word w with short(w + 2^30) false, about 703 samples a period
   localparam logic [31:0] SlewWord = 32'd610_559_076;
   localparam longint LongPeriod = 704;
+  // 255 chips of the C/A code at w, about 1,794 samples a period
+  localparam longint TruncPeriod = 1794;
 
   csh_tb_harness #(
     .LargeBuild (1'b0)
@@ -114,13 +116,44 @@ module tb_code_bound;
     env.poll_rings = 1'b1;
   endtask
 
+  // A refused commit leaves no commit pending and the generation where it was, and the
+  // model takes nothing from it.
+  task automatic refused_commit(int c, chan_cfg_t cfg, string step);
+    logic [31:0] status;
+    logic [7:0] gen_before;
+    check(csh_model::commit_refused(cfg), $sformatf("%s: the model accepts the row", step));
+    gen_before = env.model.cand[c][0].gen;
+    env.commit(c, cfg);
+    env.chan_status(c, status);
+    $display("index %0d: %s, CHAN_STATUS of channel %0d %h", round_now(), step, c, status);
+    check(status[16] == 1'b0 && status[15:8] == gen_before,
+          $sformatf("%s: CHAN_STATUS %h, no commit pending and generation %0d expected", step,
+                    status, gen_before));
+  endtask
+
+  // a commit that the model takes, applied at the channel's next code epoch
+  task automatic taken_commit(int c, chan_cfg_t cfg, string step);
+    logic [7:0] gen_before;
+    longint epoch;
+    check(!csh_model::commit_refused(cfg), $sformatf("%s: the model refuses the row", step));
+    gen_before = env.model.cand[c][0].gen;
+    env.commit(c, cfg);
+    epoch = env.epoch_after(c, round_now() + 2);
+    env.wait_round(epoch + 40);
+    check(env.model.cand[c][0].gen == gen_before + 8'd1 &&
+          env.model.cand[c][0].active.code.len_m1 == cfg.code.len_m1,
+          $sformatf("%s: the model did not apply the commit at %0d", step, epoch));
+  endtask
+
   initial begin
     chan_cfg_t cfg;
     chan_cfg_t short_cfg;
+    chan_cfg_t recode_cfg;
     longint start_round;
     longint grid;
     int accepted;
     int code_long;
+    int code_ca;
     code_cfg_t code;
     sat_t s;
 
@@ -257,6 +290,42 @@ module tb_code_bound;
     cfg.loop_reset = 1'b0;
     slew_at_commit(ChanRecode, cfg, -1);
     check_state("slew at the pass that re-codes to 100 chips", SlewWord, 6, 0, ChanRecode);
+
+    // With load_freq clear the lane keeps its running word, so a code under 255 chips is
+    // refused whatever the row's word. At w the 25 chips would last 176 samples.
+    recode_cfg = short_cfg;
+    recode_cfg.load_freq = 1'b0;
+    recode_cfg.loop_reset = 1'b0;
+    refused_commit(ChanLong, recode_cfg, "25 chips with load_freq clear at w");
+    env.wait_round(round_now() + 2 * LongPeriod);
+    check_state("after the refused re-code to 25 chips", SlewWord, 6, 3, ChanLong);
+    check(env.model.cand[ChanLong][0].active.code.len_m1 == CHIP_W'(99), "channel 18 left its 100-chip code");
+
+    // 254 chips are refused and 255 taken
+    code_ca = -1;
+    foreach (env.codes[k]) if (env.codes[k].len_m1 == 1022) code_ca = k;
+    check(code_ca >= 0, "the case has no 1,023-chip code");
+    recode_cfg = cfg;
+    recode_cfg.code = env.codes[code_ca];
+    recode_cfg.code.boc = 1'b0;
+    recode_cfg.code.tap_off = cfg.code.tap_off;
+    recode_cfg.code.len_m1 = CHIP_W'(253);
+    recode_cfg.load_freq = 1'b0;
+    refused_commit(ChanLong, recode_cfg, "254 chips with load_freq clear");
+    recode_cfg.code.len_m1 = CHIP_W'(254);
+    taken_commit(ChanLong, recode_cfg, "255 chips with load_freq clear");
+    env.wait_round(round_now() + 2 * TruncPeriod);
+    check_state("255 chips at w", SlewWord, 6, 3, ChanLong);
+
+    // with load_freq set a short code is judged by the row's word
+    recode_cfg = short_cfg;
+    recode_cfg.loop_reset = 1'b0;
+    recode_cfg.code_freq = BoundWord + 32'd1;
+    refused_commit(ChanRecode, recode_cfg, "25 chips loading one word above the bound");
+    recode_cfg.code_freq = BoundWord;
+    taken_commit(ChanRecode, recode_cfg, "25 chips loading the word at the bound");
+    env.wait_round(round_now() + 2 * Period);
+    check_state("25 chips at the bound again", BoundWord, 6, 0, ChanRecode);
     env.wait_round(round_now() + LongPeriod);
     env.drain();
     env.check_no_late();

@@ -552,6 +552,14 @@ module tb_reg_timing;
                                                "shadow write", RESP_OKAY, 22), w % SLOTS);
     single_now(wr(csh_regs::commit(), 32'd22, RowCommitRefused, "COMMIT of a row with a 254-sample period",
                   RESP_SLVERR, 22));
+    // load_freq clear on a code under 255 chips, with a word that a loading row may have
+    cfg = short_row(64'h7FFF_0000);
+    cfg.load_freq = 1'b0;
+    check(csh_model::commit_refused(cfg), "the model accepts a row with load_freq clear on 15 chips");
+    for (int w = 0; w < 19; w++) single_now(wr(csh_regs::shadow(26, w), cfg_word(cfg, w), RowShadow,
+                                               "shadow write", RESP_OKAY, 26), w % SLOTS);
+    single_now(wr(csh_regs::commit(), 32'd26, RowCommitRefused, "COMMIT of a row with load_freq clear on 15 chips",
+                  RESP_SLVERR, 26));
     for (int c = 0; c < SLOTS; c++) begin
       int chan;
       chan = (c % 2 == 0) ? c : c + 14;
@@ -565,6 +573,13 @@ module tb_reg_timing;
       value = a.rdata;
     end
     check(value[1:0] == 2'd0 && value[16] == 1'b0, $sformatf("CHAN_STATUS of channel 20 %h after a refused commit", value));
+    begin
+      reg_access a;
+      a = rd(csh_regs::chan_status(26), RowStatus, "CHAN_STATUS after a refused commit");
+      single_now(a);
+      value = a.rdata;
+    end
+    check(value[1:0] == 2'd0 && value[16] == 1'b0, $sformatf("CHAN_STATUS of channel 26 %h after a refused commit", value));
   endtask
 
   // a write and a read waiting together, writes and reads behind slow accesses, and runs of
