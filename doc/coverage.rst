@@ -228,10 +228,12 @@ run has no Verilator result on any of these trees.
 Test                   Result under Verilator
 =====================  =======================================================================
 ``pps_event``          passed on the present tree (``make ci``)
-``slew_stale``         passed on a tree that lacked the timing changes, the channel manager's
-                       registered write enable and the cover counters
-``code_bound``,        passed on a tree with the model's rule for a disable now at the pass of
-``queue_replace``      a code epoch and the slews placed at a commit's pass
+``code_bound``,        passed on a tree with the refusal of a commit without ``load_freq`` on
+``commit_disable``,    a code under 255 chips, in the block and in the model
+``commit_replace``,
+``queue_replace``,
+``reg_timing``,
+``slew_stale``
 ``random_mix``,        passed on an earlier tree with the model's
 ``preset_running``,    changes alone and none of the design changes
 ``reset_domains``,
@@ -242,8 +244,7 @@ Test                   Result under Verilator
 ``isolation``          passed on an earlier tree with the merged
                        isolation test and none of the design changes
 ``acq_boc``,           passed on an earlier tree with the cover
-``commit_disable``,    properties and none of the design changes
-``corners``,
+``corners``,           properties and none of the design changes
 ``disable_cases``,
 ``irq_and_regs``,
 ``mit_swap``,
