@@ -524,6 +524,8 @@ package csh_model_pkg;
     bit              sy_pol;
     int              sy_m;
     int              sy_loss;
+    bit              sy_verify;
+    int              sy_starts;
     bit              sy_search_new;
     int              sy_bins[20];
     int              sy_rounds;
@@ -590,6 +592,8 @@ package csh_model_pkg;
       sy_pol = 1'b0;
       sy_m = 0;
       sy_loss = 0;
+      sy_verify = 1'b0;
+      sy_starts = 0;
       sy_search_new = 1'b0;
       sy_bins = '{default: 0};
       sy_rounds = 0;
@@ -656,6 +660,7 @@ package csh_model_pkg;
       c.sy_j_known = sy_j_known; c.sy_j = sy_j; c.sy_align_wait = sy_align_wait;
       c.sy_align_j = sy_align_j; c.sy_pos = sy_pos; c.sy_neg = sy_neg; c.sy_confirm = sy_confirm;
       c.sy_synced = sy_synced; c.sy_pol = sy_pol; c.sy_m = sy_m; c.sy_loss = sy_loss;
+      c.sy_verify = sy_verify; c.sy_starts = sy_starts;
       c.sy_search_new = sy_search_new; c.sy_bins = sy_bins; c.sy_rounds = sy_rounds; c.sy_p = sy_p;
       c.sy_prev_usable = sy_prev_usable; c.sy_prev_sign = sy_prev_sign;
       c.int_periods = int_periods; c.periods_in_int = periods_in_int;
@@ -2081,10 +2086,10 @@ package csh_model_pkg;
       span = sync_cfg[m.chan].len_m1 + 1;
       n = int_length[m.chan];
       phase = int_phase[m.chan];
-      // with synchronization the target is one period until synced, on phase 0
+      // with synchronization the target is one period until synced and while verifying, on phase 0
       if (sync_on) begin
         phase = 0;
-        if (!m.sy_synced) n = 1;
+        if (!m.sy_synced || m.sy_verify) n = 1;
       end
       post = 0;
       if (!int_enable[m.chan] || (m.dm_known && m.dm_len == n && m.dm_phase == phase)) begin
@@ -2167,6 +2172,8 @@ package csh_model_pkg;
       m.sy_written = 1'b0;
       if (cfg.mode == 0) begin
         m.sy_synced = 1'b0;
+        m.sy_verify = 1'b0;
+        m.sy_starts = 0;
         return;
       end
 
@@ -2175,29 +2182,58 @@ package csh_model_pkg;
         m.sy_synced = 1'b0;
         m.sy_search_new = 1'b1;
         m.sy_loss = 0;
+        m.sy_verify = 1'b0;
+        m.sy_starts = 0;
       end
 
       // a synced channel checks its sign and moves its position
       if (m.sy_synced) begin
         int m_first;
         bit rel;
+        bit bit_start;
+        bit checked;
+        bit verify_start;
         m_first = m.sy_m;
         m.sy_m = (m_first + n) % span;
-        if (!d.flags.invalid && !d.flags.truncated && !align_now) begin
-          rel = (cfg.mode == 1) ? (b ^ cfg.code[j_first % span] ^ cfg.code[m_first]) : b;
-          if ((cfg.mode == 2 || cfg.data) && m_first == 0) begin
-            m.sy_pol = rel;
-          end else if (rel != m.sy_pol) begin
+        rel = (cfg.mode == 1) ? (b ^ cfg.code[j_first % span] ^ cfg.code[m_first]) : b;
+        bit_start = (cfg.mode == 2 || cfg.data) && m_first == 0;
+        checked = !d.flags.invalid && !d.flags.truncated && !align_now;
+        verify_start = 1'b0;
+
+        // a truncated bit start sets the polarity but is not checked
+        if (bit_start && !d.flags.invalid && !align_now) begin
+          m.sy_pol = rel;
+          if (checked) begin
+            if (m.sy_loss > 0) m.sy_loss--;
+            if (m.sy_starts == 7) begin
+              m.sy_starts = 0;
+              m.sy_verify = 1'b1;
+              verify_start = 1'b1;
+              if (verbose) $display("model: channel %0d starts a sync verification at %0d", m.chan, d.index);
+            end else begin
+              m.sy_starts++;
+            end
+          end
+        end else if (checked) begin
+          m.sy_starts = 0;
+          if (rel != m.sy_pol) begin
             m.sy_loss++;
             if (m.sy_loss >= cfg.loss) begin
               m.sy_synced = 1'b0;
               m.sy_search_new = 1'b1;
               m.sy_loss = 0;
+              m.sy_verify = 1'b0;
               sync_lost++;
             end
           end else if (m.sy_loss > 0) begin
             m.sy_loss--;
           end
+        end
+
+        // the first later dump that leaves the last position of the cycle ends a verification
+        if (m.sy_verify && !verify_start && m.sy_m == span - 1) begin
+          m.sy_verify = 1'b0;
+          if (verbose) $display("model: channel %0d ends its sync verification at %0d", m.chan, d.index);
         end
         m.sy_prev_usable = usable;
         m.sy_prev_sign = b;
@@ -2253,6 +2289,8 @@ package csh_model_pkg;
             m.sy_m = last;
             m.sy_pol = m.sy_neg[last] && !m.sy_pos[last];
             m.sy_loss = 0;
+            m.sy_verify = 1'b0;
+            m.sy_starts = 0;
             sec_index = (last + 1) % span;
             m.sy_align_wait = 1'b1;
             m.sy_align_j = sec_index;
@@ -2300,6 +2338,8 @@ package csh_model_pkg;
                 m.sy_m = (span - bit_edge) % span;
                 m.sy_pol = b;
                 m.sy_loss = 0;
+                m.sy_verify = 1'b0;
+                m.sy_starts = 0;
                 sync_gained++;
               end
               m.sy_bins = '{default: 0};
