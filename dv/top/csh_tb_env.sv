@@ -25,6 +25,8 @@ package csh_tb_env_pkg;
     bit           sec_invert;
     int           data_ms;
     int           data_phase;
+    int           slip_period;
+    int           slip_periods;
   } sat_mod_t;
 
   typedef struct {
@@ -187,8 +189,8 @@ package csh_tb_env_pkg;
           int id;
           int invert;
           sat_mod_t x;
-          if ($fscanf(fd, "%h %h %h %h %h %h %h", id, x.sec_len, x.sec_code, x.sec_start, invert,
-                      x.data_ms, x.data_phase) != 7) break;
+          if ($fscanf(fd, "%h %h %h %h %h %h %h %h %h", id, x.sec_len, x.sec_code, x.sec_start, invert,
+                      x.data_ms, x.data_phase, x.slip_period, x.slip_periods) != 9) break;
           x.sec_invert = invert[0];
           sat_mods[id] = x;
         end

@@ -276,14 +276,19 @@ def period_modulation(sat, periods):
     secondary code starts at bit sec_start there, inverted when sec_invert is
     set, and data bits of data_ms periods have their first edge data_phase
     periods into the file. Data bits repeat data_pattern or come from their own
-    generator, so a case with data draws the same noise as one without.
+    generator, so a case with data draws the same noise as one without. A slip
+    makes both run slip_periods ahead from code period slip_period on.
     """
     if "secondary" not in sat and "data_phase" not in sat:
         return None
     bits = np.zeros(periods, dtype=np.uint8)
+    slip_period = sat.get("slip_period", 0)
+    slip_periods = sat.get("slip_periods", 0)
     index = np.arange(periods)
+    index = index + np.where(index >= slip_period, slip_periods, 0)
     info = {"sec_len": 0, "sec_code": 0, "sec_start": 0, "sec_invert": 0,
-            "data_ms": 0, "data_phase": 0, "data": []}
+            "data_ms": 0, "data_phase": 0, "data": [],
+            "slip_period": slip_period, "slip_periods": slip_periods}
     if "secondary" in sat:
         code = np.array([int(c) for c in sat["secondary"]], dtype=np.uint8)
         start = sat.get("sec_start", 0)
@@ -457,13 +462,14 @@ def main():
             if codes[name].get("memory", 0):
                 handle.write(f"{code_ids[name]:x} {codes[name]['len_m1'] + 1:x}\n")
 
-    # period modulation: id sec_len sec_code sec_start sec_invert data_ms data_phase (hex),
-    # with the data bits of each satellite in data_<id>.txt
+    # period modulation: id sec_len sec_code sec_start sec_invert data_ms data_phase
+    # slip_period slip_periods (hex), with the data bits of each satellite in data_<id>.txt
     with open(os.path.join(args.out, "sat_mod.txt"), "w", encoding="utf-8") as handle:
         for sat_id, info in sorted(sat_mods.items()):
             handle.write(f"{sat_id:x} {info['sec_len']:x} {info['sec_code']:x} "
                          f"{info['sec_start']:x} {info['sec_invert']:x} {info['data_ms']:x} "
-                         f"{info['data_phase']:x}\n")
+                         f"{info['data_phase']:x} {info['slip_period']:x} "
+                         f"{info['slip_periods']:x}\n")
             with open(os.path.join(args.out, f"data_{sat_id}.txt"), "w",
                       encoding="utf-8") as data_file:
                 data_file.write("".join(str(int(b)) for b in info["data"]) + "\n")
