@@ -246,7 +246,23 @@ The segment switch on the epoch wrap at the highest code rate   ``sync_secondary
 with a secondary code running
 Loss of sync by a half-cycle slew and its recovery, and a       ``sync_secondary``
 commit's restart, with ``LONG_SET`` given up and taken again
+Bit sync with ``PERIODS`` equal to the 20-period bit, on codes  ``sync_verify``
+of 300 and 255 samples: a verification after every 8 long
+dumps, bit edges moved by half a bit, the loss in the first
+verification after the move, a new search and long
+integrations on the moved edges
+A verification's first dump truncated after two periods when    ``sync_verify``
+the period after the long dump has 255 samples
+The 10-bit secondary code with data and 10-period               ``sync_verify``
+integrations, code and data moved by one period: the loss in
+the first verification after the move, the new alignment and
+long integrations on the moved cycle
 ==============================================================  ==========================
+
+``sync_verify`` runs its three channels in open loop on codes of 120 and 127
+chips, whose periods of 255 to 301 samples bring a verification within about
+55,000 rounds. The rule is stated in code periods, so these behave as the 20 ms
+setting of 50 bit/s data on 1 ms codes, where one verification takes 180 ms.
 
 Acquisition
 -----------
@@ -649,8 +665,8 @@ Which secondary bit the chips of the        Chip n-1 keeps the bit of the previo
 period where ``sec_index`` applies carry    index, and every chip of the new period, chip 0
                                             included, carries ``sec[sec_index]``.
 Where a bit search restarts after a loss    With cleared bins and position 0 for the period that
-                                            starts at the next dump's index (no test loses a bit
-                                            sync).
+                                            starts at the next dump's index (``sync_verify``
+                                            loses a bit sync on two channels).
 When a ``SYNCCFG`` or ``SECCODE`` write     Not checked. The tests write them while the channel
 restarts a channel                          is idle.
 When a record whose apply index a preset    At the first pass with ``r - apply_index >= 0``, and
@@ -662,6 +678,14 @@ its lane                                    (channel manager chapter). ``late_up
                                             slews where both ends give the same pass.
 Whether measurement epochs move with a      No. They keep counting rounds, so the epoch after a
 preset of the index                         jump comes ``EPOCH_PERIOD`` rounds after the last one.
+Whether a loss of sync or a restart ends a  Yes. The records cannot tell, because a channel that
+sync verification                           is not synced targets one period and the posting rule
+                                            then waits for position ``K - 1`` as at the end of a
+                                            verification.
+Whether a dump that is not checked breaks   No. Only a compared dump clears the count of bit
+"the eighth checked bit start in a row"     starts. No test places an invalid, truncated or
+                                            aligning dump among the bit starts that a
+                                            verification counts.
 Which samples fill the FIFO in the wait     Those written after the read side has been emptied,
 after a recentring                          one entry a cycle from the cycle after the recentring
                                             round start, and a sample is seen three cycles after
