@@ -250,7 +250,8 @@ Bit sync with ``PERIODS`` equal to the 20-period bit, on codes  ``sync_verify``
 of 300 and 255 samples: a verification after every 8 long
 dumps, bit edges moved by half a bit, the loss in the first
 verification after the move, a new search and long
-integrations on the moved edges
+integrations on the moved edges, with ``LONG_SET`` given up
+at every verification and taken again
 A verification's first dump truncated after two periods when    ``sync_verify``
 the period after the long dump has 255 samples
 The 10-bit secondary code with data and 10-period               ``sync_verify``
@@ -259,10 +260,10 @@ the first verification after the move, the new alignment and
 long integrations on the moved cycle
 ==============================================================  ==========================
 
-``sync_verify`` runs its three channels in open loop on codes of 120 and 127
-chips, whose periods of 255 to 301 samples bring a verification within about
-55,000 rounds. The rule is stated in code periods, so these behave as the 20 ms
-setting of 50 bit/s data on 1 ms codes, where one verification takes 180 ms.
+``sync_verify`` runs its three channels on codes of 120 and 127 chips, whose
+periods of 255 to 301 samples bring the first verification within 1.5 ms.
+The rule is stated in code periods, so these behave as the 20 ms setting of
+50 bit/s data on 1 ms codes, where one verification takes 180 ms.
 
 Acquisition
 -----------

@@ -11,6 +11,8 @@ module tb_sync_verify;
   localparam int ChSecondary = 2;
   localparam int Loss = 3;
   localparam int StartsPerCheck = 8;
+  localparam int ShortSet = 0;
+  localparam int LongSet = 1;
 
   localparam real Pi = 3.14159265358979323846;
 
@@ -19,6 +21,31 @@ module tb_sync_verify;
   ) u_harness ();
 
   csh_env env;
+
+  // A Costas PLL on the bit channels. Set 0 moves the carrier by a few tens of words per
+  // one-period dump and set 1 has no gains, so a dump that takes the wrong set changes the
+  // carrier phase of the next measurement entries. Sets 2 and 3 differ from both.
+  function automatic csh_loop_cfg loop_settings(int sat_id);
+    csh_loop_cfg cfg;
+    cfg = new();
+    cfg.aid = 0;
+    cfg.nom = env.sats[sat_id].code_word;
+    cfg.enable = 1'b1;
+    cfg.carr_mode = 1;
+    cfg.code_en = 1'b0;
+    cfg.costas = 1'b1;
+    cfg.set = ShortSet;
+    cfg.long_en = 1'b1;
+    cfg.long_set = LongSet;
+    cfg.bump_count = 0;
+    for (int s = 0; s < 4; s++) begin
+      cfg.coef_k[s] = '{2803 - 100 * s, 600, 40, 0, 0, 0, 0};
+      cfg.coef_s[s] = '{0, 4, 8, 0, 0, 0, 0};
+    end
+    cfg.coef_k[LongSet] = '{0, 0, 0, 0, 0, 0, 0};
+    cfg.coef_s[LongSet] = '{0, 0, 0, 0, 0, 0, 0};
+    return cfg;
+  endfunction
 
   function automatic csh_sync_cfg sync_settings(int sat_id);
     csh_sync_cfg cfg;
@@ -215,7 +242,47 @@ module tb_sync_verify;
     if (c == ChBitsShort) check(opened_late >= 1, "no run opened by a truncated dump of two periods");
   endtask
 
-  // the carrier offset of every open loop must leave the sign to the prompt's I sum
+  // The block's updates are compared through the carrier phase of every entry, so here the
+  // model's own choice of set is held against the lengths of the dumps the block wrote.
+  task automatic check_sets(int c);
+    csh_loop_state st;
+    prompt_rec_t previous;
+    bit have_previous;
+    int long_seen;
+    int short_seen;
+    int wrong;
+    st = env.model.cand[c][0].loop_state;
+    long_seen = 0;
+    short_seen = 0;
+    wrong = 0;
+    have_previous = 1'b0;
+    foreach (env.board.seen_prompts[k]) begin
+      prompt_rec_t p;
+      int found;
+      int expected;
+      int n;
+      p = env.board.seen_prompts[k];
+      if (int'(p.chan) != c) continue;
+      n = have_previous ? int'(8'(p.period_count[7:0] - previous.period_count[7:0])) : 1;
+      previous = p;
+      have_previous = 1'b1;
+      if (p.flags.truncated || p.flags.invalid) continue;
+      found = -1;
+      foreach (st.set_index[j]) if (st.set_index[j] == longint'(p.index)) found = j;
+      expected = (n > 1 && !p.flags.first) ? LongSet : ShortSet;
+      check(found >= 0, $sformatf("channel %0d: the dump at %0d never reached the model's loop", c, p.index));
+      if (found < 0) continue;
+      if (st.set_used[found] != expected) wrong++;
+      if (expected == LongSet) long_seen++;
+      else short_seen++;
+    end
+    $display("channel %0d: %0d one-period dumps and %0d long dumps through the loop, %0d on the wrong set", c,
+             short_seen, long_seen, wrong);
+    check(wrong == 0, $sformatf("channel %0d: %0d dumps took the wrong coefficient set", c, wrong));
+    check(long_seen >= 20 && short_seen >= 60, $sformatf("channel %0d: too few dumps through the loop", c));
+  endtask
+
+  // the carrier offset must leave the sign to the prompt's I sum
   task automatic check_carrier(int c, int sat_id);
     int found;
     found = 0;
@@ -270,7 +337,9 @@ module tb_sync_verify;
       env.load_code_ram(env.plan[p].chan, env.code_chips[s.code], RESP_OKAY, accepted);
     end
 
-    // open loops on the exact signal words
+    // open loops on the exact signal words, except for the carrier of the bit channels
+    env.set_loop(ChBitsLong, loop_settings(env.plan_sat(ChBitsLong)));
+    env.set_loop(ChBitsShort, loop_settings(env.plan_sat(ChBitsShort)));
     foreach (env.plan[p]) begin
       chan_cfg_t cfg;
       longint start_round;
@@ -283,6 +352,7 @@ module tb_sync_verify;
       start_round = env.start_index[0] + longint'(env.plan[p].start_us) * 4092 / 100;
       cfg = env.sat_config(sat_id, start_round, env.plan[p].tap_off);
       if (env.sat_mods[sat_id].sec_len > 0) cfg = env.with_secondary(cfg, sat_id);
+      cfg.loop_reset = (c == ChBitsLong || c == ChBitsShort);
       env.commit(c, cfg);
     end
 
@@ -293,6 +363,8 @@ module tb_sync_verify;
       check_channel(env.plan[p].chan, env.plan[p].sat);
       check_carrier(env.plan[p].chan, env.plan[p].sat);
     end
+    check_sets(ChBitsLong);
+    check_sets(ChBitsShort);
     env.host.read_ok(20'h05018, gained);
     env.host.read_ok(20'h0501C, lost);
     $display("SYNC_GAINED %0d, SYNC_LOST %0d, model %0d and %0d", gained, lost, env.model.sync_gained,
