@@ -470,8 +470,11 @@ not exist says so.
        compared, and the integrations then lengthen on the cycle again.
      - ``make test-dump_mgr`` (bit sync at 20 periods and a 10-bit code with
        data at 10 periods, a slip of half a bit and of one code period, the
-       loss found in the first verification and the sync found again). No
-       top-level test at 20 ms exists yet.
+       loss found in the first verification and the sync found again), and
+       ``make test-sync_verify`` at the top (bit sync at 20 periods on codes of
+       300 and 255 samples a period and a 10-bit code with data at 10
+       periods, the loss in the first verification after a slip and the sync
+       found again, every record against the model).
    * - 43
      - The acquisition record had no field for the second peak's Doppler bin,
        so software could not tell a second peak in another bin, such as a

@@ -747,7 +747,9 @@ compared. A synced channel therefore counts the checked bit starts since its
 last compared dump, in a count that every compared dump clears and that is 0
 when sync is declared or lost. A checked bit start that finds the count at 7
 clears it and starts a verification, so the eighth checked bit start in a row
-starts one. From that dump on, the channel targets one period until the
+starts one. A dump that is not checked leaves the count as it is, and a loss
+of sync, a restart or a declaration clears the count and ends a
+verification. From that dump on, the channel targets one period until the
 first later dump after which the period that starts at the dump's index has
 position ``K - 1``. That dump ends the verification and targets ``PERIODS``
 again, so the posting rule lengthens the integrations on the cycle as after a
