@@ -132,6 +132,12 @@ proved equivalent and 3 waived, so 43 passed and 0 failed, in 279 s of wall
 time on 8 jobs, with the baseline of its 14 unit tests taken from the test
 step of the same run.
 
+M005 has since been proved equivalent (Equivalent mutants), which leaves M023
+and M035 as the two waivers of the table. Only that row was judged again
+(``make build/mutants/M005/outcome``, which first runs ``chan_mgr`` on the
+unchanged design), with the outcome proved equivalent in 108 CPU seconds for
+the test and the proof. The other rows were not run again for this change.
+
 .. list-table::
    :header-rows: 1
    :widths: 6 14 18 26 26 7 14 19
@@ -167,7 +173,7 @@ step of the same run.
      - ``slot_q <= '1;``
      - data
      - chan_mgr
-     - waived
+     - proved equivalent
    * - M006
      - csh_lane_corr
      - csh_lane_corr.sv:156
@@ -550,6 +556,21 @@ of 2 for M044, stage d valid and looping with a step of -1 in reset for M046,
 ``read_q`` set in reset for M053, no load of ``abs_drift_q`` at start for M054
 and ``s3_keep_q`` set in reset for M055.
 
+M005 sets the commit slot register of the channel manager to all ones in
+reset. The register is loaded in every idle cycle and the manager leaves reset
+idle, so the two slots differ only until the first clock after a reset, while
+no commit is offered. A lane reads ``commit_o`` only while its bit of
+``commit_valid_o`` is set. The proof therefore reads both sides through
+``formal/mutants/csh_chan_mgr_taken_view.sv``, which passes every port
+unchanged but gives ``commit_o.slot`` as 0 while no lane is offered a commit.
+The slot, state, idle and operation registers and the handoff decode are left
+unmatched, the logic of ``commit_valid_o`` is added to the partitions that
+read it, and ABC's PDR engine proves every partition. The shadow RAM is the
+same on both sides and stays a black box, and each wide bus is one partition.
+The same proof without the mask of the slot failed on ``commit_o``, and the
+proof of a copy whose handoff also loads the slot of the host's commit channel
+failed on ``commit_o``, ``handoff_ready_o`` and ``handoff_status_o``.
+
 Waivers
 -------
 
@@ -570,13 +591,9 @@ unchanged design: the
 code RAM's macro models see unknown control or address bits on enabled
 accesses, so no deterministic run exists and the row stays waived.
 
-The two other waivers change only the reset value of a register that is loaded
-before it is ever used. In M005 the commit slot register of the channel manager is
-loaded on every access that leads to a commit, before ``commit_valid_o``
-rises, so the fault shows only on ``commit_o`` while no commit is offered. An
-eqy proof with ``commit_o`` masked by ``commit_valid_o`` was tried and stayed
-undecided. In M023 the take-tag pipeline of the lane's update block is flushed
-by the first passes after reset, because the pass pipeline resets to empty and
+M023 changes only the reset value of a register that is loaded before it is
+ever used. The take-tag pipeline of the lane's update block is flushed by the
+first passes after reset, because the pass pipeline resets to empty and
 no integration-control take reaches the decision stage before a pass read
 after reset has shifted its own tag through every stage. No eqy proof of the
 whole lane was attempted.
