@@ -63,8 +63,13 @@ RESULT_PREREQ := $(if $(REUSE_RESULTS),,FORCE)
 build/test/%/result: $(RESULT_PREREQ)
 	@$(PYTHON) scripts/run_test.py $(call test_dir,$*) $(SIM)
 
+# Verilator compiles the per-cycle code of these tests without optimization. Each runs for a few
+# CPU seconds at -O1 and about ten times as long at -O0, which the shorter build more than repays
+VERILATOR_O0_TESTS := dump_mgr host_if pps_event ring_dma
+verilator_opt = $(if $(filter $(1),$(VERILATOR_O0_TESTS)),-O0,-O1)
+
 build/test/%/verilator/result: $(RESULT_PREREQ)
-	@$(PYTHON) scripts/run_test.py $(call test_dir,$*) verilator
+	@VERILATOR_OPT_FAST=$(call verilator_opt,$*) $(PYTHON) scripts/run_test.py $(call test_dir,$*) verilator
 
 # make starts the runs in the order of this list, so the runs of most CPU seconds in
 # dv/test_times.txt go first and the cores finish together; a run the list lacks goes first of all

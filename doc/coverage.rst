@@ -128,7 +128,17 @@ Verilator runs
 ``--coverage-line``, ``--coverage-user``, ``--x-initial unique`` and
 ``--x-assign unique``. The code that runs every cycle is compiled at ``-O1``
 and the start-up code at ``-O0``, two compile jobs a test
-(``VERILATOR_JOBS``). Extra Verilator options can be given in
+(``VERILATOR_JOBS``). Generated functions are split at 1,000 statements
+(``--output-split-cfuncs``), because the compiler's time grows faster than
+the size of a function. The split took the build of ``pps_event`` from 204 to
+159 CPU seconds and that of ``chan_mgr`` from 77 to 55, and the run of
+``chan_mgr`` from 264 to 253 (``make test-pps_event SIMULATOR=verilator``,
+``make test-chan_mgr SIMULATOR=verilator``), with the same log and the same
+coverage data. The tests in ``VERILATOR_O0_TESTS`` of the Makefile compile the
+per-cycle code at ``-O0`` as well. Each of them runs for a few CPU seconds at
+``-O1`` and about ten times as long at ``-O0``, which the shorter build more
+than repays. For ``pps_event`` the build fell from 159 to 109 CPU seconds and
+the run rose from 3 to 24. Extra Verilator options can be given in
 ``VERILATOR_FLAGS``. Where ``ccache`` is installed, the C++ is compiled
 through a cache in ``build/ccache``. The runner writes the wall-clock and CPU
 seconds of the build and of the run to ``times`` in the test's Verilator
@@ -157,7 +167,8 @@ objects, which every test compiles, and for a test rebuilt on an unchanged
 tree. ``-fno-inline`` cuts a top-level build by about a quarter but slows the
 run of ``main_path`` by more than 40%, and ``-O2`` on the per-cycle code made
 the build of ``full_load`` 3.4 times as costly for a run only 5% shorter, so the
-runner keeps Verilator's inlining and ``-O1``.
+runner keeps Verilator's inlining and ``-O1`` for every test not listed for
+``-O0``.
 
 Exclusions
 ----------

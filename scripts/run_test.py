@@ -7,7 +7,8 @@ usage: run_test.py DIR [SIMULATOR]   (DIR is dv/unit/<name> or dv/top/<name>; SI
 The simulator's command comes from the environment (SIM_TEMPLATE and its parts, set
 by tools/tools.mk through make) and writes build/test/<name>/. Verilator builds the
 testbench with assertions and line and branch coverage in build/test/<name>/verilator/
-(through ccache where installed, with the extra options of VERILATOR_FLAGS) and writes
+(through ccache where installed, with the extra options of VERILATOR_FLAGS, and the per-cycle
+code at the optimization level of VERILATOR_OPT_FAST, -O1 by default) and writes
 its coverage data there. Every run marks its start with the rtl/ folder it reads in started,
 writes the wall-clock and CPU seconds of its generators, build and run to times, and those of
 the whole job to wall and cpu. Generator files are kept in build/gen_cache/<name>/ under a digest
@@ -41,11 +42,15 @@ WALL_LIMIT_S = int(os.environ.get("TEST_WALL_LIMIT", "1800"))
 TOP_VERILATOR_LIMIT_S = int(os.environ.get("TEST_WALL_LIMIT", "14400"))
 
 VERILATOR = os.environ.get("VERILATOR", "verilator")
-# only the code that runs every cycle is optimized, because the start-up code is large and runs once
+# Only the code that runs every cycle is optimized, because the start-up code is large and runs
+# once. Generated functions are split at 1,000 statements, because the compiler's time grows
+# faster than a function's size, and the run is no slower for it.
 VERILATOR_BUILD = ["--binary", "--timing", "--assert", "--coverage-line", "--coverage-user",
                    "--x-initial", "unique", "--x-assign", "unique", "--timescale", "1ns/1ps",
+                   "--output-split-cfuncs", "1000",
                    "-Wno-fatal", "-Wno-lint", "-Wno-style", "-j", os.environ.get("VERILATOR_JOBS", "2"),
-                   "-MAKEFLAGS", "OPT_FAST=-O1", "-MAKEFLAGS", "OPT_SLOW=-O0", "-MAKEFLAGS", "OPT_GLOBAL=-O1"]
+                   "-MAKEFLAGS", "OPT_SLOW=-O0", "-MAKEFLAGS", "OPT_GLOBAL=-O1"]
+VERILATOR_OPT_FAST = os.environ.get("VERILATOR_OPT_FAST", "-O1")
 VERILATOR_ERROR_RE = r"^%(Error|Fatal)\b|^\[\d+\] %(Error|Fatal)|^ERROR\b|^FATAL\b"
 
 
@@ -218,7 +223,8 @@ def main():
         error_re, build_re = os.environ["SIM_ERROR_RE"], os.environ["SIM_BUILD_ERROR_RE"]
     else:
         abs_list.write_text("\n".join(files + [f"-v {m}" for m in models]) + "\n")
-        build = [VERILATOR] + VERILATOR_BUILD + shlex.split(os.environ.get("VERILATOR_FLAGS", "")) + [
+        build = [VERILATOR] + VERILATOR_BUILD + ["-MAKEFLAGS", f"OPT_FAST={VERILATOR_OPT_FAST}"] + \
+            shlex.split(os.environ.get("VERILATOR_FLAGS", "")) + [
             f"-I{RTL_ROOT}", "--top-module", top, "-Mdir", "obj", "-f", str(abs_list)]
         sim = [str(out / "obj" / f"V{top}"), f"+verilator+seed+{seed}", "+verilator+rand+reset+2",
                "+verilator+error+limit+100", f"+verilator+coverage+file+{out / 'coverage.dat'}"]
