@@ -131,10 +131,11 @@ and the start-up code at ``-O0``, two compile jobs a test
 (``VERILATOR_JOBS``). Generated functions are split at 1,000 statements
 (``--output-split-cfuncs``), because the compiler's time grows faster than
 the size of a function. The split took the build of ``pps_event`` from 204 to
-159 CPU seconds and that of ``chan_mgr`` from 77 to 55, and the run of
-``chan_mgr`` from 264 to 253 (``make test-pps_event SIMULATOR=verilator``,
-``make test-chan_mgr SIMULATOR=verilator``), with the same log and the same
-coverage data. The tests in ``VERILATOR_O0_TESTS`` of the Makefile compile the
+159 CPU seconds, that of ``chan_mgr`` from 77 to 55 and that of ``corr_lane``
+from 118 to 100, with the same log and the same coverage data (``make
+test-NAME SIMULATOR=verilator``). The runs of ``chan_mgr`` and ``corr_lane``
+took 253 and 26 CPU seconds against 264 and 22 before, on a machine shared
+with other work. The tests in ``VERILATOR_O0_TESTS`` of the Makefile compile the
 per-cycle code at ``-O0`` as well. Each of them runs for a few CPU seconds at
 ``-O1`` and about ten times as long at ``-O0``, which the shorter build more
 than repays. For ``pps_event`` the build fell from 159 to 109 CPU seconds and

@@ -44,7 +44,7 @@ TOP_VERILATOR_LIMIT_S = int(os.environ.get("TEST_WALL_LIMIT", "14400"))
 VERILATOR = os.environ.get("VERILATOR", "verilator")
 # Only the code that runs every cycle is optimized, because the start-up code is large and runs
 # once. Generated functions are split at 1,000 statements, because the compiler's time grows
-# faster than a function's size, and the run is no slower for it.
+# faster than a function's size.
 VERILATOR_BUILD = ["--binary", "--timing", "--assert", "--coverage-line", "--coverage-user",
                    "--x-initial", "unique", "--x-assign", "unique", "--timescale", "1ns/1ps",
                    "--output-split-cfuncs", "1000",
