@@ -135,7 +135,7 @@ the size of a function. The split took the build of ``pps_event`` from 204 to
 from 118 to 100, with the same log and the same coverage data (``make
 test-NAME SIMULATOR=verilator``). The runs of ``chan_mgr`` and ``corr_lane``
 took 253 and 26 CPU seconds against 264 and 22 before, on a machine shared
-with other work. The tests in ``VERILATOR_O0_TESTS`` of the Makefile compile the
+with other work and without ``ccache``. The tests in ``VERILATOR_O0_TESTS`` of the Makefile compile the
 per-cycle code at ``-O0`` as well. Each of them runs for a few CPU seconds at
 ``-O1`` and about ten times as long at ``-O0``, which the shorter build more
 than repays. For ``pps_event`` the build fell from 159 to 109 CPU seconds and
