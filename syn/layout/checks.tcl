@@ -1,6 +1,7 @@
 # Writes reports/6_layout_checks.rpt after the final report, with the routed parasitics
 # loaded: the nets left without wires and the worst setup and hold slack of each clock
-# at each corner. The report reader takes its figures from this file alone.
+# at each corner, and that of the paths between each two clocks. The report reader takes its
+# figures from this file alone.
 set out [open $::env(REPORTS_DIR)/6_layout_checks.rpt w]
 
 # nets of two or more pins that have no wire
@@ -39,7 +40,43 @@ foreach corner $::env(CORNERS) {
     }
   }
 }
+# worst slack of the paths launched by one clock and captured by another, under the
+# crossing bounds of the constraints
+foreach corner $::env(CORNERS) {
+  foreach from [all_clocks] {
+    foreach to [all_clocks] {
+      if {$from eq $to} {
+        continue
+      }
+      set paths [find_timing_paths -path_delay max -corner $corner -from $from -to $to \
+        -group_path_count 1]
+      set worst none
+      foreach path $paths {
+        set slack [get_property $path slack]
+        if {$worst eq "none" || $slack < $worst} {
+          set worst $slack
+        }
+      }
+      puts $out "crossing $corner [get_name $from] [get_name $to] $worst"
+    }
+  }
+}
 close $out
+
+foreach corner $::env(CORNERS) {
+  set report $::env(REPORTS_DIR)/6_crossings_$corner.rpt
+  set channel [open $report w]
+  close $channel
+  foreach from [all_clocks] {
+    foreach to [all_clocks] {
+      if {$from ne $to} {
+        report_checks -path_delay max -corner $corner -from $from -to $to -format end \
+          -group_path_count 100000 -digits 1 >> $report
+      }
+    }
+  }
+  report_clock_skew -setup -corner $corner -digits 1 > $::env(REPORTS_DIR)/6_clock_skew_$corner.rpt
+}
 
 foreach corner $::env(CORNERS) {
   report_checks -path_delay max -corner $corner -format full_clock_expanded -digits 1 \

@@ -62,7 +62,7 @@ def eq_status(path):
 
 
 def layout_checks(text):
-    figures = {"slack": {}}
+    figures = {"slack": {}, "crossing": {}}
     for line in text.splitlines():
         words = line.split()
         if not words:
@@ -74,6 +74,9 @@ def layout_checks(text):
         elif words[0] == "slack" and len(words) == 5:
             corner, clock, check, value = words[1:]
             figures["slack"][(corner, clock, check)] = None if value == "none" else float(value)
+        elif words[0] == "crossing" and len(words) == 5:
+            corner, source, target, value = words[1:]
+            figures["crossing"][(corner, source, target)] = None if value == "none" else float(value)
         else:
             raise Missing(f"unparsed line of the layout checks: {line}")
     if "unrouted_nets" not in figures:
@@ -141,6 +144,21 @@ def judge(build, name, run):
                         faults.append(f"{group} {check} {worst:.1f} ps at {corner}")
         row["slack"] = slack
 
+        # a unit with a band clock crosses both ways, under the bounds of the constraints
+        crossing = {}
+        for corner in CORNERS:
+            values = []
+            for band in bands:
+                for source, target in (("core_clk", band), (band, "core_clk")):
+                    value = checks["crossing"].get((corner, source, target))
+                    if value is None:
+                        raise Missing(f"no crossing slack from {source} to {target} at {corner}")
+                    values.append(value)
+            crossing[corner] = min(values) if values else None
+            if values and crossing[corner] < 0:
+                faults.append(f"crossing {crossing[corner]:.1f} ps at {corner}")
+        row["crossing"] = crossing
+
         code, seconds = eq_status(out / "eq" / "status")
         row["eq"] = "equal" if code == 0 else f"exit {code}"
         row["seconds"] += seconds
@@ -170,6 +188,7 @@ def main():
     for corner in CORNERS:
         for group in ("core", "band"):
             header += [f"{group}_{corner}_setup", f"{group}_{corner}_hold"]
+    header += [f"crossing_{corner}" for corner in CORNERS]
     header += ["equivalence", "seconds", "result"]
     lines = ["\t".join(header)]
     for row in rows:
@@ -180,6 +199,9 @@ def main():
                 for check in CHECKS:
                     value = row.get("slack", {}).get((corner, group, check), "?")
                     fields.append(value if value == "?" else cell(value))
+        for corner in CORNERS:
+            value = row.get("crossing", {}).get(corner, "?")
+            fields.append(value if value == "?" else cell(value))
         fields += [row.get("eq", "?"), f"{row.get('seconds', 0):.0f}"]
         fields.append("passed" if not row["faults"] else "FAILED: " + "; ".join(row["faults"]))
         lines.append("\t".join(fields))
