@@ -99,6 +99,23 @@ puts $channel "data_worst_slack $worst"
 puts $channel "data_total_negative_slack $total"
 close $channel
 
+# every endpoint of a path between two clocks, with its slack against the crossing bounds
+set channel [open $out/crossings.txt w]
+foreach from [all_clocks] {
+  foreach to [all_clocks] {
+    if {$from eq $to} {
+      continue
+    }
+    report_checks -from $from -to $to -path_count 100000 -format end > $out/crossing.tmp
+    set part [open $out/crossing.tmp]
+    puts $channel "crossing [get_name $from] [get_name $to]"
+    puts -nonewline $channel [read $part]
+    close $part
+    file delete $out/crossing.tmp
+  }
+}
+close $channel
+
 # the worst path of each failing group of registers, by name without bit and cell
 set seen {}
 set worst_ends {}
