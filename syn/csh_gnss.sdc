@@ -127,16 +127,18 @@ if {[llength $sync_pins]} {
   set_false_path -hold -to $sync_pins
 }
 
-# The core reads an entry three core edges after its write pointer first reaches the
-# synchronizer, so two periods leave one for the pointer's own route.
+# The core takes an entry at the third core edge after the first flop of the write pointer's
+# synchronizer has taken the new pointer. Two periods are bounded, and one is kept for the
+# clock latencies that the bound leaves out.
 set fifo_cells [get_cells -quiet -hierarchical *u_fifo.mem_q*]
 if {[llength $fifo_cells]} {
   set_max_delay -ignore_clock_latency $entry_bound -from $fifo_cells -to [get_clocks core_clk]
   set_false_path -hold -from $fifo_cells -to [get_clocks core_clk]
 }
 
-# The band side takes the handshake word three band edges after its toggle first reaches
-# the synchronizer, so one band period leaves another for the toggle's own route.
+# The band side takes the handshake word at the third band edge after the first flop of the
+# toggle's synchronizer has taken the toggle. One band period is bounded, and two are kept
+# for the clock latencies.
 set handshake_cells [get_cells -quiet -hierarchical *.src_data_q*]
 if {[llength $handshake_cells]} {
   set word_ends [data_pins [get_cells -hierarchical *.dst_data_q*]]
