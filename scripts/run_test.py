@@ -244,10 +244,17 @@ def main():
     if code is None:
         finish("FAIL", f"wall-clock limit of {limit} s")
     took = time.time() - start
-    text = log.read_text(errors="replace")
-    errors = [l for l in text.splitlines() if re.search(error_re, l)]
-    passed_line = re.search(r"^TEST PASSED\s*$", text, re.M)
-    build_errors = [l for l in text.splitlines() if re.search(build_re, l)]
+    # the log is read line by line, because a test that fails an assertion every cycle can write
+    # a log of gigabytes, and reading it whole ran the machine out of memory
+    errors, build_errors, passed_line = [], [], False
+    with open(log, errors="replace") as handle:
+        for line in handle:
+            line = line.rstrip("\n")
+            if not errors and re.search(error_re, line):
+                errors.append(line)
+            if not build_errors and re.search(build_re, line):
+                build_errors.append(line)
+            passed_line = passed_line or re.match(r"TEST PASSED\s*$", line) is not None
     if code != 0 and build_errors and not errors:
         finish("FAIL", f"build error: {build_errors[0]}")
     if code != 0:
