@@ -69,7 +69,8 @@ mitigation. It is written in SystemVerilog for ASAP7 with a
   cycle of the take stated in the specification; late starts and immediate
   disables; host code and carrier slews through the NCOs. Code words and code
   slews that would shorten a code period below 255 samples are refused and
-  counted, so every queue keeps its stated bound.
+  counted, and so is a commit that keeps the running code word on a code of
+  fewer than 255 chips, so every queue keeps its stated bound.
 - Dump manager: round-robin collection, integration control from 1 to 20 code
   periods, secondary-code synchronization in both polarities and bit
   synchronization by sign-change histograms, after which integrations lengthen
@@ -143,15 +144,15 @@ requirements' figures.
 | Cycle slips in 1,000 bandwidth switches at 40 dB-Hz | at most 2 | 0 | `make test-loop_accuracy` |
 | Loop updates when 84 channels dump in one round | all within 256 rounds | worst margin 218 rounds beyond the 16-round reserve | `make test-loop_engine` |
 | Dump collection, 84 dumps ready at once | 84 cycles | 84 cycles | `make test-dump_mgr` |
-| Core clock 572.88 MHz, ASAP7 slow corner, large build | met | missed by netlist timing: -14.7 ps on 32 endpoints (lane slew sums); met by the layout estimate, +192 ps; every unit alone meets but the correlator lane (-16.3 ps, `make synth SYN_TOPS=csh_corr_lane`) | `make synth SYN_TOPS=csh_gnss` |
-| Core clock 572.88 MHz, ASAP7 slow corner, small build | met | met: +63.4 ps by netlist timing, +182 ps by the layout estimate | `make synth SYN_TOPS=csh_gnss_small` |
+| Core clock 572.88 MHz, ASAP7 slow corner, large build | met | met: +52.6 ps by netlist timing, +192 ps by the layout estimate, with port loads, driving cells and crossing bounds; alone, the correlator lane (-4.5 ps), search core (-16.3 ps) and loop engine (-1.7 ps) miss from their unit-boundary ports | `make synth SYN_TOPS=csh_gnss` |
+| Core clock 572.88 MHz, ASAP7 slow corner, small build | met | met: +13.3 ps by netlist timing, +206 ps by the layout estimate | `make synth SYN_TOPS=csh_gnss_small` |
 | RTL lines and branches covered | 90 % each | 97.7 % of lines (1,880 of 1,925), 98.3 % of branches (2,040 of 2,076) | `make coverage` |
 | Test plan cover points | every point hit | 18 of 18 hit | `make coverage` |
 | Formal proofs | every proof passes | 27 tasks pass: 21 proofs by k-induction at the depths in `doc/formal.rst` and 6 cover tasks | `make formal` |
 | Mutants (deliberate test bugs on copies of the RTL) | every row killed or proved, at most 2 waived | missed: 43 rows, 33 killed, 8 proved equivalent, 2 surviving under their waivers (M005, M023); M035 keeps a waiver because its outcome depends on the start state (killed in this run), so the table holds 3 waivers | `make mutants` |
 | CI wall time on 8 cores | about 30 minutes | 33.8 minutes (2,025 s) on 6 of the 8 cores (`taskset -c 2-7`) while the two-core run held the other two, load average 11 to 15; not measured on all 8 | `.ci/run` |
 | CI wall time held to 2 cores | under 80 minutes | missed: 91.3 minutes (5,478 s), on a tree that lacked only the three test fixes of the final one, while the six-core run shared the machine for its first 34 minutes | `taskset -c 0,1 bash .ci/run` |
-| Layout of every unit, routed, no DRC, no setup or hold violation at WC and BC, routed netlist equal to the RTL | every unit | missed: 30 of 32 unit and sub-unit runs pass every check with the routed netlist proved equal; 2 runs fail on router DRC at register-file macros; the code generator, the lane's update unit, the loop discriminator, the FFT pipeline and the glue of the larger units are in no run | `make pnr` |
+| Layout of every unit, routed, no DRC, no setup or hold violation at WC and BC, crossing bounds met, routed netlist equal to the RTL | every unit | missed: 30 of 32 unit and sub-unit runs pass every check with the routed netlist proved equal; `acq_accum` and `loop_regs` fail on router DRC at register-file macros; the code generator, the lane's update unit, the loop discriminator, the FFT pipeline and the glue of the larger units are in no run | `make pnr` |
 | Small build's netlist: one top-level test, and every control output known after reset from unknown values | both pass | reset check passes; the shortened main path does not finish | `make netlist` |
 
 The acquisition and mitigation figures are long runs on the units (the search
@@ -173,54 +174,52 @@ proofs (`doc/formal.rst`) run in CI.
 
 ## Known issues
 
-- The whole large build misses 572.88 MHz by netlist timing by 14.7 ps on 32
-  endpoints, from the lane's pass record into its waiting slew sums, whose
-  logic grew with the split of each waiting loop slew by generation, and the
-  lane alone misses by 16.3 ps on 28 endpoints from its update port into the
-  same sums. Both meet the clock by the layout estimate (+192 ps and +141
-  ps), every other unit meets alone, and the small build meets (`make
-  synth`, `syn/README.rst`). No fix of the path has been tried yet.
+- The whole design meets the clock, but three units synthesized alone miss it
+  by netlist timing from their unit-boundary ports, now that every port has a
+  load and a driving cell: the correlator lane by 4.5 ps on 7 endpoints, the
+  acquisition search core by 16.3 ps and the loop engine by 1.7 ps. Each
+  meets by the layout estimate (`make synth`, `syn/README.rst`).
 - The layout covers the block only in part (`syn/README.rst`, Layout). `make
   pnr` lays out 32 runs, unit by unit and sub-unit by sub-unit, and 30 of
-  them pass every check, the equivalence of the routed netlist included. The
-  two runs built on register-file macros, `acq_accum` and `loop_regs`, end
-  with router DRC violations at the macro pins after two attempts each (best
-  2,859 and 388 violations). `lock_cn0` at its smallest size of one lane has
-  40,915 cells, 2 % over the 40,000-cell limit. The code generator, the
-  lane's update unit, the loop discriminator and the FFT pipeline are each
-  over 40,000 cells with no size parameter and are in no run, nor is the glue
+  them pass every check, the crossing bounds at both corners and the
+  equivalence of the routed netlist included. The two runs built on
+  register-file macros, `acq_accum` and `loop_regs`, end with router DRC
+  violations at the macro pins after two attempts to mend each and a rerun
+  on the present constraints (best 2,859 and 310 violations). `lock_cn0` at its smallest size of one lane has 40,915
+  cells, 2 % over the 40,000-cell limit. The code generator, the lane's
+  update unit, the loop discriminator and the FFT pipeline are each over
+  40,000 cells with no size parameter and are in no run, nor is the glue
   logic of the lane, the loop engine, the search core, the acquisition
-  engine and the block's top. The channel manager's last change (its
-  registered shadow write enable) came after its run.
+  engine and the block's top. The channel manager's refusal of a commit
+  without `load_freq` on a short code came after its run.
+- The pointer bits of each band FIFO are bounded in skew through one
+  launching edge and the clock skew that the layout reports, not by a direct
+  skew check, and whether the layout's fast corner times the ports' driving
+  cell with the fast library was not checked (`syn/README.rst`, Clock
+  crossings).
 - `make netlist` fails. The small build's netlist leaves reset with every
-  control output known from a start at unknown values (`reset_known`), but
-  the shortened main path (`main_short`) runs at fewer than 30 core cycles
-  per second on the netlist and cannot finish within the target's limit of
-  7,200 s, so no record has been compared with the model on a netlist
-  (`syn/README.rst`, Netlist checks).
-- CI held to two cores misses its aim: a clean clone held to two cores
-  (`taskset -c 0,1 bash .ci/run`) took 91.3 minutes against the aim of under
-  80, on a tree that lacked only three test fixes of the present one
-  (`code_gen`'s polynomial check, the search case generator and the
-  `model_codes` file list) and while a six-core run of the same CI shared the
-  machine for its first 34 minutes, load average 4 to 15. The runs of `make ci`
-  add up to about 11,000 CPU seconds (6,400 for the tests in the simulator,
-  2,500 for the Verilator runs, 1,300 for the mutants and about 500 for the
-  proofs, lint and elab, `build/test/*/cpu` of the six-core run). The
-  longest are `sync_bits` (540), the Verilator run of `chan_mgr` (520,
-  behind the channel manager's bank swap checker) and of `acq_detect` (420),
-  and `sync_secondary` (400).
-- `make test-verilator` has not been run whole on the present tree. Of the 51
-  top-level tests only `pps_event`, which `make ci` runs, has a Verilator
-  result on it. 19 more passed in Verilator on earlier trees that lacked some
-  of the present changes, and the other 31 have no Verilator result since
-  those changes (`doc/coverage.rst`, Top-level tests in Verilator).
-- Three mutants of the table are waived, one more than the requirements
-  allow. M035 reads past the end of `pipe_d`, so its value is drawn by each
-  simulator from its own start state and no test can kill it for every seed,
-  and the lane does not run in four states from unknown values (the code RAM
-  macro sees an unknown control or address), where the read would be
-  unknown. An equivalence proof of M005 stayed undecided (`doc/mutants.rst`).
+  control output known from a start at unknown values (`reset_known`, run on
+  an earlier netlist), but the shortened main path (`main_short`) runs at
+  fewer than 30 core cycles per second on the netlist and cannot finish
+  within the target's limit of 7,200 s, so no record has been compared with
+  the model on a netlist (`syn/README.rst`, Netlist checks). It was not run
+  on the present RTL.
+- CI held to two cores misses its aim of under 80 minutes. A clean clone
+  held to two cores took 91.3 minutes on an earlier tree. Split Verilator
+  functions and -O0 builds of four short Verilator runs cut 199 CPU seconds
+  over eight measured runs, and this round's new tests add about 170, so
+  the two-core time is estimated at 89 to 91 minutes from the CPU seconds
+  of `make ci` (about 10,800); it was not measured on the present tree.
+  The longest runs are `sync_bits` (385 to 540 CPU seconds) and the
+  Verilator runs of `acq_detect` (420 to 585) and `chan_mgr` (310).
+- `make test-verilator` has not been run whole on the present tree. 14 of the
+  55 top-level tests (`acq_accuracy` to `code_bound` in name order) passed in
+  Verilator on a tree before this round's testbench and RTL changes, and
+  `sync_verify`, `queue_replace`, `code_bound`, `mit_write_timing`,
+  `acq_abort_sample`, `reg_timing`, `reset_domains`, `ring_recovery`,
+  `ring_errors`, `sync_bits` and `sync_secondary` passed in Verilator on
+  trees of this round's branches. The others have no Verilator result since
+  their last change (`doc/coverage.rst`, Top-level tests in Verilator).
 - Single 2,000-update jitter runs range from -1.92 to +1.36 dB around the
   formula, so several single runs miss the 1 dB target, while the pooled
   figure of six runs meets it (`make test-loop_accuracy`).
@@ -230,44 +229,57 @@ proofs (`doc/formal.rst`) run in CI.
   ones, loses the newer ones with it (`doc/corr_lane.rst`). No test drives
   it, and no loop slew can be that old at the top level, where a loop slew
   reaches its lane within a round of its dump.
-- The lane refuses code words and code slews that would shorten a code
-  period below 255 samples, but a commit is checked at its own word only. A
-  commit that loads a word whose period at the largest slew step is below 255
-  samples must not apply while a code slew of the channel is still being
-  applied (interface specification, Configuration banks and commits). No
-  test drives that case. Which code word a slew is judged against when a
-  commit loading a new word applies at the same epoch pass is open in the
-  text; the model takes the word after the commit, and no test drives it.
+- A commit that loads a code word whose period at the largest slew step is
+  below 255 samples must not apply while a code slew of the channel is still
+  being applied, because the lane does not refuse it then (interface
+  specification, Configuration banks and commits). No test drives that case.
 - A synced channel compares only one-period dumps or dumps that do not start
   a bit or code cycle, so it misses a slip whose mismatches within one cycle
   never outnumber the matches by `LOSS` (for example bit edges that moved one
-  period earlier). With whole-cycle integrations such a check runs once in
-  every 8 long dumps (interface specification, Synchronization). The
-  verification is tested in the dump manager's unit test. The top-level
-  model does not follow it yet, and no top-level test runs long enough at 20
-  ms to reach one.
-- The specification now gives the event cycle of the dump manager's, lock
-  unit's and loop engine's counters, the event-mark interrupt, refused slew
-  accesses and register timeouts, tested at the units. It does not give it
-  for the channel manager's counters, the band interface, the mitigation
-  units, the ring DMA's `MEAS_SKIPS` or the loop engine's `SKIPPED`, and
-  `reg_timing` checks the read and write cycles of the time base, the
-  interrupt registers and the channel manager, and only the response cycle of
-  the other units' registers. A band interface overflow fault is counted
-  when its entry is read, not when the overflow happens.
+  period earlier). No test moves the bits by only a few periods, and none
+  runs random data at 20 periods. `sync_verify` shows the loss at the first
+  verification after the bit edges move by half a bit (`PERIODS` = K = 20
+  on codes of 300 and 255 samples a period) or a secondary code with data
+  moves by one period, and the sync found again.
+- The effect cycles of the loop engine's `CTRL`, `AID`, `NOM` and
+  coefficients, the dump manager's `INTCFG`, `SYNCCFG` and `SECCODE`, the
+  lock unit's thresholds and a ring's `SIZE` are not tested at the top,
+  because the model makes the loop record and the integration decision when
+  the dump closes and not at its issue or take. The specification leaves
+  open how long the acquisition engine stays in state 7 after an `ABORT` in
+  state 2, whether a read of `ACQ_CAP_INDEX` in slot 3 of the capture's
+  first round sees that round, an `AGC_CTRL` restart acting in slots 6 to 9
+  of the round that ends a window, the cycle at which the lock unit takes
+  `WINDOW_LOG2`, and `SWAP.ARM` cleared in the cycle of the slot-2 swap
+  decision (`doc/test_plan.rst`, Register timing and presets).
+- The correlator lane's unit test compares the `discarded`, `late_update`
+  and `refused` events by count only. Their cycle is checked in `make
+  test-chan_mgr` for `discarded` and `refused` alone.
+- Three rules stated from the RTL have no test that reaches them: which
+  records of a ring are still issued around a failing response (ring DMA
+  chapter, Error responses), the fixed part of the search time for each
+  snapshot length (acquisition chapter, Search timing, whose figures come
+  from the search cycles that the search tests print), and the entry of a
+  measurement epoch on the round of a disable now at an epoch pass.
+- The stray snapshot sample of an `ABORT` in the cosine load cycle (design
+  review row 47) never reaches a port, because the next capture start clears
+  it, so `acq_abort_sample` finds it only through the block's assertion
+  `CaptureOnlyWhenRunning`; `make test-acq` checks the capture's outputs.
+- The AGC write and restart slot rules are checked on the AGC unit's inputs
+  and not through the band registers, and `LOCKOUTS` only with band A's AGC
+  samples forced flagged, because band A never locks out (`make
+  test-mitigation`, `make test-band_if`).
 - A backward preset of the round index while a slew waits holds every later
   slew of that kind for as many rounds as the jump, so the specification
   allows a backward preset only while no slew waits (Preset of the round
   index).
-- No top-level test reaches the loop engine's forward limit or a replacement
-  inside the lock or integration-control queue. The forward limit needs code
-  periods below 255 samples, which the lane now refuses, so the interface
-  specification's rule for a held forward cannot be reached at all by legal
-  traffic. A queue replacement needs two records of one channel within the
-  few cycles that a record waits in its queue, which only a disable now one
-  round after an epoch dump, in a burst that backs up the queue, could bring
-  about. `full_load` reaches the credit limit, and it and `update_delivery`
-  print the model's count of all three.
+- No top-level test reaches the loop engine's forward limit. It needs code
+  periods below 255 samples, which the block refuses, so the interface
+  specification's rule for a held forward cannot be reached by legal
+  traffic. `queue_replace` replaces a record in the lock queue and in the
+  integration-control queue, each with a disable now one pass after an epoch
+  dump in a burst of all 28 channels. It, `full_load` and `update_delivery`
+  print the model's counts.
 - A loop-engine update cannot be made late at the top level without failing
   the engine's own assertion, so only host slews (`late_update`) and a lock
   record (`late_lock`) are forced late.
@@ -277,23 +289,19 @@ proofs (`doc/formal.rst`) run in CI.
   from the RTL by one in the count of entries seen in one cycle with a band
   clock of 1.02 core cycles, which is within that requirement and was not
   traced, so the sweep runs 1.05 and 1.1. No top-level test saturates `SLIP`.
-- The cycle model of the band interface has no band or core reset, because
-  the band interface chapter gives the close of the FIFO's other side after a
-  reset only as within two of its clock edges and does not give when the
-  read side opens again (Resets). `reset_domains` compares every record over
-  the reset of band A, which it stops first, and leaves out band B's samples
-  from two rounds before its reset, which cuts it off while it delivers, to
-  its new start. The top and bottom recentring counts cannot be made to run
-  apart at the top level.
+- `reset_domains` compares every record across the resets of band A and band
+  B, the band model taking each band reset at the round that the band
+  interface chapter gives (Resets), but the cycle model of the band interface
+  that other tests use has no band or core reset. The top and bottom
+  recentring counts cannot be made to run apart at the top level.
 - Check counts of a few top-level tests differ between the two simulators
   (for example `commit_epoch_late`, `band_phase`, `commit_disable`). The runs
   differ in the number of bus accesses and ring bursts, which the testbench's
   random bus and memory delays decide, and each simulator draws its own
   stream. Every comparison with the model matches in both.
-- The readers of the measurement and prompt rings in the testbench loop until
-  RD equals WR without checking that the distance is a whole number of
-  records, so a wrong record length there would hang in zero simulated time
-  instead of failing.
+- The top-level testbench decodes ring records with the design package's
+  record types and checks only their sizes against the register header, so a
+  field placed wrongly in both would go unseen.
 - The acquisition clock gates are built from a latch and an AND cell, because
   the platform bars the kit's integrated clock gates in synthesis.
 - The tests that fail and stay in the suite, each with its reason, are listed
