@@ -563,3 +563,28 @@ not exist says so.
      - ``make test-main_path``, ``make test-ring_errors``, ``make
        test-ring_recovery``, ``make test-acq_ring``; the failure was shown on
        copies of the testbench with wrong record lengths
+   * - 50
+     - The constraints cut every clock-domain crossing, so nothing checked that
+       the Gray bits of a band FIFO's read pointer, which can step on two
+       consecutive core cycles, reach the band-side synchronizer within a core
+       period of each other, that a FIFO entry reaches the core registers
+       before its write pointer has crossed, or that the AGC handshake word
+       arrives while it is held. A sample could then be taken twice or lost.
+     - medium
+     - Each crossing has a maximum delay that does not count clock latency
+       (half a core period for the pointer bits, a core period for the other
+       synchronizer inputs, two for the FIFO entries, one band period for the
+       handshake word), and the layout checks the pointer bits' skew from one
+       launching edge (synthesis chapter, Clock crossings).
+     - ``make synth`` (every crossing path with its slack in
+       ``crossings.txt``) and ``make pnr`` (the crossing columns of
+       ``band_if_a`` and ``band_if_b`` at WC and BC)
+   * - 51
+     - Every port had input and output delays and nothing else, so port paths
+       were timed with the output cell driving no load and an ideal input
+       edge, against a budget that includes the SoC side's route.
+     - low
+     - Outputs drive 18 fF at the block's ports and 4 fF at a unit boundary,
+       and every input is driven by a BUFx4 cell (synthesis chapter, Port
+       budgets).
+     - ``make synth`` and ``make pnr``
