@@ -575,7 +575,7 @@ not exist says so.
        (half a core period for the pointer bits, a core period for the other
        synchronizer inputs, two for the FIFO entries, one band period for the
        handshake word), and the layout checks the pointer bits' skew from one
-       launching edge (synthesis chapter, Clock crossings).
+       launching edge (synthesis chapter, Crossing bounds).
      - ``make synth`` (every crossing path with its slack in
        ``crossings.txt``) and ``make pnr`` (the crossing columns of
        ``band_if_a`` and ``band_if_b`` at WC and BC)
