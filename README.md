@@ -195,8 +195,8 @@ proofs (`doc/formal.rst`) run in CI.
 - The pointer bits of each band FIFO are bounded in skew through one
   launching edge and the clock skew that the layout reports, not by a direct
   skew check, and whether the layout's fast corner times the ports' driving
-  cell with the fast library was not checked (`syn/README.rst`, Clock
-  crossings).
+  cell with the fast library was not checked (`syn/README.rst`,
+  Crossing bounds).
 - `make netlist` fails. The small build's netlist leaves reset with every
   control output known from a start at unknown values (`reset_known`, run on
   an earlier netlist), but the shortened main path (`main_short`) runs at
