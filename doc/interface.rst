@@ -228,8 +228,9 @@ Delivery of update records). The period check uses the committed
 word, which the check cannot see and which can be any value below 2^32 after
 loop updates. Only a code of 255 chips or more has periods of at least 255
 samples at every such word. The refusal of shorter codes without
-``load_freq`` does not depend on the channel's state, so a commit that starts
-an idle channel on such a code must set ``load_freq`` too. The lane applies
+``load_freq`` does not depend on the channel's state or on ``disable_ch``,
+so a commit that starts an idle channel or disables one on such a code must
+set ``load_freq`` too. A disable now is never refused. The lane applies
 the same bound to every later code word and code slew. At a pass, with ``len``
 the code length of the bank active at the head of the pass and ``short(x)``
 meaning ``len * 2^32 < 255 * x``, the
