@@ -230,7 +230,7 @@ loop updates. Only a code of 255 chips or more has periods of at least 255
 samples at every such word. The refusal of shorter codes without
 ``load_freq`` does not depend on the channel's state or on ``disable_ch``,
 so a commit that starts an idle channel or disables one on such a code must
-set ``load_freq`` too. A disable now is never refused. The lane applies
+set ``load_freq`` too. A disable now is not checked against the row. The lane applies
 the same bound to every later code word and code slew. At a pass, with ``len``
 the code length of the bank active at the head of the pass and ``short(x)``
 meaning ``len * 2^32 < 255 * x``, the
