@@ -153,7 +153,7 @@ requirements' figures.
 | CI wall time on 8 cores | about 30 minutes | 33.8 minutes (2,025 s) on 6 of the 8 cores (`taskset -c 2-7`) while the two-core run held the other two, load average 11 to 15; not measured on all 8 | `.ci/run` |
 | CI wall time held to 2 cores | under 80 minutes | missed: 91.3 minutes (5,478 s), on a tree that lacked only the three test fixes of the final one, while the six-core run shared the machine for its first 34 minutes | `taskset -c 0,1 bash .ci/run` |
 | Layout of every unit, routed, no DRC, no setup or hold violation at WC and BC, crossing bounds met, routed netlist equal to the RTL | every unit | missed: 30 of 32 unit and sub-unit runs pass every check with the routed netlist proved equal; `acq_accum` and `loop_regs` fail on router DRC at register-file macros; the code generator, the lane's update unit, the loop discriminator, the FFT pipeline and the glue of the larger units are in no run | `make pnr` |
-| Small build's netlist: one top-level test, and every control output known after reset from unknown values | both pass | reset check passes; the shortened main path does not finish | `make netlist` |
+| Small build's netlist: one top-level test, and every control output known after reset from unknown values | both pass | missed: the reset check passed on an earlier netlist and was not rerun on the present RTL; the shortened main path does not finish | `make netlist` |
 
 The acquisition and mitigation figures are long runs on the units (the search
 core with the large build's 32 hypotheses and 4 FFT pipelines, and one
