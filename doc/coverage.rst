@@ -230,38 +230,42 @@ Top-level tests in Verilator
 ``make test-verilator`` runs every top-level test under Verilator from a random
 start state, through the same result targets as ``make coverage``. It has not
 been run whole on the present tree, because each top-level test builds for
-about 250 to 600 CPU seconds and many run for several times their simulator
-time. Only ``pps_event``, which ``make ci`` runs, has a result on the present
-tree. The table gives the other results, each from an earlier tree that
-lacked some of the present changes, named in the table. A test marked not
-run has no Verilator result on any of these trees.
+about 190 to 360 CPU seconds and many run for several times their simulator
+time (240 to 2,200 CPU seconds each). Only ``pps_event``, which ``make ci``
+runs, has a result on the present tree. The table gives the other results,
+each from a tree that lacked some of the present changes, named in the
+table. A test marked not run has no Verilator result since its last change.
 
 =====================  =======================================================================
 Test                   Result under Verilator
 =====================  =======================================================================
 ``pps_event``          passed on the present tree (``make ci``)
+``acq_accuracy``,      passed on a tree with the blanker's and the capture's mends alone,
+``acq_boc``,           before this round's other design and testbench changes
+``acq_busy``,
+``acq_drift``,
+``acq_e6_full``,
+``acq_handoff``,
+``acq_reset``,
+``acq_ring``,
+``acq_secondary``,
+``agc_step``,
+``band_drift``,
+``band_phase``,
+``band_recentre``
 ``code_bound``,        passed on a tree with the refusal of a commit without ``load_freq`` on
 ``commit_disable``,    a code under 255 chips, in the block and in the model
 ``commit_replace``,
 ``queue_replace``,
 ``reg_timing``,
 ``slew_stale``
-``random_mix``,        passed on an earlier tree with the model's
-``preset_running``,    changes alone and none of the design changes
-``reset_domains``,
-``full_load``,
-``update_delivery``,
-``slew_mix``
-``acq_ring``           passed on a tree with the synchronization and record changes alone
-``isolation``          passed on an earlier tree with the merged
-                       isolation test and none of the design changes
-``acq_boc``,           passed on an earlier tree with the cover
-``corners``,           properties and none of the design changes
-``disable_cases``,
-``irq_and_regs``,
-``mit_swap``,
-``replace_commit``,
-``ring_recovery``,
-``short_code``
-others                 not run
+``mit_write_timing``,  passed on a tree with the register timing tests and the band B reset
+``acq_abort_sample``,  model, before the lane's and the channel manager's changes
+``reset_domains``
+``sync_verify``,       passed on a tree with the model's sync verification, before the lane's
+``sync_bits``,         and the channel manager's changes
+``sync_secondary``
+``ring_errors``,       passed on a tree with the ring readers' record check, before the lane's
+``ring_recovery``      and the channel manager's changes
+others                 not run since their last change
 =====================  =======================================================================
