@@ -146,11 +146,11 @@ requirements' figures.
 | Dump collection, 84 dumps ready at once | 84 cycles | 84 cycles | `make test-dump_mgr` |
 | Core clock 572.88 MHz, ASAP7 slow corner, large build | met | met: +52.6 ps by netlist timing, +192 ps by the layout estimate, with port loads, driving cells and crossing bounds; alone, the correlator lane (-4.5 ps), search core (-16.3 ps) and loop engine (-1.7 ps) miss from their unit-boundary ports | `make synth SYN_TOPS=csh_gnss` |
 | Core clock 572.88 MHz, ASAP7 slow corner, small build | met | met: +13.3 ps by netlist timing, +206 ps by the layout estimate | `make synth SYN_TOPS=csh_gnss_small` |
-| RTL lines and branches covered | 90 % each | 97.7 % of lines (1,880 of 1,925), 98.3 % of branches (2,040 of 2,076) | `make coverage` |
+| RTL lines and branches covered | 90 % each | 97.9 % of lines (1,886 of 1,927), 98.4 % of branches (2,057 of 2,090) | `make coverage` |
 | Test plan cover points | every point hit | 18 of 18 hit | `make coverage` |
 | Formal proofs | every proof passes | 27 tasks pass: 21 proofs by k-induction at the depths in `doc/formal.rst` and 6 cover tasks | `make formal` |
-| Mutants (deliberate test bugs on copies of the RTL) | every row killed or proved, at most 2 waived | missed: 43 rows, 33 killed, 8 proved equivalent, 2 surviving under their waivers (M005, M023); M035 keeps a waiver because its outcome depends on the start state (killed in this run), so the table holds 3 waivers | `make mutants` |
-| CI wall time on 8 cores | about 30 minutes | 33.8 minutes (2,025 s) on 6 of the 8 cores (`taskset -c 2-7`) while the two-core run held the other two, load average 11 to 15; not measured on all 8 | `.ci/run` |
+| Mutants (deliberate test bugs on copies of the RTL) | every row killed or proved, at most 2 waived | met: 43 rows, 33 killed, 9 proved equivalent (M005 among them), 1 surviving under its waiver (M023); M035 keeps its waiver because its outcome depends on the start state (killed in this run), so the table holds 2 waivers | `make mutants` |
+| CI wall time on 8 cores | about 30 minutes | 17.5 minutes (1,050 s) on a clean clone with an empty HOME, the machine otherwise idle; the tests and mutants took 6,772 CPU seconds | `.ci/run` |
 | CI wall time held to 2 cores | under 80 minutes | missed: 91.3 minutes (5,478 s), on a tree that lacked only the three test fixes of the final one, while the six-core run shared the machine for its first 34 minutes | `taskset -c 0,1 bash .ci/run` |
 | Layout of every unit, routed, no DRC, no setup or hold violation at WC and BC, crossing bounds met, routed netlist equal to the RTL | every unit | missed: 30 of 32 unit and sub-unit runs pass every check with the routed netlist proved equal; `acq_accum` and `loop_regs` fail on router DRC at register-file macros; the code generator, the lane's update unit, the loop discriminator, the FFT pipeline and the glue of the larger units are in no run | `make pnr` |
 | Small build's netlist: one top-level test, and every control output known after reset from unknown values | both pass | missed: the reset check passed on an earlier netlist and was not rerun on the present RTL; the shortened main path does not finish | `make netlist` |
