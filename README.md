@@ -144,8 +144,8 @@ requirements' figures.
 | Cycle slips in 1,000 bandwidth switches at 40 dB-Hz | at most 2 | 0 | `make test-loop_accuracy` |
 | Loop updates when 84 channels dump in one round | all within 256 rounds | worst margin 218 rounds beyond the 16-round reserve | `make test-loop_engine` |
 | Dump collection, 84 dumps ready at once | 84 cycles | 84 cycles | `make test-dump_mgr` |
-| Core clock 572.88 MHz, ASAP7 slow corner, large build | met | met: +52.6 ps by netlist timing, +192 ps by the layout estimate, with port loads, driving cells and crossing bounds; alone, the correlator lane (-4.5 ps), search core (-16.3 ps) and loop engine (-1.7 ps) miss from their unit-boundary ports | `make synth SYN_TOPS=csh_gnss` |
-| Core clock 572.88 MHz, ASAP7 slow corner, small build | met | met: +13.3 ps by netlist timing, +206 ps by the layout estimate | `make synth SYN_TOPS=csh_gnss_small` |
+| Core clock 572.88 MHz, ASAP7 slow corner, large build | met | met: +28.6 ps by netlist timing, +150 ps by the layout estimate, with port loads, driving cells and crossing bounds; alone, the correlator lane (-4.5 ps), search core (-16.3 ps) and loop engine (-1.7 ps) miss from their unit-boundary ports | `make synth SYN_TOPS=csh_gnss` |
+| Core clock 572.88 MHz, ASAP7 slow corner, small build | met | missed by netlist timing: -26.6 ps on 8 endpoints in the band FIFO's read pointer loop (+13.3 ps in a run just before an unrelated channel manager change); met by the layout estimate, +143 ps | `make synth SYN_TOPS=csh_gnss_small` |
 | RTL lines and branches covered | 90 % each | 97.9 % of lines (1,886 of 1,927), 98.4 % of branches (2,057 of 2,090) | `make coverage` |
 | Test plan cover points | every point hit | 18 of 18 hit | `make coverage` |
 | Formal proofs | every proof passes | 27 tasks pass: 21 proofs by k-induction at the depths in `doc/formal.rst` and 6 cover tasks | `make formal` |
@@ -153,7 +153,7 @@ requirements' figures.
 | CI wall time on 8 cores | about 30 minutes | 17.5 minutes (1,050 s) on a clean clone with an empty HOME, the machine otherwise idle; the tests and mutants took 6,772 CPU seconds | `.ci/run` |
 | CI wall time held to 2 cores | under 80 minutes | missed: 91.3 minutes (5,478 s), on a tree that lacked only the three test fixes of the final one, while the six-core run shared the machine for its first 34 minutes | `taskset -c 0,1 bash .ci/run` |
 | Layout of every unit, routed, no DRC, no setup or hold violation at WC and BC, crossing bounds met, routed netlist equal to the RTL | every unit | missed: 30 of 32 unit and sub-unit runs pass every check with the routed netlist proved equal; `acq_accum` and `loop_regs` fail on router DRC at register-file macros; the code generator, the lane's update unit, the loop discriminator, the FFT pipeline and the glue of the larger units are in no run | `make pnr` |
-| Small build's netlist: one top-level test, and every control output known after reset from unknown values | both pass | missed: the reset check passed on an earlier netlist and was not rerun on the present RTL; the shortened main path does not finish | `make netlist` |
+| Small build's netlist: one top-level test, and every control output known after reset from unknown values | both pass | missed: the reset check passes on the present netlist (`reset_known`, run alone); the shortened main path does not finish | `make netlist` |
 
 The acquisition and mitigation figures are long runs on the units (the search
 core with the large build's 32 hypotheses and 4 FFT pipelines, and one
@@ -174,11 +174,17 @@ proofs (`doc/formal.rst`) run in CI.
 
 ## Known issues
 
-- The whole design meets the clock, but three units synthesized alone miss it
-  by netlist timing from their unit-boundary ports, now that every port has a
-  load and a driving cell: the correlator lane by 4.5 ps on 7 endpoints, the
-  acquisition search core by 16.3 ps and the loop engine by 1.7 ps. Each
-  meets by the layout estimate (`make synth`, `syn/README.rst`).
+- The small build misses the clock by netlist timing by 26.6 ps on 8
+  endpoints, on the band FIFO's read pointer loop through the band
+  interface's pop decision (20 levels, fan-out 69). A run of the RTL just
+  before the channel manager's last change, which touches no part of that
+  loop, met it with 13.3 ps, so the loop's margin lies within the spread of
+  synthesis between runs, and no fix has been tried. The large build meets
+  (+28.6 ps). Three units synthesized alone miss the clock from their
+  unit-boundary ports, now that every port has a load and a driving cell: the
+  correlator lane by 4.5 ps on 7 endpoints, the acquisition search core by
+  16.3 ps and the loop engine by 1.7 ps. Each meets by the layout estimate
+  (`make synth`, `syn/README.rst`).
 - The layout covers the block only in part (`syn/README.rst`, Layout). `make
   pnr` lays out 32 runs, unit by unit and sub-unit by sub-unit, and 30 of
   them pass every check, the crossing bounds at both corners and the
@@ -198,12 +204,11 @@ proofs (`doc/formal.rst`) run in CI.
   cell with the fast library was not checked (`syn/README.rst`,
   Crossing bounds).
 - `make netlist` fails. The small build's netlist leaves reset with every
-  control output known from a start at unknown values (`reset_known`, run on
-  an earlier netlist), but the shortened main path (`main_short`) runs at
+  control output known from a start at unknown values (`reset_known`), but the shortened main path (`main_short`) runs at
   fewer than 30 core cycles per second on the netlist and cannot finish
   within the target's limit of 7,200 s, so no record has been compared with
-  the model on a netlist (`syn/README.rst`, Netlist checks). It was not run
-  on the present RTL.
+  the model on a netlist (`syn/README.rst`, Netlist checks). Only
+  `reset_known` was run on the present netlist.
 - CI held to two cores misses its aim of under 80 minutes. A clean clone
   held to two cores took 91.3 minutes on an earlier tree. Split Verilator
   functions and -O0 builds of four short Verilator runs cut 199 CPU seconds
