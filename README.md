@@ -151,7 +151,7 @@ requirements' figures.
 | Formal proofs | every proof passes | 27 tasks pass: 21 proofs by k-induction at the depths in `doc/formal.rst` and 6 cover tasks | `make formal` |
 | Mutants (deliberate test bugs on copies of the RTL) | every row killed or proved, at most 2 waived | met: 43 rows, 33 killed, 9 proved equivalent (M005 among them), 1 surviving under its waiver (M023); M035 keeps its waiver because its outcome depends on the start state (killed in this run), so the table holds 2 waivers | `make mutants` |
 | CI wall time on 8 cores | about 30 minutes | 17.5 minutes (1,050 s) on a clean clone with an empty HOME, the machine otherwise idle; the tests and mutants took 6,772 CPU seconds | `.ci/run` |
-| CI wall time held to 2 cores | under 80 minutes | 60.7 minutes (3,639 s) on a clean clone with an empty HOME, every step passed, while a synthesis run used other cores for its first 20 minutes | `taskset -c 0,1 bash .ci/run` |
+| CI wall time held to 2 cores | under 80 minutes | 60.7 minutes (3,639 s) on a clean clone with an empty HOME, every step passed, while a synthesis run used other cores for its first 8 minutes | `taskset -c 0,1 bash .ci/run` |
 | Layout of every unit, routed, no DRC, no setup or hold violation at WC and BC, crossing bounds met, routed netlist equal to the RTL | every unit | missed: 30 of 32 unit and sub-unit runs pass every check with the routed netlist proved equal; `acq_accum` and `loop_regs` fail on router DRC at register-file macros; the code generator, the lane's update unit, the loop discriminator, the FFT pipeline and the glue of the larger units are in no run | `make pnr` |
 | Small build's netlist: one top-level test, and every control output known after reset from unknown values | both pass | missed: the reset check passes on the present netlist (`reset_known`, run alone); the shortened main path does not finish | `make netlist` |
 
