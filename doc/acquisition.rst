@@ -499,8 +499,10 @@ record's DETECTED, INVALID and HANDOFF and SEARCHES counts the record. A read
 of ACQ_STATUS answered in ``k + 2`` or later returns these values, and one
 answered in ``k + 1`` still returns the earlier ones.
 
-The ring DMA takes every record at once, or within two cycles of a pointer
-change, whether it writes or drops it. A record dropped at a full, disabled or
+The ring DMA takes the record at once, whether it writes or drops it, unless
+the acquisition ring had a pointer change in one of the two cycles before or
+would admit the record into its full queue (ring DMA chapter, Record
+sources). A record dropped at a full, disabled or
 stopped acquisition ring is counted in that ring's drop count, and
 ``acq_done`` pulses all the same. The handoff has already been made by then,
 so a full ring never stops one.

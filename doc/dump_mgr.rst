@@ -99,6 +99,16 @@ format of the prompt record in the specification and enters the prompt FIFO two
 cycles after the dump is taken. The FIFO keeps 32 records in RAM and up to two more in its output stage.
 Records leave it in the order in which their dumps were taken.
 
+The cycles of a record are fixed. For a dump taken in cycle ``a`` the record
+is written into the RAM in ``a + 2``, when the RAM then holds fewer than 32
+records. It is read from the RAM in the first cycle ``r >= a + 3`` in which
+it is the oldest record there and the output stage holds at most one record,
+counting a record read in ``r - 1`` and not counting one that the ring DMA
+takes in ``r``. It is offered from ``r + 2``, or from the cycle after the
+ring DMA takes the record ahead of it if that is later, until it is taken.
+With the FIFO empty, the record of a dump taken in ``a`` is offered from
+``a + 5``.
+
 The prompt path never holds up collection. A record that finds the FIFO full
 is dropped, ``PROMPT_DROPS`` is incremented and ``irq_prompt_dropped_o``
 pulses in the next cycle. Records already in the FIFO are kept, so after a

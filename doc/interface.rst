@@ -1033,7 +1033,9 @@ Code RAM pages                     C + 1            C                C + 2
 A step that a unit chapter's pipeline table places in slot ``N`` is made in
 that slot and takes effect from slot ``N + 1``. A write takes effect from its
 "Write acts from" cycle, and a write and a step meet when they take effect in
-the same cycle.
+the same cycle. A unit that reads a setting for a dump or a record in cycle
+``T`` (its take, given below for each unit) uses a write that acts from ``T``
+or earlier and not one that acts from ``T + 1`` or later.
 
 The status group of the channel manager is CHANNELS, the five event counters
 and CHAN_STATUS. The cycles other than ``U`` are these.
@@ -1070,13 +1072,22 @@ in ``U + 1``. A written AGC word reaches ``band_agc_o`` through the crossing
 into the band domain, which has no fixed number of core cycles.
 
 Ring DMA. A write is checked against the ring's state in ``U + 1`` and reaches
-the ring in ``U + 2``. A record taken by the ring DMA in ``U + 2`` or earlier
+the ring in ``U + 2``. A prompt or acquisition record is taken by the ring DMA
+in the cycle of its handshake and a measurement record in the cycle of its
+epoch's decision, and it is admitted or dropped in that cycle (ring DMA
+chapter, Record sources). A record taken by the ring DMA in ``U + 2`` or earlier
 sees the old CTRL, RD or SIZE value. One taken from ``U + 3`` sees the new
 CTRL. After an RD or SIZE write the ring takes no record in ``U + 3`` and
 ``U + 4``, and records taken from ``U + 5`` see the new value.
 
 Dump manager. An INTCFG, SYNCCFG or SECCODE write applies to every dump that
-the dump manager takes in cycle ``U + 1`` or later. A counter counts an event
+the dump manager takes in cycle ``U + 1`` or later (Delivery of update
+records, rule 2), and a dump taken in ``U`` or earlier uses the old value. The
+unit reads INTCFG, SYNCCFG, SECCODE, PROMPT_EN and PROMPT_MASK for a dump
+taken in cycle ``a`` in ``a + 1`` and in no other cycle, and a write acts
+from ``U + 2``, so the dump taken in ``U + 1`` is the first to use it. A
+SYNCCFG or SECCODE write restarts the synchronization of its channel at the
+channel's first dump taken in ``U + 1`` or later. A counter counts an event
 of cycle ``e`` from cycle ``e + 1``, and the dump manager's register page gives
 ``e`` for each counter. A CLEAR_STATS write makes the counters
 read 0 in ``U + 2``, with every event up to cycle ``U + 1`` cleared and every
@@ -1084,16 +1095,26 @@ event from ``U + 2`` counted.
 
 Lock and C/N0. A counter counts an event of cycle ``e`` from cycle ``e + 2``. A
 CLEAR_STATS write makes the counters read 0 in ``U + 2``, with every event up
-to cycle ``U`` cleared and every event from ``U + 1`` counted.
+to cycle ``U`` cleared and every event from ``U + 1`` counted. For a dump
+forwarded in cycle ``f`` (Delivery of update records, rule 3), the unit reads
+WINDOW_LOG2 in ``f + 1`` when the dump is the first used dump of a window,
+and CARR_THRESH and FREQ_THRESH in ``f + 12`` and CN0_THRESH and LOCK_COUNT
+in ``f + 19`` when it completes a window (lock chapter, Pipeline).
 
 Acquisition. A START or ABORT write acts in the engine in ``U + 1``, so
 ACQ_STATUS.STATE changes from ``U + 2``, and a START copies the read-write
 registers as they stand in ``U + 1``. A CODE_MEM word is written in ``U + 1``.
 
-Loop engine. A dump issued in ``U + 1`` or later reads the new CTRL, AID and
-NOM. A coefficient write reads its set in ``W``, which the host takes from the
-issue phase, and writes it in ``W + 1``. A dump uses the new coefficient when
-its coefficient read (loop engine chapter) falls in ``W + 2`` or later.
+Loop engine. A dump reads CTRL, AID and NOM only in the cycle of its issue
+(Delivery of update records, rule 4), so a dump issued in ``U + 1`` or later
+reads the new values and one issued in ``U`` or earlier the old ones. The
+coefficient set that the dump uses, ``SET`` or ``LONG_SET``, is chosen from
+the CTRL read at issue. A coefficient write reads its set in ``W``, which the
+host takes from the issue phase, and writes it in ``W + 1``. A dump issued in
+cycle ``i`` reads its coefficients in ``i + 31`` and uses the new coefficient
+when ``i + 31`` is ``W + 2`` or later. Issue cycles and ``W`` lie in even
+round slots, so a dump issued in ``W - 28`` or later uses the new value and
+one issued in ``W - 30`` or earlier the old one.
 
 Channel manager. The five event counters count a lane event of cycle ``e``
 from cycle ``e + 2``, and the channel manager's register page gives ``e`` for

@@ -64,8 +64,9 @@ The first used dump of a window fixes the window's shift and length:
 
 * ``sh = floor(msb(samples) / 2)``, where ``msb(x)`` is the bit position of
   the leading one of ``x``. ``samples`` is at least 1, so ``sh`` is 0 to 9.
-* ``k`` is ``WINDOW_LOG2`` at that moment, and the window holds ``K = 2^k``
-  used dumps. A later change of ``WINDOW_LOG2`` applies from the next window.
+* ``k`` is ``WINDOW_LOG2`` as it stands in cycle 1 of that dump (see
+  Pipeline), and the window holds ``K = 2^k`` used dumps. A later change of
+  ``WINDOW_LOG2`` applies from the next window.
 
 For every used dump of the window, the prompt sums are scaled and saturated to
 16 bits::
@@ -167,7 +168,7 @@ Lock detectors
 --------------
 
 Each completed window gives three detector results, with thresholds read from
-the registers at that moment:
+the registers in the cycles of the completing dump given under Pipeline:
 
 =========  ======================================================================
 Detector   Passes when
@@ -268,17 +269,18 @@ file that is read in cycle 18 and written in cycle 20.
 Cycle       Work
 ==========  ====================================================================================
 0           Dump presented, control word and known bit read
-1           Restart and skip, prompt scaled and saturated, product operands
+1           Restart and skip, ``WINDOW_LOG2`` read, prompt scaled and saturated, product operands
 2           Count and window completion, control word written back, byte partial products
 3 to 4      The six 32-bit products, each from its four byte partial products
 5 to 6      ``dot``, ``cross`` and the sign of ``dot``
 7           Sums word read
 8 to 9      The five sums in two parts, sums word written back (cleared at completion)
 10 to 11    ``SI - SQ`` and ``SI + SQ`` in two parts, zero tests
-12          Leading ones, threshold products of 4-bit by 12-bit parts
+12          Leading ones, ``CARR_THRESH`` and ``FREQ_THRESH`` read into products of 4-bit by
+            12-bit parts
 13 to 15    Mantissa indices, table lookups and ``D``, detector margins in three 16-bit segments
 16 to 18    ``D * G + 2^19`` in three 14-bit segments
-19          Clamp, code detector, counters and flags
+19          Clamp, ``CN0_THRESH`` and ``LOCK_COUNT`` read, code detector, counters and flags
 20          Counters and flags written, record queued
 ==========  ====================================================================================
 
@@ -292,9 +294,23 @@ summed from ``D + 2^24``, which is never negative, with the offset taken back
 in a constant row. All of these sums are exact, so the results are those of
 the formulas above.
 
-A register write takes effect for dumps that reach the stage that uses it
-after the write, so a testbench that compares with a model changes registers
-only while no dump is in flight.
+Each setting is read in one cycle of one dump, counted from cycle 0, the
+cycle in which the loop engine takes the dump (its forward). Which write a
+read sees follows from the write's cycle in the interface specification
+(Register access timing).
+
+=====================================  ==========  ==================================
+Setting                                Read cycle  Dump
+=====================================  ==========  ==================================
+``WINDOW_LOG2``                        1           First used dump of a window
+``CARR_THRESH``, ``FREQ_THRESH``       12          Dump that completes the window
+``CN0_THRESH``, ``LOCK_COUNT``         19          Dump that completes the window
+=====================================  ==========  ==================================
+
+A restart that is used is the first used dump of its window. A skipped dump
+reads nothing, so after a skipped restart the window takes ``WINDOW_LOG2`` in
+cycle 1 of the next used dump. A window of one dump reads all three rows from
+that dump.
 
 Structure
 ---------

@@ -65,10 +65,13 @@ below keeps every dump's wait far shorter than a code period, so this does
 not happen with legal codes. The initiation interval is therefore 2 cycles,
 and updates leave in the order in which their dumps were accepted.
 
-A host write to a per-channel register takes effect for every dump that reads
-the register after the write has been answered. A dump already in the pipeline
-uses the values it has read, so a coefficient write up to 31 cycles after a
-dump's issue can still reach that dump.
+A host write to a per-channel register is used by every dump that reads the
+register in the cycle in which the engine answers the write or later. CTRL,
+AID and NOM are read in the issue cycle and nowhere else, and the coefficients
+31 cycles after issue, from the set that the CTRL read at issue selects. A
+dump already in the pipeline keeps the values it has read, so a coefficient
+write can still reach a dump issued up to 28 cycles before the host's read of
+the set (interface specification, Register access timing).
 
 Input queue
 ~~~~~~~~~~~

@@ -35,8 +35,10 @@ WR. A record can wrap at the ring end and continues at the base.
 The free space and the next reservation are computed in two pipeline stages
 from registered offsets. Every sum is split into a low part of 15 bits and a
 high part, which the first stage adds apart, and the second stage resolves the
-carry of the low part. After any change of the reservation, RD or SIZE of a
-ring, that ring admits nothing for two cycles.
+carry of the low part. A ring has a pointer change in every cycle in which it
+admits a record, restarts (Error responses) or an RD or SIZE write reaches it
+(Register access), whether or not the value changes. In the two cycles after
+a pointer change the ring takes no record, neither to admit nor to drop it.
 
 Software reads records from RD up to WR, then writes RD past them. RD must only
 move forward over records that the ring has written.
@@ -47,16 +49,22 @@ Record sources
 Prompt and acquisition records arrive with a valid and ready handshake. A
 record is taken when it will be dropped or when the ring's queue (four prompt
 records, two acquisition records) has room, so a record never waits for ring
-space. ``prompt_ready_o`` and ``acq_ready_o`` are low during the two cycles
-after a pointer change of their ring.
+space. ``prompt_ready_o`` and ``acq_ready_o`` are low in the two cycles after
+a pointer change of their ring and otherwise high unless the ring would
+admit the record and its queue is full. A record is taken in the cycle of its
+handshake, and it is admitted or dropped in that cycle by the ring's CTRL,
+stop flag, pointers and SIZE as they stand in it.
 
 The measurement record is decided at the round where ``round_i.start`` and
 ``round_i.meas_epoch`` are high. If ``meas_hold_o`` is high at that round, the
 lanes keep the previous epoch's entries and the epoch is skipped: it is counted
 in MEAS_SKIPS and in the skip count of the next header, and
 ``irq_meas_skipped_o`` pulses. Otherwise the record is admitted or dropped by
-the rules above. The decision is taken in the epoch round's first cycle, or, if
-a pointer of ring 0 changed in the two cycles before, up to two cycles later.
+the rules above, in the cycle of the decision, which is the record's take. The
+decision is taken in the first cycle, from the epoch round's first cycle on,
+that is not one of the two cycles after a pointer change of ring 0. A pointer
+change in the cycle before the epoch round therefore delays it by two cycles,
+and one two cycles before by one.
 An admitted record raises ``meas_hold_o`` in the cycle after the decision. A
 dropped one leaves it low.
 
