@@ -491,9 +491,13 @@ has the update's step added to the written integrator. A write to AGC_CTRL,
 AGC_TARGET or LOCKOUT restarts the window and clears its sums. Such a write
 that acts by slot 4 of the round whose sample would complete the window
 restarts it before that sample joins. One that acts in slot 5 meets the window
-end and wins, so that window makes no update, as for STAT_WINDOW. The window,
-target and gain of an update are those in force when its window closed. Band A
-never locks out.
+end and wins, so that window makes no update and its last sample joins no
+window. One that acts in slots 6 to 9 of that round comes after the window has
+closed: the update is still made at the end of slot 9, with the LOOP, WINDOW,
+TARGET, GAIN and LIMIT in force when its window closed, and the next window
+starts empty with the next valid sample under the written settings. Every
+update uses the settings in force when its window closed. Band A never locks
+out.
 
 A band reset makes the band deliver invalid samples, which the window does not
 count, so the loop holds until the band runs again. An update in progress

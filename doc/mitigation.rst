@@ -288,8 +288,12 @@ Requests that meet                             Outcome
 Standby or SWAP_INDEX write while armed        SLVERR, nothing changes
 ARM = 1 while armed                            No effect. Written in the cycle of the flip, it arms
                                                the next swap
-ARM = 0 while armed                            Disarms, unless the swap has been decided (slot 2 of
-                                               round ``p``), in which case it completes
+ARM = 0 while armed                            Disarms, unless the swap has been decided: a write
+                                               that acts from slot 3 of round ``p`` on, which
+                                               includes one carried out in the decision's own
+                                               cycle (slot 2), changes nothing, the swap completes
+                                               and ARM stays set up to the flip. One that acts by
+                                               slot 2 disarms before the decision
 FLOOR write and a floor update or seed         A write that acts by slot 5 has the update formed from
                                                the written floor. One that acts in slot 6 wins over
                                                the update and one that acts in slot 7 over a seed.

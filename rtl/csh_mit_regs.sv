@@ -377,6 +377,10 @@ module csh_mit_regs
     end
   end
 
+  logic decide;
+
+  assign decide = decide_slot_q && armed_q && !swap_q && due;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active_q <= 1'b0;
@@ -385,7 +389,7 @@ module csh_mit_regs
       swap_q   <= 1'b0;
       swaps_q  <= '0;
     end else begin
-      if (decide_slot_q && armed_q && !swap_q && due) begin
+      if (decide) begin
         swap_q <= 1'b1;
         late_q <= !exact;
       end
@@ -396,12 +400,15 @@ module csh_mit_regs
         swaps_q  <= swaps_q + 32'd1;
       end
 
-      // an arm write in the cycle of the flip arms the next swap, and a disarm never stops a swap
+      // An arm write in the cycle of the flip arms the next swap, and a disarm never stops a
+      // swap. A disarm in the decision's own cycle is dropped too, because with ARM clear the
+      // standby bank would take writes while the swap still loads from it, and an arm written
+      // before the flip would be lost there.
       if (is_write && wr_swap && req_q.wstrb[0]) begin
         if (wdata[0] && (!armed_q || flip)) begin
           armed_q <= 1'b1;
           late_q  <= 1'b0;
-        end else if (!wdata[0] && !swap_q) begin
+        end else if (!wdata[0] && !swap_q && !decide) begin
           armed_q <= 1'b0;
         end
       end

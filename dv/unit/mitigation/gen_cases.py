@@ -31,6 +31,8 @@ RESET_SWAPS = (60, 155)
 THIRD_RESET = 36000
 SLOT_ROUNDS = 900
 SLOT_SIGMA = 10.0
+# more noise after them for the cases of a disarm and of AGC settings written after the update
+EXTRA_ROUNDS = 200
 
 
 def k_word(g_word, freq):
@@ -100,6 +102,13 @@ def build(seed, case):
     xq = np.concatenate([xq, np.clip(np.round(noise.imag), -128, 127).astype(int)])
     valid = np.concatenate([valid, np.ones(SLOT_ROUNDS, dtype=int)])
     total += SLOT_ROUNDS
+    extra_rng = np.random.default_rng(seed + 12)
+    noise = SLOT_SIGMA * (extra_rng.standard_normal(EXTRA_ROUNDS) +
+                          1j * extra_rng.standard_normal(EXTRA_ROUNDS))
+    xi = np.concatenate([xi, np.clip(np.round(noise.real), -128, 127).astype(int)])
+    xq = np.concatenate([xq, np.clip(np.round(noise.imag), -128, 127).astype(int)])
+    valid = np.concatenate([valid, np.ones(EXTRA_ROUNDS, dtype=int)])
+    total += EXTRA_ROUNDS
 
     g200 = g_word(200e3)
     g500 = g_word(500e3)
@@ -195,6 +204,7 @@ def build(seed, case):
     rd(35001, 0x20)
     reset_ops(op, wr, rd, g500, beacons)
     slot_ops(op, wr, rd, ops)
+    extra_ops(op, wr, rd, ops)
     return total, valid, xi, xq, ops
 
 
@@ -317,6 +327,46 @@ def slot_ops(op, wr, rd, ops):
     timed(q + 63, "ws", 0x18, 0x1234, 5, floor="written", lockout=True)
     rd(q + 64, 0x18)
     op(q + 100, "agc", 0, 10, 13, 64, 512)
+
+
+def extra_ops(op, wr, rd, ops):
+    """A disarm in the round that decides a swap, and AGC settings written after an update.
+
+    Round index k after the third reset runs on line THIRD_RESET + 1 + k, and a swap for
+    index k + 2 is decided in slot 2 of round k.
+    """
+    def timed(r, off, data, cycle, **check):
+        assert r not in ops and -2 <= cycle <= 7, (r, cycle)
+        op(r, "ws", BASE + off, data, 0, cycle, check)
+
+    start = THIRD_RESET + SLOT_ROUNDS
+    # A disarm requested in slot 0 acts in slot 2, before the decision, and the swap is not
+    # made. One requested in slot 1 is carried out in slot 2, the decision's own cycle, and acts
+    # in slot 3, so the swap is made and ARM stays set up to the flip in slot 6 of the next
+    # round: STATUS shows it armed and a standby write is refused in between.
+    for first, cycle, swapped, after in ((start, 0, 0, "status"), (start + 20, 1, 1, "status"),
+                                         (start + 40, 1, 1, "standby")):
+        decided = first + 10
+        wr(first, 0x08, decided - THIRD_RESET - 1 + 2)
+        wr(first + 1, 0x04, 1)
+        timed(decided - 1, 0x04, 0, cycle, swapped=swapped)
+        if after == "status":
+            rd(decided, 0x00)
+        else:
+            wr(decided, 0x44, 0x1234, swapped)
+        rd(decided + 1, 0x00)
+        rd(decided + 2, 0x24)
+
+    # Settings writes acting in slots 7, 8 and 9 of a round that closes a window come after the
+    # update, which keeps the gain of its window, and the next window runs on the written gain.
+    # Each is checked against the same write acting in slot 5, which drops the update, and
+    # against an update made with the written gain.
+    p = start + 70
+    op(p, "agc", 1, 3, 40, 255, 512)
+    for line, gain, slot in ((p + 23, 100, 7), (p + 39, 200, 8), (p + 55, 255, 9)):
+        assert line not in ops
+        ops[line] = ("agcs", (1, 3, 40, gain, 512), slot, {"other": 5, "gain": gain})
+    op(p + 80, "agc", 0, 10, 13, 64, 512)
 
 
 def reset_ops(op, wr, rd, g500, beacons):
@@ -454,12 +504,20 @@ def agc_round(model, r, ops, valid, xi, xq, word_checks):
     if model.agc.pos != (1 << model.agc.window) - 1:
         sys.exit(f"line {r - 1}: the AGC write does not meet the end of a window")
     assert not any(line in ops for line in range(r, r + AGC_CHECK_ROUNDS)), r
-    other = copy.deepcopy(model)
-    words = []
-    for k in range(r, r + AGC_CHECK_ROUNDS):
-        moved = [(check["other"], name, payload)] if k == r else []
-        words.append(other.round(bool(valid[k]), int(xi[k]), int(xq[k]), (), moved)[1])
-    word_checks[r + AGC_CHECK_ROUNDS - 1] = words
+    alternatives = [copy.deepcopy(model)]
+    if "gain" in check:
+        # the update of the closing window made with the written gain instead of its own
+        alternatives.append(copy.deepcopy(model))
+        alternatives[-1].agc.gain = check["gain"]
+    runs = []
+    for n, other in enumerate(alternatives):
+        words = []
+        for k in range(r, r + AGC_CHECK_ROUNDS):
+            at = check["other"] if n == 0 else slot
+            moved = [(at, name, payload)] if k == r else []
+            words.append(other.round(bool(valid[k]), int(xi[k]), int(xq[k]), (), moved)[1])
+        runs.append(words)
+    word_checks[r + AGC_CHECK_ROUNDS - 1] = runs
     return [(slot, name, payload)]
 
 
@@ -481,6 +539,12 @@ def run_model(total, valid, xi, xq, ops):
         before = {"floor": model.floor, "slots": model.slot_values}
         writes = [(timed[4] + 2, timed[1], timed[2])] if timed and timed[0] == "ws" else []
         agc = agc_round(model, r, ops, valid, xi, xq, word_checks)
+        swap_other = None
+        if writes and (writes[0][1] & 0x7FF) == 0x04:
+            # the same SWAP write a slot off must give the other outcome
+            moved = writes[0][0] + (1 if writes[0][0] <= 2 else -1)
+            swap_other = copy.deepcopy(model).round(bool(valid[r]), int(xi[r]), int(xq[r]),
+                                                    [(moved,) + writes[0][1:]])[3]
         if timed and timed[0] == "ws" and timed[5].get("floor") == "written":
             # the same write a slot earlier meets the update or the seed, and must not win
             earlier = copy.deepcopy(model)
@@ -491,11 +555,16 @@ def run_model(total, valid, xi, xq, ops):
                                                   agc)
         if timed and timed[0] == "ws" and timed[5].get("lockout") and not lockout:
             sys.exit(f"line {r - 1}: the FLOOR write meets no lockout seed")
+        if swap_other is not None:
+            if swapped != timed[5]["swapped"] or swap_other == swapped:
+                sys.exit(f"line {r - 1}: SWAP write makes swap {swapped}, rule "
+                         f"{timed[5]['swapped']}, a slot off {swap_other}")
         words.append(word)
         if r in word_checks:
-            other = word_checks.pop(r)
-            if words[-len(other):] == other:
-                sys.exit(f"round {r}: the AGC write one slot off gives the same words")
+            for other in word_checks.pop(r):
+                if words[-len(other):] == other:
+                    sys.exit(f"round {r}: the AGC write one slot off, or the update with the "
+                             f"written gain, gives the same words")
         if timed:
             value = timed_round(model, r, xi, xq, ops, before)
             if value is not None:

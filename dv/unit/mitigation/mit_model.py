@@ -282,13 +282,17 @@ class Model:
     # writes (slot, "agc", settings) acting in a slot: a settings write acting by slot 4
     # restarts the window before the round's sample joins it, one acting in slot 5 drops that
     # sample and the window end it may bring, and a word write acting by slot 9 has the round's
-    # update added to it while one acting later wins over it.
+    # update added to it while one acting later wins over it. A settings write acting in slots 6
+    # to 13 comes after the update, which keeps the settings of its window. timed may also hold
+    # SWAP writes: one acting by slot 2 comes before the swap decision of the round, and one
+    # acting later after it, where a disarm finds the swap decided and changes nothing.
     def round(self, valid, i, q, timed=(), agc=()):
         r = self.round_index
         self.round_index += 1
-        writes = sorted(timed, key=lambda w: w[0])
-        for slot, addr, _ in writes:
-            assert 0 <= slot < 14 and (addr & 0x7FF) in (0x10, 0x14, 0x18), (slot, hex(addr))
+        swap_writes = sorted((w for w in timed if (w[1] & 0x7FF) == 0x04), key=lambda w: w[0])
+        writes = sorted((w for w in timed if (w[1] & 0x7FF) != 0x04), key=lambda w: w[0])
+        for slot, addr, _ in writes + swap_writes:
+            assert 0 <= slot < 14 and (addr & 0x7FF) in (0x04, 0x10, 0x14, 0x18), (slot, hex(addr))
         values = [None] * 14
         done = [-1]
 
@@ -379,7 +383,10 @@ class Model:
         advance(13)
         self.slot_values = values
 
-        # swap on the sample that enters the notches
+        # swap on the sample that enters the notches, decided in slot 2
+        for slot, addr, data in swap_writes:
+            if slot <= 2:
+                self.write(addr, data)
         index = (r + 2) & MASK48
         swapped = 0
         if self.armed and not self.flip_pending and ((index - self.swap_index) & MASK48) < (1 << 47):
@@ -393,6 +400,9 @@ class Model:
             self.late = 1 if index != self.swap_index else 0
             self.flip_pending = True
             swapped = 1
+        for slot, addr, data in swap_writes:
+            if slot > 2:
+                self.write(addr, data)
 
         # notch cascade
         live = self.live
