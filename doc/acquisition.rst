@@ -107,7 +107,9 @@ the capture, and both contribute 0. The mixer advances in every captured round.
 
 A START clears ACQ_CAP_INDEX, ACQ_CAP_BLANKED and the capture flags. The round
 sample is taken in slot 0 of its round, the start decision is made in slot 3,
-ACQ_CAP_INDEX takes ``r0`` in that slot, ``cap_start_i`` of the core is high
+ACQ_CAP_INDEX takes ``r0`` at the end of that slot, so a read that samples it
+in slot 3 of round ``r0`` returns 0 and one that samples it in slot 4 or later
+returns ``r0``, ``cap_start_i`` of the core is high
 in slot 4 of round ``r0``, and snapshot sample ``n`` is offered on
 ``cap_valid_i`` in slot 9 of round ``r0 + n*D + D - 1``. A blanked round
 sample is counted in ACQ_CAP_BLANKED at the end of slot 3 of its round, so a
@@ -471,6 +473,14 @@ STATE   Name         Work                                                      L
 6       record       Record offered to the ring DMA                            ring takes it
 7       abort        Waits until the core is not busy                          core not busy
 ======  ===========  ========================================================  =====================
+
+The engine is idle from the cycle after the first cycle of state 7 in which
+the core is not busy. The core is idle in states 1 and 2 and stops in the
+cycle after an abort in state 3 (Search timing), so the engine is in state 7
+for exactly one cycle after every ABORT that ends a search. For an ABORT write
+with its request in cycle ``U`` (interface specification, Register access
+timing), a read of ACQ_STATUS that samples it in ``U + 2`` returns STATE 7 and
+one that samples it in ``U + 3`` or later returns 0.
 
 ``search_start_i`` pulses in the cycle after the last snapshot sample. The core
 gets this configuration, held from the START until the engine is idle again:

@@ -943,6 +943,87 @@ module tb_acq;
     check(rec_count == recs_before, $sformatf("abort %0d/%0d wrote a record", k, slot));
   endtask
 
+  // A request presented in the current cycle, held until the unit answers it in the next, and
+  // the answer. A read samples its register in the cycle of the request.
+  task automatic request_now(input bit write, input logic [11:0] off, input logic [31:0] wdata,
+                             output logic [31:0] rdata, output logic err);
+    req.valid = 1'b1;
+    req.write = write;
+    req.addr  = Base | 20'(off);
+    req.wdata = wdata;
+    req.wstrb = write ? 4'hF : 4'h0;
+    @(negedge clk);
+    check(rsp.ready, $sformatf("access to 0x%03h not answered in the cycle after its request", off));
+    rdata = rsp.rdata;
+    err   = rsp.err;
+  endtask
+
+  // The engine is in state 7 for exactly one cycle after an ABORT that ends a search. An ABORT
+  // requested in cycle U acts in U + 1, so a read that samples ACQ_STATUS in U + 2 returns STATE
+  // 7 and one that samples it in U + 3 returns 0.
+  localparam int unsigned AbortStateFirst = 2;
+  localparam int unsigned AbortStateCycles = 1;
+
+  task automatic check_abort_state(int phase, int read_at);
+    logic [31:0] data;
+    logic        err;
+    int          expect_state;
+    wr(RCode, 32'd1022);
+    wr(RStartLow, 32'(round.index) + 32'd1_000_000);
+    wr(RStartHigh, 32'(round.index[47:32]));
+    wr(RSearch, {4'b0, 4'd6, 6'b0, 2'd0, 4'b0, phase == 2, 1'b0, 1'b0, 1'b1, 3'b0, 5'd0});
+    wr(RCmd, 32'h1);
+    do rd(RStatus, data); while (data[2:0] != 3'(phase));
+    @(negedge clk);
+    request_now(1'b1, RCmd, 32'h2, data, err);
+    check(!err, "ABORT refused");
+    for (int k = 2; k <= read_at; k++) begin
+      @(negedge clk);
+      req = '0;
+    end
+    request_now(1'b0, RStatus, 32'h0, data, err);
+    @(negedge clk);
+    req = '0;
+    expect_state = read_at >= AbortStateFirst && read_at < AbortStateFirst + AbortStateCycles ?
+        7 : 0;
+    check(!err && data[2:0] == 3'(expect_state) && data[3] == (expect_state != 0), $sformatf(
+          "ABORT in state %0d: ACQ_STATUS sampled %0d cycles after the request is 0x%08h, STATE %0d expected",
+          phase, read_at, data, expect_state));
+    rd(RStatus, data);
+    check(data[3:0] == 4'h0, $sformatf("ABORT in state %0d left STATUS 0x%08h", phase, data));
+  endtask
+
+  // ACQ_CAP_INDEX takes the first captured round r0 at the end of slot 3 of r0, so a read that
+  // samples it in slot 3 of r0 returns 0, the value of the START, and one in slot 4 returns r0.
+  localparam int unsigned CapIndexSlot = 4;
+
+  task automatic check_cap_index_read(int slot);
+    logic [31:0] data;
+    logic [31:0] high;
+    logic        err;
+    longint      r0;
+    longint      expect_index;
+    wr(RCode, 32'd1022);
+    wr(RSearch, {4'b0, 4'd6, 6'b0, 2'd0, 4'b0, 1'b0, 1'b0, 1'b0, 1'b1, 3'b0, 5'd0});
+    r0 = longint'(round.index) + 40;
+    wr(RStartLow, 32'(r0));
+    wr(RStartHigh, 32'(r0 >> 32));
+    wr(RCmd, 32'h1);
+    do @(negedge clk);
+    while (!(longint'(round.index) == r0 && round.slot == slot_t'(slot)));
+    request_now(1'b0, RCapLow, 32'h0, data, err);
+    @(negedge clk);
+    req = '0;
+    rd(RCapHigh, high);
+    expect_index = slot >= CapIndexSlot ? r0 : 0;
+    check(!err && {high[15:0], data} == 48'(expect_index), $sformatf(
+          "ACQ_CAP_INDEX sampled in slot %0d of round %0d is %0d, expected %0d", slot, r0,
+          {high[15:0], data}, expect_index));
+    wr(RCmd, 32'h2);
+    rd(RStatus, data);
+    check(data[3:0] == 4'h0, $sformatf("capture index case left STATUS 0x%08h", data));
+  endtask
+
   // a core reset in mid-search, and an access in the first cycle after it
   task automatic check_reset();
     logic [31:0] data;
@@ -1031,6 +1112,12 @@ module tb_acq;
     for (int slot = 0; slot < SLOTS; slot++) begin
       if (slot != 4) check_abort_last_round(3, slot);
     end
+    for (int phase = 1; phase <= 2; phase++) begin
+      check_abort_state(phase, 2);
+      check_abort_state(phase, 3);
+    end
+    check_cap_index_read(3);
+    check_cap_index_read(4);
 
     // BOC at ten rounds a sample, handoff off
     load_code(1023);
