@@ -959,6 +959,97 @@ module tb_lock_cn0;
              made_count, bursts, seen_count, made_count - seen_count);
   endtask
 
+  // The cycles in which a dump presented in cycle 0 reads each setting (lock chapter,
+  // Pipeline): WINDOW_LOG2 for the first used dump of a window, the detector thresholds and
+  // LOCK_COUNT for the dump that completes it. A write acts from the cycle after its request.
+  localparam int WindowReadCycle = 1;
+  localparam int CarrReadCycle = 12;
+  localparam int Cn0ReadCycle = 19;
+  localparam int WriteActs = 1;
+
+  function automatic bit write_seen(int request, int read_cycle);
+    return request + WriteActs <= read_cycle;
+  endfunction
+
+  // A register write with its request in cycle f + request, where f is the cycle in which the
+  // dump is presented. The caller has set the model's copy of the register as the rule gives it
+  // for this dump.
+  task automatic timed_write(int unsigned offset, logic [31:0] value, int request, dump_t d,
+                             bit sync);
+    fork
+      begin
+        repeat (2) @(negedge clk);
+        drive(d, sync);
+        idle(1);
+      end
+      begin
+        logic [31:0] rdata;
+        bit err;
+        repeat (1 + request) @(negedge clk);
+        reg_access(1'b1, offset, value, 4'hf, rdata, err);
+        check(!err, $sformatf("timed write 0x%03x refused", offset));
+      end
+    join
+  endtask
+
+  task automatic take_cycle_test();
+    dump_flags_t first;
+    int          c;
+    first = '0;
+    first.first = 1'b1;
+    c = 5;
+    hold_for_waiting = 1'b0;
+
+    // WINDOW_LOG2 from 1 to 3 with its request a cycle before, in and after the cycle of the
+    // restart dump; sixteen used dumps give two windows of 8, or windows of 2 and 8 and an open one
+    for (int request = -1; request <= 1; request++) begin
+      drain();
+      set_window(1, 1);
+      set_thresholds('h1C00, 64, 64);
+      chan_gen[c]++;
+      reg_window_log2 = write_seen(request, WindowReadCycle) ? 3 : 1;
+      timed_write('h000, (1 << 8) | 3, request, make_dump(c, 40920, 40.0, 0.0, 1, first), 1'b0);
+      reg_window_log2 = 3;
+      for (int n = 1; n < 16; n++) begin
+        idle(60);
+        drive(make_dump(c, 40920, 40.0, 0.0, 1, '0), 0);
+      end
+      idle(60);
+      drain();
+    end
+
+    // CN0_THRESH from 0 to 0xFFFF and CARR_THRESH from 0 to 255 around their read cycles, on
+    // windows of one dump with LOCK_COUNT 1, so that the flags of the dump's record show which
+    // value it read
+    for (int kind = 0; kind < 2; kind++) begin
+      int read_cycle;
+      read_cycle = kind == 0 ? Cn0ReadCycle : CarrReadCycle;
+      for (int request = read_cycle - 2; request <= read_cycle; request++) begin
+        drain();
+        set_window(0, 1);
+        set_thresholds(0, 0, 64);
+        drive(make_dump(c, 40920, 45.0, 0.0, 1, '0), 0);
+        idle(60);
+        if (kind == 0) begin
+          reg_cn0_thresh = write_seen(request, read_cycle) ? 'hFFFF : 0;
+          timed_write('h004, 'hFFFF, request, make_dump(c, 40920, 45.0, 0.0, 1, '0), 1'b0);
+          reg_cn0_thresh = 'hFFFF;
+        end else begin
+          reg_carr_thresh = write_seen(request, read_cycle) ? 255 : 0;
+          timed_write('h008, 255, request, make_dump(c, 40920, 45.0, 0.0, 1, '0), 1'b0);
+          reg_carr_thresh = 255;
+        end
+        idle(60);
+        drain();
+      end
+    end
+    hold_for_waiting = 1'b1;
+    set_thresholds('h1C00, 64, 64);
+    set_window(5, 3);
+    $display("take cycles: WINDOW_LOG2 in cycle %0d, CARR_THRESH in %0d, CN0_THRESH in %0d",
+             WindowReadCycle, CarrReadCycle, Cn0ReadCycle);
+  endtask
+
   initial begin
     for (int j = 0; j < 256; j++) begin
       table_value[j] = $rtoi(65536.0 * $ln(1.0 + (real'(j) + 0.5) / 256.0) / $ln(2.0) + 0.5);
@@ -1004,6 +1095,9 @@ module tb_lock_cn0;
     end
     $display("random phase: %0d records, %0d full scale, %0d without signal, %0d restarts alone",
              model_updates, hit_full_scale, hit_no_signal, hit_restart_record);
+
+    take_cycle_test();
+    compare_status();
 
     reset_test();
 
