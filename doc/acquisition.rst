@@ -651,8 +651,11 @@ against the signal's hypothesis and bin, and the handoff request and the
 ACQ_HO registers against a model of the handoff arithmetic. It also checks the
 cycles stated above: ``cap_start_i`` in slot 4 and every sample in slot 9, the
 record offered at ``T + 8`` without a handoff and at ``T + 45`` after a late
-one, the request at ``T + 42`` and the record three cycles after the answer, and
-the late decision from the round index at ``T + 40``. The cases are a
+one, the request at ``T + 42`` and the record three cycles after the answer,
+the late decision from the round index at ``T + 40``, STATE 7 read two cycles
+after an ABORT request in states 1 and 2 and STATE 0 read three cycles after
+it, and ACQ_CAP_INDEX read in slot 3 (0) and slot 4 (``r0``) of the capture's
+first round. The cases are a
 detection handed off to an idle channel, busy and refused answers, a late
 handoff in a window that wraps to hypothesis 0, a full search without
 detection over a capture with invalid and blanked samples (the cell count of

@@ -348,7 +348,7 @@ hybrid         4.2%                          0.34 dB      1.5 dB
 =============  ============================  ===========  =========
 
 ``make test-mitigation`` compares every output sample, AGC word and lockout of
-36,900 rounds with a model written from this chapter. Its cases are pulses of
+37,100 rounds with a model written from this chapter. Its cases are pulses of
 5 to 100 times the noise amplitude in bypass and blank mode, a swap into blank
 mode on a pulse, the adapting notch on a tone, a swap into hybrid mode with a
 pulse across the swap sample and notch 0 keeping its adapted K, a late swap, a
@@ -383,7 +383,17 @@ the band interface chapter gives them (AGC). The testbench drives the AGC's
 write and restart inputs in the cycle before the write acts, as the band
 interface's registers do. For each write, the generator checks that the same
 write one slot off changes the AGC words of the next 12 rounds. Then four
-windows lock out with LOCKOUT 0. FLOOR is read in slot 6 and slot 7 of two of
+windows lock out with LOCKOUT 0.
+
+The last 200 rounds hold three swaps decided in slot 2 of their round, each
+with a disarm requested in slot 0 (acting in slot 2, so the swap is not made)
+or in slot 1 (carried out in the decision's cycle, so the swap is made).
+STATUS is read and a standby write is refused before the flip, and STATUS and
+SWAPS are read after it. The generator checks that the same disarm a slot off
+gives the other outcome. Then settings writes that change GAIN act in slots 7,
+8 and 9 of rounds that close a window, and the generator checks that the same
+write acting in slot 5, and an update made with the written gain, change the
+AGC words that follow. FLOOR is read in slot 6 and slot 7 of two of
 their rounds, and a FLOOR write acting in slot 7 of a third reads back as the
 written value, where the same write acting in slot 6 would leave the seed.
 

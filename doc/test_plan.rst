@@ -27,10 +27,13 @@ prim_sync            Handshake crossing of the AGC word under resets of each sid
                      chained reset synchronizers from a reset low at time zero
 prim_reset           FIFO and handshake behind a chained core reset from a random start
 band_if              Tag alignment, faults, re-centring, requantizer, statistics, resets
-mitigation           Every output sample, AGC word and lockout round of 36,000 rounds
+mitigation           Every output sample, AGC word and lockout round of 37,100 rounds
                      against the unit model: pulses in bypass and blank mode, swaps, an
                      adapting notch, hybrid mode, a late swap, a 12 dB level step,
-                     register reads and two core resets
+                     register reads and two core resets. Writes in chosen slots, among
+                     them a disarm acting in slot 2 and in slot 3 of the round that
+                     decides a swap, and AGC settings acting in slots 4 to 9 of a
+                     window's last round, each against the same write a slot off
 mitigation_cascade   The same cases with three more swaps after the first reset that
                      load all four notches, the last on a sample where every notch steps
 mitigation_loss      Post-correlation SNR loss of blank and hybrid mode against two
@@ -52,7 +55,9 @@ corr_lane_period     The lane at the code period bound of 255 samples: code word
                      code slews taken and refused at the bound
 corr_lane_mutants    Commit window of the lane control block
 dump_mgr             Collection of 84 dumps, prompt path, integration control, isolation
-lock_cn0             Bit-exact C/N0 and lock flags, C/N0 accuracy from 30 to 50 dB-Hz
+lock_cn0             Bit-exact C/N0 and lock flags, C/N0 accuracy from 30 to 50 dB-Hz,
+                     WINDOW_LOG2, CARR_THRESH and CN0_THRESH written a cycle before, in
+                     and after the cycle in which a dump reads them
 loop_engine          Bit-exact discriminators and loops, 84 dumps in one round
 loop_engine_mutants  Late rule of the loop engine's output queue
 loop_recip           Reciprocal over every seed bin against the loop model
@@ -61,7 +66,10 @@ host_if              AXI4-Lite responses, orderings, backpressure, interrupts
 ring_dma             Bursts, ring wrap, full rings, error stop, measurement hold and skip
 acq                  Acquisition engine of the small build between stand-ins for the
                      channel manager and the ring: registers, refused starts, aborts in
-                     each phase, a core reset in mid-search, eight searches whose
+                     each phase, STATE read in the one cycle of state 7 after an abort
+                     in states 1 and 2 and in the cycle after it, ACQ_CAP_INDEX read in
+                     slots 3 and 4 of the capture's first round, a core reset in
+                     mid-search, eight searches whose
                      capture, record, handoff (started, busy, refused, late) and timing
                      are checked against the testbench's models, and the gated capture
                      against a free-running one
