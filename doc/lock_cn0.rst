@@ -433,10 +433,9 @@ follow a lock with a probability of 6.0 x 10^-4. About 0.5 and 0.8 such
 channels are therefore expected among the 1,344 of each noise segment, and
 seed 1 gives none.
 
-A directed case writes WINDOW_LOG2 with its request a cycle before, in and
-after the cycle of a restart dump, and CN0_THRESH and CARR_THRESH with their
-requests in the two cycles before and in the cycle of their read in the
-completing dump (Pipeline). The model takes each value as the read cycle gives
+A directed case writes WINDOW_LOG2 to act a cycle before, in and after the
+cycle in which a restart dump reads it, and CN0_THRESH and CARR_THRESH the same
+way around their reads in the completing dump (Pipeline). The model takes each value as the read cycle gives
 it, and a read cycle one off fails the comparison of the records.
 
 Two directed cases check the update queue. With one-dump windows and the

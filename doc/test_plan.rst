@@ -56,8 +56,8 @@ corr_lane_period     The lane at the code period bound of 255 samples: code word
 corr_lane_mutants    Commit window of the lane control block
 dump_mgr             Collection of 84 dumps, prompt path, integration control, isolation
 lock_cn0             Bit-exact C/N0 and lock flags, C/N0 accuracy from 30 to 50 dB-Hz,
-                     WINDOW_LOG2, CARR_THRESH and CN0_THRESH written a cycle before, in
-                     and after the cycle in which a dump reads them
+                     WINDOW_LOG2, CARR_THRESH and CN0_THRESH written to act a cycle
+                     before, in and after the cycle in which a dump reads them
 loop_engine          Bit-exact discriminators and loops, 84 dumps in one round
 loop_engine_mutants  Late rule of the loop engine's output queue
 loop_recip           Reciprocal over every seed bin against the loop model
