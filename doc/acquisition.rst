@@ -322,8 +322,8 @@ and peak pipelines, and the list insertion of the last block. The first frame
 enters the FFT pipelines at the first 128-cycle boundary after the first item
 is done, and the hypotheses of the last block are inserted three cycles apart.
 With ``c`` the number of cells in the last block (at most ``H - 2*S``), the
-fixed part is as follows, and a search with no cells ends 11 cycles after
-``search_start_i``.
+fixed part is as follows. A search with no cells takes 11 cycles, counted the
+same way, so ``done_o`` is high 10 cycles after ``search_start_i``.
 
 =======  ===========  ==================  ==================
 spms     Fixed part   Bound, large build  Bound, small build
@@ -333,9 +333,11 @@ spms     Fixed part   Bound, large build  Bound, small build
 20,460   958 + 3c     1,054               982
 =======  ===========  ==================  ==================
 
-The search cycles of every case of ``make test-acq_search``, ``make
-test-acq_search_small`` and ``make test-acq_perf``, which their logs print,
-agree with these figures, but no test checks them. The full search of a
+The testbench of the search core computes the search time of every search
+from this rule, with the blocks of its window, and fails a search that takes
+another number of cycles. That covers every case of ``make test-acq_search``,
+``make test-acq_search_small``, ``make test-acq_perf`` and ``make
+test-acq_detect``. The full search of a
 2,046-chip code, 1 ms by 10 noncoherent, on the large build is measured by
 ``make test-acq_perf``, from ``search_start_i`` to ``done_o`` with the capture
 (which runs in real time) excluded. The specification's limit is 2.0 million

@@ -194,6 +194,60 @@ module acq_search_bench
     errors++;
   endtask
 
+  // Search time from the acquisition chapter (Search timing): B * N * H / P * 128 cycles for B
+  // blocks of N milliseconds, plus a fixed part for the snapshot length and three cycles for
+  // every cell of the last block, from search_start_i to done_o, both included. A search in
+  // which no block can hold a cell takes 11 cycles counted the same way.
+  function automatic int shift_of(int b, int m, int d);
+    longint product;
+    product = longint'(b) * longint'(m) * longint'(d) + 32768;
+    return int'(product >>> 16);
+  endfunction
+
+  function automatic int fixed_part(int samples_per_ms);
+    case (samples_per_ms)
+      2046: return 318;
+      4092: return 446;
+      20460: return 958;
+      default: return -1;
+    endcase
+  endfunction
+
+  function automatic int expected_cycles();
+    int span;
+    int block_cells;
+    int window;
+    int before_wrap;
+    int parts[2];
+    int blocks;
+    int last_cells;
+    span = 0;
+    if (drift_en != 0) begin
+      int high;
+      int low;
+      high = shift_of(40, noncoh_m1, drift);
+      low = shift_of(-40, noncoh_m1, drift);
+      span = high < 0 ? -high : high;
+      if ((low < 0 ? -low : low) > span) span = low < 0 ? -low : low;
+    end
+    if (2 * span >= int'(NumHyp)) return 11;
+    block_cells = int'(NumHyp) - 2 * span;
+    window = hyp_count_m1 + 1;
+    before_wrap = spms - hyp_first;
+    parts[0] = window < before_wrap ? window : before_wrap;
+    parts[1] = window - parts[0];
+    blocks = 0;
+    last_cells = 0;
+    foreach (parts[k]) begin
+      if (parts[k] > 0) begin
+        blocks += (parts[k] + block_cells - 1) / block_cells;
+        last_cells = parts[k] - ((parts[k] - 1) / block_cells) * block_cells;
+      end
+    end
+    return blocks * (noncoh_m1 + 1) * int'(NumHyp / NumFft) * 128 + fixed_part(spms) +
+        3 * last_cells;
+  endfunction
+
   task automatic check_result();
     longint got[8];
     got[0] = result.peak_mag;
@@ -212,6 +266,11 @@ module acq_search_bench
     end
     $display("%s: peak %0d at hyp %0d bin %0d, second %0d at %0d bin %0d, sum %0d, cells %0d, %0d cycles",
              name, got[0], got[1], got[2], got[3], got[4], got[5], got[6], got[7], search_cycles);
+    if (search_cycles != expected_cycles()) begin
+      $error("%s: search took %0d cycles, the search timing rule gives %0d", name, search_cycles,
+             expected_cycles());
+      errors++;
+    end
   endtask
 
   task automatic read_case();
