@@ -124,6 +124,13 @@ treated as in flight. WR does not move for it, and it is counted in DROPS when
 its last response arrives. A record of that ring that reaches the writer from
 the next cycle on is dropped without being issued.
 
+The writer takes a prompt or acquisition record in the cycle after its
+admission when it is idle then (no record being split or having its words
+queued) and no measurement record, nor for a prompt record an acquisition
+record, waits. With the writer idle, a record admitted to a ring before the
+cycle of the handshake of a failing response of that ring is therefore issued,
+and one admitted in that cycle is dropped without a burst.
+
 Software restarts the ring by writing 1 to CTRL.ERR_CLEAR. The restart happens
 once STATUS.BUSY is low. Until then STATUS.CLEAR_PENDING is set. The
 reservation returns to WR, so writing continues at WR.
@@ -203,9 +210,10 @@ every read of DROPS while the rings are disabled, is also compared with the
 events that the model counted up to the cycle given under Register access.
 MEAS_SKIPS is read back to back while the stalled slave makes epochs skip, and
 DROPS of each ring while every record is dropped, so that answers fall both in
-the first cycle that returns an event and in the cycle before it. The test
-does not check the cycle up to which a record of a stopped ring can still be
-taken by the writer. The rings
+the first cycle that returns an event and in the cycle before it. A directed
+case holds the failing response of a prompt record and admits the next prompt
+record one cycle before its handshake and in its cycle, with the writer idle,
+and checks that the first is issued and the second gives no burst. The rings
 are placed across 4 KiB boundaries with sizes that records do not divide, so
 records wrap mid-record.
 The run is from a random initial state with assertions on and a cycle watchdog.

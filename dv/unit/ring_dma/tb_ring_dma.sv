@@ -300,6 +300,10 @@ module tb_ring_dma;
   int unsigned end_cuts;
   logic [39:0] err_addr[Rings];
   bit          err_seen[Rings];
+  int unsigned ring_bursts[Rings];
+  // the directed case of a stop drives the prompt port and the responses itself
+  bit          manual_prompt;
+  bit          manual_b;
 
   // unread region that no beat may touch, [rd, wr_seen)
   logic [31:0] sw_rd[Rings];
@@ -364,6 +368,7 @@ module tb_ring_dma;
         end
         aw_queue.push_back(b);
         bursts_seen++;
+        if (b.ring >= 0) ring_bursts[b.ring]++;
         outstanding++;
         if (outstanding > max_outstanding) max_outstanding = outstanding;
       end
@@ -422,6 +427,8 @@ module tb_ring_dma;
       bvalid <= 1'b0;
       bresp  <= Okay;
       bid    <= '0;
+    end else if (manual_b) begin
+      // driven by the directed case
     end else if (b_queue.size() != 0 && b_wait[0] == 0) begin
       bvalid <= 1'b1;
       bresp  <= b_queue[0].resp;
@@ -772,6 +779,8 @@ module tb_ring_dma;
   always @(negedge clk) begin
     if (!rst_seen_n) begin
       prompt_valid <= 1'b0;
+    end else if (manual_prompt) begin
+      // driven by the directed case
     end else if (prompt_pending) begin
       // held until taken
     end else if (sources_on_q[1] && pick(random_prompt, 0, 999) < prompt_rate_q) begin
@@ -882,6 +891,98 @@ module tb_ring_dma;
                                                    model_skips));
   endtask
 
+  // One prompt record offered in the current cycle, which must be a cycle in which the ring
+  // takes it.
+  task automatic offer_prompt_now();
+    prompt_rec_t p;
+    for (int k = 0; k < SmallWords; k++) p[64*k+:64] = next_random(random_prompt);
+    p.index = 48'h1_0000_0000 + 48'(prompt_sent);
+    p.rtype = RecPrompt;
+    prompt = p;
+    prompt_valid = 1'b1;
+    prompt_sent++;
+    #0.1;
+    check(prompt_ready, "prompt record taken in the cycle it is offered");
+  endtask
+
+  // An idle writer takes a prompt record in the cycle after its admission a, and the stop of a
+  // failing response reaches the writer in the cycle after its handshake h (ring DMA chapter,
+  // Error responses). The record is issued when a is before h and dropped without a burst when
+  // a is h. gap is h - a.
+  localparam int TakeAfterAdmission = 1;
+
+  task automatic stop_edge_case(input int gap);
+    logic [31:0] status;
+    logic [31:0] wr;
+    int unsigned bursts_before;
+    int          waited;
+    bit          issued;
+    aw_rate = 100;
+    w_rate = 100;
+    manual_prompt = 1'b1;
+    manual_b = 1'b1;
+    @(negedge clk);
+    bvalid = 1'b0;
+    prompt_valid = 1'b0;
+
+    // record A, whose burst fails and whose response is held
+    inject_skip = 0;
+    inject_ring = 1;
+    inject_code = SlvErr;
+    @(negedge clk);
+    while (!prompt_ready) @(negedge clk);
+    offer_prompt_now();
+    @(negedge clk);
+    prompt_valid = 1'b0;
+    repeat (40) @(negedge clk);
+    check(b_queue.size() == 1 && b_queue[0].ring == 1 && b_queue[0].resp == SlvErr &&
+          !awvalid && !wvalid, "the failing burst waits for its response and the writer is idle");
+    bursts_before = ring_bursts[1];
+
+    // record B admitted in cycle a, the failing response taken in a + gap
+    for (int k = 0; k <= gap; k++) begin
+      if (k == 0) offer_prompt_now();
+      if (k == gap) begin
+        bvalid = 1'b1;
+        bresp  = b_queue[0].resp;
+        b_ring = b_queue[0].ring;
+      end
+      @(negedge clk);
+      prompt_valid = 1'b0;
+    end
+    bvalid = 1'b0;
+    bresp  = 'x;
+    repeat (40) @(negedge clk);
+    issued = TakeAfterAdmission <= gap;
+    check(ring_bursts[1] - bursts_before == (issued ? 1 : 0), $sformatf(
+          "a record admitted %0d cycles before the failing response's handshake gave %0d bursts, the rule %0d",
+          gap, ring_bursts[1] - bursts_before, issued ? 1 : 0));
+    manual_b = 1'b0;
+    manual_prompt = 1'b0;
+
+    // restart where the ring stopped
+    waited = 0;
+    do begin
+      repeat (20) @(negedge clk);
+      reg_read(1, 6, status);
+      waited++;
+    end while (status[4] && waited < 500);
+    check(status[0] && status[2:1] == SlvErr && !status[4], $sformatf(
+          "ring 1 status %02h after the stop case", status[4:0]));
+    reg_read(1, 3, wr);
+    consume(1);
+    reg_write(1, 5, 32'h3);
+    waited = 0;
+    do begin
+      repeat (4) @(negedge clk);
+      reg_read(1, 6, status);
+      waited++;
+    end while (status[0] && waited < 1000);
+    check(status[4:0] == 5'd0, $sformatf("ring 1 restarted, status %02h", status[4:0]));
+    model_stopped[1] = 1'b0;
+    model_resv[1] = wr;
+  endtask
+
   // stop one ring with an error response and restart it
   task automatic error_and_restart(input int r, input logic [1:0] code, input int skip_bursts);
     logic [31:0] status;
@@ -962,6 +1063,8 @@ module tb_ring_dma;
     inject_skip = 0;
     max_outstanding = 0;
     bursts_seen = 0;
+    manual_prompt = 1'b0;
+    manual_b = 1'b0;
     page_cuts = 0;
     end_cuts = 0;
     prompt_rate = 0;
@@ -997,6 +1100,7 @@ module tb_ring_dma;
       sw_wr_seen[r] = 0;
       sources_on[r] = 1'b0;
       err_seen[r] = 1'b0;
+      ring_bursts[r] = 0;
     end
 
     repeat (6) @(negedge clk);
@@ -1136,6 +1240,10 @@ module tb_ring_dma;
     error_and_restart(0, SlvErr, 0);
     run(8000);
     settle_and_account("errors");
+
+    // a record admitted in the cycle before a failing response is issued, one in its cycle not
+    for (int gap = 0; gap <= 1; gap++) stop_edge_case(gap);
+    settle_and_account("stop edge");
 
     // a disabled ring drops what arrives
     begin
