@@ -63,7 +63,9 @@ loop_engine_mutants  Late rule of the loop engine's output queue
 loop_recip           Reciprocal over every seed bin against the loop model
 loop_accuracy        Closed-loop jitter, cycle slips and bump-jump on the engine alone
 host_if              AXI4-Lite responses, orderings, backpressure, interrupts
-ring_dma             Bursts, ring wrap, full rings, error stop, measurement hold and skip
+ring_dma             Bursts, ring wrap, full rings, error stop, measurement hold and skip,
+                     a record admitted a cycle before a failing response's handshake
+                     issued and one admitted in its cycle dropped without a burst
 acq                  Acquisition engine of the small build between stand-ins for the
                      channel manager and the ring: registers, refused starts, aborts in
                      each phase, STATE read in the one cycle of state 7 after an abort
@@ -77,8 +79,9 @@ acq_search           Search core with the large build's 32 hypotheses and 4 FFT
                      pipelines: full and windowed searches, BOC(1,1), 10,230 chips with
                      the drift shift over 4 and 20 ms, abort, reset, a slow capture, a
                      drift span too large and a short capture. Every result field
-                     against the unit model, and the gated core against a free-running
-                     one
+                     against the unit model, the gated core against a free-running
+                     one, and the cycles of every search against the search timing
+                     rule (so also in acq_search_small, acq_detect and acq_perf)
 acq_search_small     The same cases without the full 1 ms search and the 20 ms drift,
                      with the small build's 8 hypotheses and 1 FFT pipeline
 acq_detect           200 windowed searches at 39 dB-Hz and 200 noise-only windows on the
