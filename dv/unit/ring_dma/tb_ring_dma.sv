@@ -954,9 +954,10 @@ module tb_ring_dma;
     bresp  = 'x;
     repeat (40) @(negedge clk);
     issued = TakeAfterAdmission <= gap;
-    check(ring_bursts[1] - bursts_before == (issued ? 1 : 0), $sformatf(
-          "a record admitted %0d cycles before the failing response's handshake gave %0d bursts, the rule %0d",
-          gap, ring_bursts[1] - bursts_before, issued ? 1 : 0));
+    // a record can be cut in two bursts at a 4 KiB boundary or the ring end
+    check((ring_bursts[1] != bursts_before) == issued, $sformatf(
+          "a record admitted %0d cycles before the failing response's handshake gave %0d bursts, the rule issues %0s",
+          gap, ring_bursts[1] - bursts_before, issued ? "it" : "none"));
     manual_b = 1'b0;
     manual_prompt = 1'b0;
 
