@@ -412,12 +412,13 @@ own at the ASAP7 slow corner against the core clock (1.746 ns), with the unit's
 inputs and outputs given a fifth of the period. The netlist slack is the worst
 over every data endpoint without wires, and the estimate is the synthesis
 tool's own estimate of the laid-out path. The figures are those of the blanker
-that takes FULL with MULT and forms the floor step from a write in its slot.
+that takes FULL with MULT and forms the floor step from a write in its slot,
+and of the swap that drops a disarm meeting its decision.
 
 ==============  =============  ========  ======  =========  ========
 Top             Netlist slack  Estimate  Cells   Registers  Area um2
 ==============  =============  ========  ======  =========  ========
-csh_mitigation  126.1 ps       142 ps    11,630  2,897      1,960.2
+csh_mitigation  140.1 ps       140 ps    11,641  2,897      1,960.8
 ==============  =============  ========  ======  =========  ========
 
 The swap reaches the coefficient read of the notch through one gate, because
