@@ -242,6 +242,9 @@ against its own model of the lanes and of the posting rule above
 * Prompt records match their dumps and the mask. With the ring held, a burst of
   84 keeps 34 records and drops and counts 50, the collection still takes 84
   cycles, and the kept records are the oldest.
+* In every cycle of every test, ``prompt_valid_o`` and the drop pulse follow a
+  model of the prompt FIFO's cycles written from Prompt records above, and
+  every record enters the FIFO two cycles after a take.
 * Over 260 code periods of 84 channels, with starts, commits with and without
   reseed, and three rounds of new configurations, every update matches the
   model. A lane model applies the records, and every change to a longer

@@ -135,6 +135,60 @@ module tb_dump_mgr;
     if (upd_ready_every != 0) upd_ready <= cycle % upd_ready_every == 0;
   end
 
+  // Cycles of the prompt FIFO (chapter, Prompt records). A record is written into the RAM two
+  // cycles after its dump is taken, when the RAM holds fewer than 32 records, read from it when
+  // the output stage would hold at most one record after the take of that cycle (a record read
+  // in the cycle before counted), and offered from the second cycle after its read. Whether a
+  // dump makes a record at all follows PROMPT_EN and the mask, which the record tests check.
+  localparam int unsigned PromptRam = 32;
+  longint unsigned take_cycles[$];
+  int unsigned     fifo_ram = 0;
+  int unsigned     fifo_reading = 0;
+  int unsigned     fifo_out = 0;
+  int unsigned     fifo_cycles = 0;
+  int unsigned     fifo_offers = 0;
+  int unsigned     fifo_errors = 0;
+  bit              fifo_dropped = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      take_cycles.delete();
+      fifo_ram = 0;
+      fifo_reading = 0;
+      fifo_out = 0;
+      fifo_dropped = 1'b0;
+    end else begin
+      bit written;
+      bit taken;
+      bit read;
+      bit formed;
+      formed = u_dut.u_prompt.prompt_pending_q;
+      if (lane_ready != '0) take_cycles.push_back(cycle);
+      while (take_cycles.size() != 0 && take_cycles[0] + 2 < cycle) void'(take_cycles.pop_front());
+      if (formed && (take_cycles.size() == 0 || take_cycles[0] + 2 != cycle)) begin
+        fifo_errors++;
+        if (fifo_errors <= 5) $error("cycle %0d: a prompt record formed without a take two cycles before", cycle);
+      end
+      // a drop pulses the interrupt in the next cycle
+      if ((fifo_out != 0) != prompt_valid || irq_dropped != fifo_dropped) begin
+        fifo_errors++;
+        if (fifo_errors <= 5) begin
+          $error("cycle %0d: prompt offered %0b and drop pulse %0b, the FIFO rule gives %0b and %0b",
+                 cycle, prompt_valid, irq_dropped, fifo_out != 0, fifo_dropped);
+        end
+      end
+      fifo_dropped = formed && fifo_ram >= PromptRam;
+      taken = fifo_out != 0 && prompt_ready;
+      read = fifo_ram != 0 && fifo_out + fifo_reading - int'(taken) <= 1;
+      written = formed && fifo_ram < PromptRam;
+      fifo_cycles++;
+      if (taken) fifo_offers++;
+      fifo_out = fifo_out - int'(taken) + fifo_reading;
+      fifo_reading = int'(read);
+      fifo_ram = fifo_ram + int'(written) - int'(read);
+    end
+  end
+
   // register access
   task automatic reg_access(bit write, int unsigned offset, logic [31:0] wdata, logic [3:0] wstrb,
                             output logic [31:0] rdata, output bit err);
@@ -1896,6 +1950,9 @@ module tb_dump_mgr;
     sync_test();
     $display("channel spacing: %0d forwarded dumps checked, closest %0d cycles", spacing_checks,
              closest_spacing);
+    $display("prompt FIFO: %0d cycles and %0d records against its cycle rule, %0d differ",
+             fifo_cycles, fifo_offers, fifo_errors);
+    check(fifo_errors == 0 && fifo_offers > 0, "prompt FIFO cycles follow the rule");
 
     $display("%0d passed, %0d failed", checks - errors, errors);
     if (errors == 0) $display("TEST PASSED");
