@@ -210,7 +210,12 @@ every read of DROPS while the rings are disabled, is also compared with the
 events that the model counted up to the cycle given under Register access.
 MEAS_SKIPS is read back to back while the stalled slave makes epochs skip, and
 DROPS of each ring while every record is dropped, so that answers fall both in
-the first cycle that returns an event and in the cycle before it. A directed
+the first cycle that returns an event and in the cycle before it. Every epoch outside the
+error phase is checked for the cycle of its decision: ``meas_hold_o`` of an
+admitted record rises in the cycle after the cycle that Record sources gives,
+from the RD and SIZE writes of ring 0. A directed case places RD writes of
+ring 0 that reach it one and two cycles before an epoch round's first cycle
+and in that cycle, twice each. A directed
 case holds the failing response of a prompt record and admits the next prompt
 record one cycle before its handshake and in its cycle, with the writer idle,
 and checks that the first is issued and the second gives no burst. The rings

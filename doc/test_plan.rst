@@ -66,7 +66,9 @@ loop_accuracy        Closed-loop jitter, cycle slips and bump-jump on the engine
 host_if              AXI4-Lite responses, orderings, backpressure, interrupts
 ring_dma             Bursts, ring wrap, full rings, error stop, measurement hold and skip,
                      a record admitted a cycle before a failing response's handshake
-                     issued and one admitted in its cycle dropped without a burst
+                     issued and one admitted in its cycle dropped without a burst, the
+                     cycle of every epoch's decision, with RD writes of ring 0 reaching
+                     it one and two cycles before an epoch round and in its first cycle
 acq                  Acquisition engine of the small build between stand-ins for the
                      channel manager and the ring: registers, refused starts, aborts in
                      each phase, STATE read in the one cycle of state 7 after an abort

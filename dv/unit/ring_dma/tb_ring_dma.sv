@@ -687,6 +687,93 @@ module tb_ring_dma;
     return 20'h04000 + 20'(r * 'h40) + 20'(index * 4);
   endfunction
 
+  // The measurement decision (chapter, Record sources) is made in the first cycle from the
+  // epoch round's first cycle on that is not one of the two cycles after a pointer change of
+  // ring 0, and an admitted record raises meas_hold_o in the cycle after it. An RD or SIZE write
+  // with its request in cycle U reaches the ring in U + 2. Each epoch is judged 12 cycles after
+  // its first cycle, when every write that can delay it has been answered.
+  localparam int unsigned WriteReachesRing = 2;
+  localparam int unsigned ChangeHold = 2;
+  int unsigned ring0_changes[$];
+  int unsigned epoch_firsts[$];
+  int unsigned hold_rises[$];
+  int unsigned change_due;
+  bit          change_pending;
+  bit          request_seen;
+  bit          hold_seen;
+  bit          decision_check_on;
+  int unsigned decision_delays[4];
+
+  // a pointer change in one of the ChangeHold cycles before c holds the decision off c
+  function automatic bit held_in(input int unsigned c);
+    foreach (ring0_changes[i]) begin
+      if (ring0_changes[i] < c && ring0_changes[i] + ChangeHold >= c) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ring0_changes.delete();
+      epoch_firsts.delete();
+      hold_rises.delete();
+      change_pending = 1'b0;
+      request_seen = 1'b0;
+      hold_seen = 1'b0;
+    end else begin
+      if (reg_req.valid && !request_seen && reg_req.write &&
+          (reg_req.addr == ring_reg(0, 4) || reg_req.addr == ring_reg(0, 2))) begin
+        change_due = cycle + WriteReachesRing;
+        change_pending = 1'b1;
+      end
+      request_seen = reg_req.valid;
+      if (reg_rsp.ready && change_pending) begin
+        if (!reg_rsp.err) ring0_changes.push_back(change_due);
+        change_pending = 1'b0;
+      end
+      if (round.start && round.meas_epoch && !meas_hold && decision_check_on) begin
+        epoch_firsts.push_back(cycle);
+      end
+      if (meas_hold && !hold_seen) hold_rises.push_back(cycle);
+      hold_seen = meas_hold;
+      if (epoch_firsts.size() != 0 && cycle == epoch_firsts[0] + 12) begin
+        int unsigned first;
+        int unsigned decision;
+        first = epoch_firsts.pop_front();
+        decision = first;
+        while (held_in(decision)) decision++;
+        foreach (hold_rises[i]) begin
+          if (hold_rises[i] >= first && hold_rises[i] <= first + 12) begin
+            check(hold_rises[i] == decision + 1, $sformatf(
+                  "epoch at cycle %0d: meas_hold_o rose in cycle %0d, the decision rule gives %0d",
+                  first, hold_rises[i], decision + 1));
+            if (decision - first < 4) decision_delays[decision - first]++;
+          end
+        end
+      end
+      while (ring0_changes.size() != 0 && ring0_changes[0] + 64 < cycle) void'(ring0_changes.pop_front());
+      while (hold_rises.size() != 0 && hold_rises[0] + 64 < cycle) void'(hold_rises.pop_front());
+    end
+  end
+
+  // an RD write of ring 0 with its request in the current cycle, which must find the bus idle
+  task automatic rd_write_now(input logic [31:0] value);
+    reg_note_ring = 0;
+    reg_note_index = 4;
+    reg_note_value = value;
+    reg_note_valid = 1'b1;
+    reg_req.valid = 1'b1;
+    reg_req.write = 1'b1;
+    reg_req.addr  = ring_reg(0, 4);
+    reg_req.wdata = value;
+    reg_req.wstrb = 4'hF;
+    do @(posedge clk); while (!reg_rsp.ready);
+    check(!reg_rsp.err, "RD write of ring 0 refused");
+    @(negedge clk);
+    reg_req = '0;
+    @(negedge clk);
+  endtask
+
   task automatic reg_write(input int r, input int index, input logic [31:0] value,
                            input bit expect_err = 1'b0, input logic [3:0] strb = 4'hF);
     logic [31:0] ignored;
@@ -1064,6 +1151,8 @@ module tb_ring_dma;
     inject_skip = 0;
     max_outstanding = 0;
     bursts_seen = 0;
+    decision_check_on = 1'b1;
+    decision_delays = '{default: 0};
     manual_prompt = 1'b0;
     manual_b = 1'b0;
     page_cuts = 0;
@@ -1234,6 +1323,8 @@ module tb_ring_dma;
     epoch_period = 40;
     for (int r = 0; r < Rings; r++) sources_on[r] = 1'b1;
     epochs_on = 1'b1;
+    // a restart changes ring 0's reservation unseen by the decision check, which stays off here
+    decision_check_on = 1'b0;
     error_and_restart(1, SlvErr, 0);
     error_and_restart(0, DecErr, 7);
     error_and_restart(2, SlvErr, 1);
@@ -1241,6 +1332,33 @@ module tb_ring_dma;
     error_and_restart(0, SlvErr, 0);
     run(8000);
     settle_and_account("errors");
+
+    // RD writes of ring 0 that reach it two cycles, one cycle and no cycle before an epoch
+    // round's first cycle delay its decision by one, two and no cycles
+    begin
+      for (int r = 0; r < Rings; r++) sources_on[r] = 1'b0;
+      epoch_period = 48;
+      epochs_on = 1'b1;
+      decision_check_on = 1'b1;
+      for (int k = WriteReachesRing + ChangeHold; k >= WriteReachesRing; k--) begin
+        repeat (2) begin
+          do begin
+            @(negedge clk);
+            #0.1;
+          end while (!(slot_count == 14 - k && (round_index + 1) % epoch_period_q == 0));
+          rd_write_now(sw_rd[0]);
+          repeat (700) @(negedge clk);
+          consume(0);
+        end
+      end
+      for (int delay = 0; delay <= ChangeHold; delay++) begin
+        check(decision_delays[delay] != 0, $sformatf("no epoch decision delayed by %0d cycles",
+                                                     delay));
+      end
+      $display("epoch decisions delayed by 0, 1, 2 cycles: %0d, %0d, %0d", decision_delays[0],
+               decision_delays[1], decision_delays[2]);
+      settle_and_account("decision timing");
+    end
 
     // a record admitted in the cycle before a failing response is issued, one in its cycle not
     for (int gap = 0; gap <= 1; gap++) stop_edge_case(gap);
