@@ -245,6 +245,10 @@ against its own model of the lanes and of the posting rule above
 * In every cycle of every test, ``prompt_valid_o`` and the drop pulse follow a
   model of the prompt FIFO's cycles written from Prompt records above, and
   every record enters the FIFO two cycles after a take.
+* An ``INTCFG`` write that sets ``ENABLE`` acts a cycle before, in and after
+  the cycle in which a first dump reads it, and the dump posts two periods in
+  the first two cases and nothing in the third. The counter cases give every
+  dump a new generation, so that each one posts.
 * Over 260 code periods of 84 channels, with starts, commits with and without
   reseed, and three rounds of new configurations, every update matches the
   model. A lane model applies the records, and every change to a longer

@@ -55,7 +55,8 @@ corr_lane_period     The lane at the code period bound of 255 samples: code word
                      code slews taken and refused at the bound
 corr_lane_mutants    Commit window of the lane control block
 dump_mgr             Collection of 84 dumps, prompt path, integration control, isolation,
-                     the prompt FIFO's offer and drop cycles in every cycle
+                     the prompt FIFO's offer and drop cycles in every cycle, INTCFG
+                     written to act a cycle before, in and after a dump reads it
 lock_cn0             Bit-exact C/N0 and lock flags, C/N0 accuracy from 30 to 50 dB-Hz,
                      WINDOW_LOG2, CARR_THRESH and CN0_THRESH written to act a cycle
                      before, in and after the cycle in which a dump reads them

@@ -189,6 +189,17 @@ module tb_dump_mgr;
     end
   end
 
+  // first cycle of each register request and of each take, for the timed INTCFG case
+  longint unsigned reg_request_cycle;
+  longint unsigned lane_take_cycle;
+  bit              request_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (reg_req.valid && !request_seen) reg_request_cycle = cycle;
+    request_seen = reg_req.valid;
+    if (rst_n && lane_ready != '0) lane_take_cycle = cycle;
+  end
+
   // register access
   task automatic reg_access(bit write, int unsigned offset, logic [31:0] wdata, logic [3:0] wstrb,
                             output logic [31:0] rdata, output bit err);
@@ -1667,6 +1678,7 @@ module tb_dump_mgr;
   task automatic counter_timing_test();
     dump_t d;
     logic [31:0] value;
+    gen_t next_gen;
     rst_n = 1'b0;
     idle(5);
     rst_n = 1'b1;
@@ -1676,14 +1688,18 @@ module tb_dump_mgr;
     upd_ready_percent = 100;
     upd_ready_every = 0;
     prompt_hold = 1'b0;
-    // channel 5 posts a length of one at every dump of a new generation
+    // channel 5 posts a length of one at every dump of a new generation, so every dump takes
+    // the next generation rather than a random one that could repeat
     reg_write('h100 + 4 * 5, (1 << 16) | 1);
+    next_gen = gen_t'($urandom);
     for (int k = 0; k <= 8; k++) begin
       d = random_dump(5, 1000 + k);
       d.flags = '0;
+      d.gen = next_gen++;
       counter_case('h008, 1, k, d, "DUMPS_FORWARDED");
       d = random_dump(5, 2000 + k);
       d.flags = '0;
+      d.gen = next_gen++;
       counter_case('h010, 6, k, d, "INTCTL_POSTS");
     end
 
@@ -1693,11 +1709,13 @@ module tb_dump_mgr;
       for (int n = 0; n < 2; n++) begin
         d = random_dump(5, 3000 + 10 * k + n);
         d.flags = '0;
+        d.gen = next_gen++;
         lane_queue[0].push_back(d);
         idle(14);
       end
       d = random_dump(5, 3000 + 10 * k + 2);
       d.flags = '0;
+      d.gen = next_gen++;
       counter_case('h014, 6, k, d, "INTCTL_DEFERRED");
       upd_ready_percent = 100;
       idle(20);
@@ -1712,6 +1730,7 @@ module tb_dump_mgr;
     for (int n = 0; n < 34; n++) begin
       d = random_dump(5, 4000 + n);
       d.flags = '0;
+      d.gen = next_gen++;
       lane_queue[0].push_back(d);
       idle(8);
     end
@@ -1719,6 +1738,7 @@ module tb_dump_mgr;
     for (int k = 0; k <= 4; k++) begin
       d = random_dump(5, 5000 + k);
       d.flags = '0;
+      d.gen = next_gen++;
       counter_case('h00C, 2, k, d, "PROMPT_DROPS");
     end
     prompt_hold = 1'b0;
@@ -1734,6 +1754,60 @@ module tb_dump_mgr;
 
   localparam int unsigned SyncSteps = 1000;
   localparam int unsigned SlipStep = 400;
+
+  // INTCFG is read in the cycle after a dump's take and a write acts from the second cycle
+  // after its request U, so a dump taken in U + 1 is the first to use it (interface
+  // specification, Register access timing). A first dump with period count 0 posts two
+  // periods at phase 1 when it reads ENABLE set, and nothing when it reads it clear.
+  localparam int ConfigReadAfterTake = 1;
+  localparam int WriteActsAfterRequest = 2;
+
+  task automatic intcfg_take_test();
+    int c;
+    c = 20;
+    dump_ready_percent = 100;
+    upd_ready_percent = 100;
+    upd_ready_every = 0;
+    reg_write('h300 + 4 * c, 32'h0);
+    for (int offset = -2; offset <= 0; offset++) begin
+      dump_t       d;
+      int unsigned updates_before;
+      int unsigned posts;
+      bit          expect_post;
+      reg_write('h100 + 4 * c, 32'h1);
+      wait_lanes_empty();
+      wait_updates_drained();
+      d = random_dump(c, 64'h5000 + 64'(offset + 2));
+      d.flags = '0;
+      d.flags.first = 1'b1;
+      d.period_count = 0;
+      updates_before = updates.size();
+      fork
+        begin
+          repeat (2) @(negedge clk);
+          lane_queue[c / SLOTS].push_back(d);
+        end
+        begin
+          repeat (2 + offset) @(negedge clk);
+          reg_write('h100 + 4 * c, (1 << 16) | (1 << 8) | 2);
+        end
+      join
+      idle(40);
+      check(longint'(reg_request_cycle) - longint'(lane_take_cycle) == offset, $sformatf(
+            "INTCFG request %0d cycles from the take, planned %0d", longint'(reg_request_cycle) -
+            longint'(lane_take_cycle), offset));
+      posts = 0;
+      for (int n = updates_before; n < updates.size(); n++) begin
+        if (updates[n].chan == chan_t'(c) && updates[n].intctl_vld && updates[n].int_periods == 2) posts++;
+      end
+      expect_post = offset + WriteActsAfterRequest <= ConfigReadAfterTake;
+      check(posts == (expect_post ? 1 : 0), $sformatf(
+            "INTCFG written %0d cycles from a take: %0d posts of two periods, the rule gives %0d",
+            offset, posts, expect_post ? 1 : 0));
+      $display("INTCFG written with its request %0d cycles from a take: %0d posts", offset, posts);
+    end
+    reg_write('h100 + 4 * c, 32'h1);
+  endtask
 
   task automatic sync_test();
     bit [127:0] code20;
@@ -1948,6 +2022,9 @@ module tb_dump_mgr;
 
     // secondary-code and bit synchronization
     sync_test();
+
+    // INTCFG written a cycle before, in and after the cycle in which a dump reads it
+    intcfg_take_test();
     $display("channel spacing: %0d forwarded dumps checked, closest %0d cycles", spacing_checks,
              closest_spacing);
     $display("prompt FIFO: %0d cycles and %0d records against its cycle rule, %0d differ",
