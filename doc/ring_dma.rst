@@ -200,8 +200,8 @@ formats, and moves RD on. The memory model checks every burst's attributes,
 software read.
 
 The phases are normal traffic, backpressure with slow software, rings left
-full, back-to-back epochs (every second round) against a slave that is ready
-in 2 to 3 percent of cycles, errors (SLVERR and DECERR, on the first, second,
+full, back-to-back epochs (every second round) against a slave that is ready in
+2 to 3 percent of cycles, errors (SLVERR and DECERR, on the first, second,
 fourth and eighth burst of a record) on each ring while the others run, rings
 disabled, and a reset in the middle of traffic followed by a register read in
 the first cycle after it. After each phase DROPS, MEAS_SKIPS and the written
@@ -210,17 +210,17 @@ every read of DROPS while the rings are disabled, is also compared with the
 events that the model counted up to the cycle given under Register access.
 MEAS_SKIPS is read back to back while the stalled slave makes epochs skip, and
 DROPS of each ring while every record is dropped, so that answers fall both in
-the first cycle that returns an event and in the cycle before it. Every epoch outside the
-error phase is checked for the cycle of its decision: ``meas_hold_o`` of an
-admitted record rises in the cycle after the cycle that Record sources gives,
-from the RD and SIZE writes of ring 0. A directed case places RD writes of
-ring 0 that reach it one and two cycles before an epoch round's first cycle
-and in that cycle, twice each. A directed
-case holds the failing response of a prompt record and admits the next prompt
-record one cycle before its handshake and in its cycle, with the writer idle,
-and checks that the first is issued and the second gives no burst. The rings
-are placed across 4 KiB boundaries with sizes that records do not divide, so
-records wrap mid-record.
+the first cycle that returns an event and in the cycle before it. Every epoch
+outside the error phase is checked for the cycle of its decision:
+``meas_hold_o`` of an admitted record rises in the cycle after the cycle that
+Record sources gives, from the RD and SIZE writes of ring 0. A directed case
+places RD writes of ring 0 that reach it one and two cycles before an epoch
+round's first cycle and in that cycle, twice each. A directed case holds the
+failing response of a prompt record and admits the next prompt record one cycle
+before its handshake and in its cycle, with the writer idle, and checks that
+the first is issued and the second gives no burst. The rings are placed across
+4 KiB boundaries with sizes that records do not divide, so records wrap
+mid-record.
 The run is from a random initial state with assertions on and a cycle watchdog.
 CI runs the large build. The small build was run by hand with the testbench
 parameter ``LargeBuild=0`` and passed.
