@@ -840,6 +840,8 @@ package csh_model_pkg;
   // a dump is forwarded while fewer than this many forwarded dumps wait for their issue
   localparam int FORWARD_LIMIT = 96;
 
+  typedef class csh_model;
+
   // an update record on its way to its lane
   class csh_dlv_record;
     int      source;
@@ -862,6 +864,10 @@ package csh_model_pkg;
     int            lane;
     longint        index;
     bit            truncated;
+    // the dump itself, its channel and the sync flag that rides with it from the take
+    dump_t         dump;
+    csh_chan_model source_chan;
+    bit            sync_flag;
     longint        write_cycle;
     longint        take = -1;
     longint        forward = -1;
@@ -876,6 +882,8 @@ package csh_model_pkg;
   // lock and integration-control queues, the host record and the arbiter.
   class csh_delivery;
     int            num_lanes;
+    // the units' decisions on a dump, made at its take, forward and issue
+    csh_model      units;
     // next cycle to run, counted from the first cycle after the core reset, and whether its
     // grant has been made
     longint        now;
@@ -967,8 +975,8 @@ package csh_model_pkg;
     endfunction
 
     // a dump written into its lane's buffer in cycle write_cycle, with the records it sends
-    function void add_dump(int chan, longint index, bit truncated, longint write_cycle,
-                           csh_dlv_record loop_rec, csh_dlv_record lock_rec, csh_dlv_record int_rec);
+    function csh_dlv_dump add_dump(int chan, longint index, bit truncated, longint write_cycle,
+                                   csh_dlv_record loop_rec, csh_dlv_record lock_rec, csh_dlv_record int_rec);
       csh_dlv_dump d = new();
       if (write_cycle < now - 1) begin
         $error("delivery: dump of channel %0d written in cycle %0d, after the model ran to %0d",
@@ -984,6 +992,7 @@ package csh_model_pkg;
       d.int_rec = int_rec;
       lane_q[chan / SLOTS].push_back(d);
       if (keep_log) dumps.push_back(d);
+      return d;
     endfunction
 
     // a host slew write launched by the register slave in cycle launch
@@ -1160,6 +1169,7 @@ package csh_model_pkg;
             (d.truncated || !(last_issue.exists(d.chan) && t - last_issue[d.chan] <= 48))) begin
           void'(in_q.pop_front());
           d.issue = t;
+          if (units != null) units.dump_issued(d, t);
           if (!d.truncated) last_issue[d.chan] = t;
           credit_start.push_back(t + 1);
           credit_rec.push_back(d.loop_rec);
@@ -1176,6 +1186,7 @@ package csh_model_pkg;
       if (out_reg != null && t >= out_from && unissued >= FORWARD_LIMIT) forward_holds++;
       if (out_reg != null && t >= out_from && unissued < FORWARD_LIMIT) begin
         out_reg.forward = t;
+        if (units != null) units.dump_forwarded(out_reg, t);
         in_q.push_back(out_reg);
         if (in_q.size() > max_in_q) max_in_q = in_q.size();
         recent_chan.push_back(out_reg.chan);
@@ -1209,6 +1220,7 @@ package csh_model_pkg;
           pointer = (l + 1) % num_lanes;
           out_reg = d;
           out_from = t + 1;
+          if (units != null) units.dump_taken(d, t);
           if (d.int_rec != null) begin
             d.int_rec.write_cycle = t + 6;
             queue_writes[1].push_back(d.int_rec);
@@ -1217,6 +1229,36 @@ package csh_model_pkg;
         end
       end
     endfunction
+  endclass
+
+  // lock settings, in the order of the read cycles below
+  localparam int LOCK_WINDOW = 0;
+  localparam int LOCK_COUNT = 1;
+  localparam int LOCK_CN0 = 2;
+  localparam int LOCK_CARR = 3;
+  localparam int LOCK_FREQ = 4;
+  localparam int LOCK_FIELDS = 5;
+
+  // A register write that holds its new value in the unit from cycle acts of the delivery
+  // (Register access timing). The model folds it into the settings when the unit reads the
+  // register for a dump in that cycle or later.
+  class csh_timed_write;
+    int          chan;
+    longint      acts;
+    // loop engine: CTRL, AID and NOM, or one coefficient
+    csh_loop_cfg loop;
+    int          set;
+    int          term;
+    int          mantissa;
+    int          shift;
+    // dump manager: INTCFG, or SYNCCFG and SECCODE as they stand after the write
+    bit          int_enable;
+    int          int_length;
+    int          int_phase;
+    csh_sync_cfg sync;
+    // lock unit: one setting
+    int          field;
+    int          value;
   endclass
 
   class csh_model;
@@ -1272,6 +1314,13 @@ package csh_model_pkg;
     code_ram_write_t code_ram_q[$];
     int              code_ram_writes;
     host_arrival_t   host_arrivals[$];
+    // timed register writes by unit, oldest first
+    csh_timed_write  loop_writes[$];
+    csh_timed_write  coef_writes[$];
+    csh_timed_write  dm_writes[$];
+    csh_timed_write  lock_writes[LOCK_FIELDS][$];
+    // cycle after a dump's forward in which the lock unit reads each setting
+    int              lock_read_cycle[LOCK_FIELDS];
 
     function new(int channels, int band_count);
       real angle;
@@ -1317,6 +1366,163 @@ package csh_model_pkg;
       epochs_on = 1'b0;
       loop_engine_on = 1'b0;
       delivery = new((channels + SLOTS - 1) / SLOTS);
+      delivery.units = this;
+      lock_read_cycle = '{1, 19, 19, 12, 12};
+    endfunction
+
+    // Timed register writes, acts in cycles of the delivery. Every write of one queue acts
+    // no earlier than the one before it, because the host makes one access at a time.
+    function void loop_write(int c, csh_loop_cfg cfg, longint acts);
+      csh_timed_write w = new();
+      w.chan = c;
+      w.acts = acts;
+      w.loop = new();
+      w.loop.enable = cfg.enable;
+      w.loop.carr_mode = cfg.carr_mode;
+      w.loop.code_en = cfg.code_en;
+      w.loop.costas = cfg.costas;
+      w.loop.set = cfg.set;
+      w.loop.bump_count = cfg.bump_count;
+      w.loop.long_en = cfg.long_en;
+      w.loop.long_set = cfg.long_set;
+      w.loop.aid = cfg.aid;
+      w.loop.nom = cfg.nom;
+      loop_writes.push_back(w);
+    endfunction
+
+    function void coef_write(int c, int set, int term, int mantissa, int shift, longint acts);
+      csh_timed_write w = new();
+      w.chan = c;
+      w.acts = acts;
+      w.set = set;
+      w.term = term;
+      w.mantissa = mantissa;
+      w.shift = shift;
+      coef_writes.push_back(w);
+    endfunction
+
+    function void intcfg_write(int c, bit enable, int periods, int phase, longint acts);
+      csh_timed_write w = new();
+      w.chan = c;
+      w.acts = acts;
+      w.int_enable = enable;
+      w.int_length = periods;
+      w.int_phase = phase;
+      dm_writes.push_back(w);
+    endfunction
+
+    // a SYNCCFG or SECCODE write, with the channel's settings as they stand after it
+    function void sync_write(int c, csh_sync_cfg cfg, longint acts);
+      csh_timed_write w = new();
+      w.chan = c;
+      w.acts = acts;
+      w.sync = new();
+      w.sync.mode = cfg.mode;
+      w.sync.data = cfg.data;
+      w.sync.confirm = cfg.confirm;
+      w.sync.len_m1 = cfg.len_m1;
+      w.sync.loss = cfg.loss;
+      w.sync.bits = cfg.bits;
+      w.sync.thresh = cfg.thresh;
+      w.sync.code = cfg.code;
+      dm_writes.push_back(w);
+    endfunction
+
+    function void lock_write(int field, int value, longint acts);
+      csh_timed_write w = new();
+      w.acts = acts;
+      w.field = field;
+      w.value = value;
+      lock_writes[field].push_back(w);
+    endfunction
+
+    // CTRL, AID and NOM as a dump issued in cycle t reads them
+    function void loop_reads(longint t);
+      while (loop_writes.size() > 0 && loop_writes[0].acts <= t) begin
+        csh_timed_write w;
+        csh_loop_cfg cfg;
+        w = loop_writes.pop_front();
+        cfg = loop_cfg[w.chan];
+        cfg.enable = w.loop.enable;
+        cfg.carr_mode = w.loop.carr_mode;
+        cfg.code_en = w.loop.code_en;
+        cfg.costas = w.loop.costas;
+        cfg.set = w.loop.set;
+        cfg.bump_count = w.loop.bump_count;
+        cfg.long_en = w.loop.long_en;
+        cfg.long_set = w.loop.long_set;
+        cfg.aid = w.loop.aid;
+        cfg.nom = w.loop.nom;
+      end
+    endfunction
+
+    // coefficients as the read in cycle t finds them
+    function void coef_reads(longint t);
+      while (coef_writes.size() > 0 && coef_writes[0].acts <= t) begin
+        csh_timed_write w;
+        w = coef_writes.pop_front();
+        loop_cfg[w.chan].coef_k[w.set][w.term] = w.mantissa;
+        loop_cfg[w.chan].coef_s[w.set][w.term] = w.shift;
+      end
+    endfunction
+
+    // INTCFG, SYNCCFG and SECCODE as the first stage after a take reads them in cycle t
+    function void dm_reads(longint t);
+      while (dm_writes.size() > 0 && dm_writes[0].acts <= t) begin
+        csh_timed_write w;
+        w = dm_writes.pop_front();
+        if (w.sync != null) begin
+          sync_settings(w.chan, w.sync);
+        end else begin
+          int_enable[w.chan] = w.int_enable;
+          int_length[w.chan] = w.int_length;
+          int_phase[w.chan] = w.int_phase;
+        end
+      end
+    endfunction
+
+    function void lock_reads(int field, longint t);
+      while (lock_writes[field].size() > 0 && lock_writes[field][0].acts <= t) begin
+        csh_timed_write w;
+        w = lock_writes[field].pop_front();
+        case (field)
+          LOCK_WINDOW: lock_cfg.window_log2 = w.value;
+          LOCK_COUNT: lock_cfg.lock_count = w.value;
+          LOCK_CN0: lock_cfg.cn0_thresh = w.value;
+          LOCK_CARR: lock_cfg.carr_thresh = w.value;
+          default: lock_cfg.freq_thresh = w.value;
+        endcase
+      end
+    endfunction
+
+    // The dump manager takes a dump in cycle t and reads INTCFG, SYNCCFG and SECCODE in
+    // t + 1, so a write whose value acts from t + 1 reaches it (interface chapter, Register
+    // access timing). The sync flag that it forwards is the state after the channel's dump
+    // before.
+    function void dump_taken(csh_dlv_dump x, longint t);
+      update_t u;
+      if (x.source_chan == null) return;
+      dm_reads(t + 1);
+      x.sync_flag = x.source_chan.sy_synced;
+      if (dump_mgr_dump(x.source_chan, x.dump, u)) x.int_rec = delivery.make_record(SRC_INTCTL, u, x.index);
+    endfunction
+
+    // The lock unit sees the dump in its forward, cycle 0 of its pipeline.
+    function void dump_forwarded(csh_dlv_dump x, longint t);
+      update_t u;
+      if (x.source_chan == null) return;
+      for (int field = 0; field < LOCK_FIELDS; field++) lock_reads(field, t + lock_read_cycle[field]);
+      if (lock_dump(x.source_chan, x.dump, x.sync_flag, u)) x.lock_rec = delivery.make_record(SRC_LOCK, u, x.index);
+    endfunction
+
+    // The loop engine reads CTRL, AID and NOM at the issue and the coefficients 31 cycles
+    // later.
+    function void dump_issued(csh_dlv_dump x, longint t);
+      update_t u;
+      if (x.source_chan == null) return;
+      loop_reads(t);
+      coef_reads(t + 31);
+      if (loop_dump(x.source_chan, x.dump, u)) x.loop_rec = delivery.make_record(SRC_LOOP, u, x.index);
     endfunction
 
     static function int round_away(real x);
@@ -1779,28 +1985,21 @@ package csh_model_pkg;
       p.period_count = d.period_count;
       m.prompt_q.push_back(p);
       m.dump_q.push_back(d);
-      begin
-        update_t u_lock;
-        update_t u_loop;
-        update_t u_int;
-        csh_dlv_record rec_lock;
-        csh_dlv_record rec_loop;
-        csh_dlv_record rec_int;
-        rec_lock = lock_dump(m, d, u_lock) ? delivery.make_record(SRC_LOCK, u_lock, index) : null;
-        rec_loop = loop_dump(m, d, u_loop) ? delivery.make_record(SRC_LOOP, u_loop, index) : null;
-        rec_int = dump_mgr_dump(m, d, u_int) ? delivery.make_record(SRC_INTCTL, u_int, index) : null;
-        // the dump is written into the lane's buffer 11 cycles after the head of its pass
-        if (!m.probe) begin
-          delivery.add_dump(m.chan, index, truncated, csh_delivery::head_cycle(m.chan, closing_count) + 11,
-                            rec_loop, rec_lock, rec_int);
-        end
+      // The units decide on the dump when the delivery reaches its take, forward and issue.
+      // The dump is written into the lane's buffer 11 cycles after the head of its pass.
+      if (!m.probe) begin
+        csh_dlv_dump x;
+        x = delivery.add_dump(m.chan, index, truncated, csh_delivery::head_cycle(m.chan, closing_count) + 11,
+                              null, null, null);
+        x.dump = d;
+        x.source_chan = m;
       end
       m.clear_acc();
       m.periods_in_int = 0;
     endfunction
 
     // lock and C/N0 unit on one dump; its record, when it sends one, applies T_APPLY rounds later
-    function bit lock_dump(csh_chan_model m, dump_t d, output update_t u);
+    function bit lock_dump(csh_chan_model m, dump_t d, bit sync_flag, output update_t u);
       csh_lock_state s;
       bit restart;
       bit skipped;
@@ -1872,7 +2071,7 @@ package csh_model_pkg;
         u.lock.freq_lock = s.flag[1];
         u.lock.code_lock = s.flag[2];
         // the dump manager's sync flag rides with the dump that completes a window
-        u.lock.sync = window_end && m.sy_synced;
+        u.lock.sync = window_end && sync_flag;
       end
       return send;
     endfunction
