@@ -550,6 +550,27 @@ with apply index 128, past its next epoch at 127, so no dump
 may close at 127 and the dump at the epoch after it must be
 truncated with two periods. A channel armed before the wrap
 with start index 300 starts there, not late
+Writes of the loop engine's CTRL (coefficient set), AID and     ``effect_cycles``
+NOM acting one cycle before, in and one cycle after the issue
+of a dump, on a channel in an even and one in an odd slot, and
+of a coefficient of the active set acting one cycle before and
+one after its read 31 cycles after issue (the read lies in an
+odd slot, where no coefficient write acts). Every prompt
+record and measurement entry is compared with the model, and
+the model must find each dump taken, forwarded and issued in
+the cycles that the placement assumed
+INTCFG, SYNCCFG and SECCODE writes acting one cycle before, in  ``effect_cycles``
+and one cycle after the cycle after a dump's take, in which
+the dump manager reads them: INTCFG from two periods to one on
+a channel running two-period integrations, and SYNCCFG and
+word 0 of SECCODE, unchanged, on a channel synced to a
+four-bit secondary code with four-period integrations, whose
+restart must post one period at that dump or at the next
+WINDOW_LOG2 (0 and 1), CARR_THRESH, FREQ_THRESH and             ``effect_cycles``
+CN0_THRESH acting one cycle before, in and one cycle after the
+cycle in which the lock unit reads them for a one-dump window
+(1, 12 and 19 cycles after the forward), with the flags and
+C/N0 of every lock record seen in the measurement entries
 ==============================================================  ==========================
 
 Measurement records written after the jump to the wrap are read but not
@@ -559,14 +580,23 @@ The cycle from which a write acts is tested at the top for the time base, the
 interrupt registers, the channel manager, the band interface (REQUANT,
 STAT_WINDOW, AGC), the mitigation unit (FLOOR, DETECT, GUARD, SWAP.ARM), the
 measurement ring (CTRL, RD), CLEAR_STATS of the dump manager and the lock unit,
-and the acquisition START and ABORT. The following are not tested at the top.
-The loop engine's CTRL, AID, NOM and coefficient writes against the issue of a
-dump, and the dump manager's INTCFG, SYNCCFG and SECCODE writes against the
-take of a dump, need a model that makes the loop record at the issue and the
-integration decision at the take, while the reference model makes both when
-the dump closes. The lock unit's thresholds and WINDOW_LOG2, the ring's SIZE,
-RECENTRE, AGC_TARGET and LOCKOUT are not written while the block runs, and
-AGC_CTRL only in slot 0, away from the slot 5 rule of a window's end.
+the acquisition START and ABORT, the loop engine's CTRL, AID, NOM and
+coefficients, the dump manager's INTCFG, SYNCCFG and SECCODE, and the lock
+unit's WINDOW_LOG2, CARR_THRESH, FREQ_THRESH and CN0_THRESH. The following are
+not tested at the top. LOCK_COUNT is read with CN0_THRESH but written only
+before the channels start, because a change of the count alone changes no flag
+while every window passes. A ring's SIZE can be written only while the ring is
+disabled, when every record is dropped whatever its size, so its cycle against
+an admission shows in no record. RECENTRE, AGC_TARGET and LOCKOUT are not
+written while the block runs, and AGC_CTRL only in slot 0, away from the slot 5
+rule of a window's end.
+
+``effect_cycles`` fails with a copy of the reference model that reads CTRL,
+AID and NOM, or INTCFG, SYNCCFG and SECCODE, or any one of the four lock
+settings one cycle before the unit does. For the coefficients it fails with a
+copy that reads them two cycles early or one cycle late. One cycle early gives
+the same records, because the read lies in an odd round slot and a coefficient
+write acts only in an even one.
 The acquisition registers that a START copies, and CODE_MEM, can only be
 written before the START, because the register slave serves one access at a
 time.
