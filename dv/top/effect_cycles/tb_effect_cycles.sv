@@ -407,6 +407,88 @@ module tb_effect_cycles;
     endcase
   endtask
 
+  // the placement's cycles against the model's for the dump of c at x, with h its head
+  function automatic bit placed(int c, longint x, longint h, string what);
+    csh_dlv_dump d;
+    longint take;
+    d = find_dump(c, x);
+    take = h + 12 - round0_cycle;
+    if (d != null && d.take == take && d.forward == take + 1 && d.issue == issue_after(h) - round0_cycle) begin
+      return 1'b1;
+    end
+    $display("%s: the dump of channel %0d at %0d met another on its way, tried again", what, c, x);
+    return 1'b0;
+  endfunction
+
+  // LOCK_COUNT changes a flag only from a count between 0 and the old limit, so the first
+  // window of the channel after CN0_THRESH rises brings the code lock count from 3 to 2
+  // and the count written from 3 to 1 acts around the read of the second window: with the
+  // new limit the flag falls there, with the old one it stays
+  task automatic count_trial(int offset);
+    int c;
+    bit done;
+    c = trials[0] ? ChLoopOdd : ChLoopEven;
+    done = 1'b0;
+    for (int attempt = 0; attempt < Attempts && !done; attempt++) begin
+      longint first;
+      longint second;
+      longint h1;
+      longint h2;
+      csh_dlv_dump d;
+      int guard;
+      attempts_used++;
+
+      // limit 3 with every window passing
+      env.host.write_ok(csh_regs::lock_ctrl(), 32'd3 << 8);
+      env.model.lock_write(LOCK_WINDOW, 0, env.host.last_hs_cycle + 3 - round0_cycle);
+      env.model.lock_write(LOCK_COUNT, 3, env.host.last_hs_cycle + 3 - round0_cycle);
+      lock_now[LOCK_WINDOW] = 0;
+      lock_now[LOCK_COUNT] = 3;
+      env.host.write_ok(csh_regs::cn0_thresh(), 32'(Cn0Low));
+      env.model.lock_write(LOCK_CN0, Cn0Low, env.host.last_hs_cycle + 3 - round0_cycle);
+      lock_now[LOCK_CN0] = Cn0Low;
+      guard = 0;
+      do begin
+        env.run_rounds(300);
+        if (++guard > 20) begin
+          fail($sformatf("LOCK_COUNT: channel %0d never held its code lock count at 3", c));
+          return;
+        end
+      end while (!(env.model.cand[c][0].lock_state.counter[2] == 3 && window_starts(c)));
+
+      first = next_dump(c);
+      second = env.epoch_after(c, first + 1);
+      h1 = cycle_of_round(first - 1) + longint'(c % SLOTS);
+      h2 = cycle_of_round(second - 1) + longint'(c % SLOTS);
+      timed.hold();
+      if (cycle + 40 > read_cycle(RegCn0Thresh, h1) - 1) begin
+        timed.let_go();
+        continue;
+      end
+      place_write(RegCn0Thresh, c, read_cycle(RegCn0Thresh, h1) - 1);
+      timed.let_go();
+      env.wait_round(first + 20);
+      timed.hold();
+      lock_now[LOCK_COUNT] = 1;
+      env.model.lock_write(LOCK_WINDOW, lock_now[LOCK_WINDOW], read_cycle(RegCn0Thresh, h2) + offset - round0_cycle);
+      env.model.lock_write(LOCK_COUNT, 1, read_cycle(RegCn0Thresh, h2) + offset - round0_cycle);
+      timed.write_acting(csh_regs::lock_ctrl(), 32'(lock_ctrl_word()), read_cycle(RegCn0Thresh, h2) + offset,
+                         RowLock, "LOCK_COUNT");
+      timed.let_go();
+      $display("round %0d: LOCK_COUNT acts %0d cycles from its read for channel %0d's dump at %0d", round_now(),
+               offset, c, second);
+      model_past(second + 8);
+      if (!placed(c, first, h1, "LOCK_COUNT") || !placed(c, second, h2, "LOCK_COUNT")) continue;
+      d = find_dump(c, second);
+      check(d.lock_rec != null && d.lock_rec.upd.lock.code_lock == (offset > 0),
+            $sformatf("LOCK_COUNT offset %0d: the model's code lock after the dump at %0d is not %0d", offset,
+                      second, offset > 0));
+      done = 1'b1;
+    end
+    if (!done) missed = {missed, $sformatf(" LOCK_COUNT/%0d", offset)};
+    trials++;
+  endtask
+
   task automatic start_channel(int c, csh_loop_cfg loop, longint start_round, bit secondary);
     chan_cfg_t cfg;
     int accepted;
@@ -479,6 +561,11 @@ module tb_effect_cycles;
           trial(order[k], offset);
         end
       end
+    end
+
+    for (int offset = -1; offset <= 1; offset++) begin
+      count_trial(offset);
+      count_trial(offset);
     end
 
     env.drain();
