@@ -571,6 +571,11 @@ CN0_THRESH acting one cycle before, in and one cycle after the
 cycle in which the lock unit reads them for a one-dump window
 (1, 12 and 19 cycles after the forward), with the flags and
 C/N0 of every lock record seen in the measurement entries
+LOCK_COUNT from 3 to 1 acting one cycle before, in and one      ``effect_cycles``
+cycle after its read 19 cycles after the forward of a window
+that fails after one failing window, so that the code lock
+flag falls at that window with the new limit and stays set
+with the old one
 ==============================================================  ==========================
 
 Measurement records written after the jump to the wrap are read but not
@@ -582,17 +587,15 @@ STAT_WINDOW, AGC), the mitigation unit (FLOOR, DETECT, GUARD, SWAP.ARM), the
 measurement ring (CTRL, RD), CLEAR_STATS of the dump manager and the lock unit,
 the acquisition START and ABORT, the loop engine's CTRL, AID, NOM and
 coefficients, the dump manager's INTCFG, SYNCCFG and SECCODE, and the lock
-unit's WINDOW_LOG2, CARR_THRESH, FREQ_THRESH and CN0_THRESH. The following are
-not tested at the top. LOCK_COUNT is read with CN0_THRESH but written only
-before the channels start, because a change of the count alone changes no flag
-while every window passes. A ring's SIZE can be written only while the ring is
-disabled, when every record is dropped whatever its size, so its cycle against
-an admission shows in no record. RECENTRE, AGC_TARGET and LOCKOUT are not
-written while the block runs, and AGC_CTRL only in slot 0, away from the slot 5
-rule of a window's end.
+unit's WINDOW_LOG2, CARR_THRESH, FREQ_THRESH, CN0_THRESH and LOCK_COUNT. The
+following are not tested at the top. A ring's SIZE can be written only while
+the ring is disabled, when every record is dropped whatever its size, so its
+cycle against an admission shows in no record. RECENTRE, AGC_TARGET and LOCKOUT
+are not written while the block runs, and AGC_CTRL only in slot 0, away from
+the slot 5 rule of a window's end.
 
 ``effect_cycles`` fails with a copy of the reference model that reads CTRL,
-AID and NOM, or INTCFG, SYNCCFG and SECCODE, or any one of the four lock
+AID and NOM, or INTCFG, or SYNCCFG and SECCODE, or any one of the five lock
 settings one cycle before the unit does. For the coefficients it fails with a
 copy that reads them two cycles early or one cycle late. One cycle early gives
 the same records, because the read lies in an odd round slot and a coefficient
