@@ -456,8 +456,10 @@ package csh_tb_env_pkg;
       bands[b].start();
     endtask
 
+    // acts from U + 2, two cycles after the write handshake
     task automatic set_prompts(bit enable);
       host.write_ok(20'(CSH_DUMP_CTRL), 32'(enable));
+      model.prompt_write(-1, 32'(enable), host.last_hs_cycle + 4 - round0_cycle);
     endtask
 
     task automatic set_intcfg(int c, int periods, int phase, bit enable);
@@ -989,7 +991,7 @@ package csh_tb_env_pkg;
     endfunction
 
     function void compare_prompts();
-      while (prompt_wait.size() > 0 && longint'(prompt_wait[0].index) < model.next_round - 1) begin
+      while (prompt_wait.size() > 0 && model.prompt_due(prompt_wait[0])) begin
         check_prompt(prompt_wait.pop_front());
       end
     endfunction

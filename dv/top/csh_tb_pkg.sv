@@ -770,8 +770,7 @@ package csh_tb_pkg;
 
     // compares what the model has reached
     function void compare();
-      while (prompt_pending.size() > 0 &&
-             longint'(prompt_pending[0].index) < model.next_round - 1) begin
+      while (prompt_pending.size() > 0 && model.prompt_due(prompt_pending[0])) begin
         compare_prompt(prompt_pending.pop_front());
       end
       while (header_pending.size() > 0 &&

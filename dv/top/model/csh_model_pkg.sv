@@ -533,8 +533,9 @@ package csh_model_pkg;
     bit              sy_prev_usable;
     bit              sy_prev_sign;
 
-    // expectations
+    // expectations; a prompt record joins prompt_q at its dump's take
     prompt_rec_t prompt_q[$];
+    int          dumps_untaken;
     dump_t       dump_q[$];
     meas_expect_t meas_q[$];
     bit          pass_is_epoch;
@@ -622,6 +623,7 @@ package csh_model_pkg;
       pass_refuse = 1'b0;
       refuse_passes = 0;
       probe = 1'b0;
+      dumps_untaken = 0;
       dm_known = 1'b0;
       dm_gen = '0;
       dm_len = 1;
@@ -868,6 +870,8 @@ package csh_model_pkg;
     dump_t         dump;
     csh_chan_model source_chan;
     bit            sync_flag;
+    prompt_rec_t   prompt;
+    bit            prompt_written;
     longint        write_cycle;
     longint        take = -1;
     longint        forward = -1;
@@ -1256,6 +1260,10 @@ package csh_model_pkg;
     int          int_length;
     int          int_phase;
     csh_sync_cfg sync;
+    // dump manager: DUMP_CTRL.PROMPT_EN (mask_word -1) or one PROMPT_MASK word
+    bit          prompt;
+    int          mask_word;
+    logic [31:0] prompt_value;
     // lock unit: one setting
     int          field;
     int          value;
@@ -1280,6 +1288,8 @@ package csh_model_pkg;
     bit              int_enable[];
     int              int_length[];
     int              int_phase[];
+    bit              prompt_en;
+    logic [95:0]     prompt_mask;
     csh_chan_model   cand[][$];
     int              cos_table[64];
     int              sin_table[64];
@@ -1345,6 +1355,8 @@ package csh_model_pkg;
       int_length = new[channels];
       int_phase = new[channels];
       foreach (int_length[c]) int_length[c] = 1;
+      prompt_en = 1'b0;
+      prompt_mask = '1;
       cand = new[channels];
       foreach (cand[c]) begin
         csh_chan_model m = new(c);
@@ -1428,6 +1440,16 @@ package csh_model_pkg;
       dm_writes.push_back(w);
     endfunction
 
+    // a DUMP_CTRL write (word -1, PROMPT_EN alone) or a PROMPT_MASK write
+    function void prompt_write(int word, logic [31:0] value, longint acts);
+      csh_timed_write w = new();
+      w.acts = acts;
+      w.prompt = 1'b1;
+      w.mask_word = word;
+      w.prompt_value = value;
+      dm_writes.push_back(w);
+    endfunction
+
     function void lock_write(int field, int value, longint acts);
       csh_timed_write w = new();
       w.acts = acts;
@@ -1466,12 +1488,16 @@ package csh_model_pkg;
       end
     endfunction
 
-    // INTCFG, SYNCCFG and SECCODE as the first stage after a take reads them in cycle t
+    // INTCFG, SYNCCFG, SECCODE, PROMPT_EN and PROMPT_MASK as the first stage after a take
+    // reads them in cycle t
     function void dm_reads(longint t);
       while (dm_writes.size() > 0 && dm_writes[0].acts <= t) begin
         csh_timed_write w;
         w = dm_writes.pop_front();
-        if (w.sync != null) begin
+        if (w.prompt) begin
+          if (w.mask_word < 0) prompt_en = w.prompt_value[0];
+          else prompt_mask[32*w.mask_word +: 32] = w.prompt_value;
+        end else if (w.sync != null) begin
           sync_settings(w.chan, w.sync);
         end else begin
           int_enable[w.chan] = w.int_enable;
@@ -1495,14 +1521,17 @@ package csh_model_pkg;
       end
     endfunction
 
-    // The dump manager takes a dump in cycle t and reads INTCFG, SYNCCFG and SECCODE in
-    // t + 1, so a write whose value acts from t + 1 reaches it (interface chapter, Register
-    // access timing). The sync flag that it forwards is the state after the channel's dump
-    // before.
+    // The dump manager takes a dump in cycle t and reads INTCFG, SYNCCFG, SECCODE,
+    // PROMPT_EN and PROMPT_MASK in t + 1, so a write whose value acts from t + 1 reaches it
+    // (interface chapter, Register access timing). The sync flag that it forwards is the
+    // state after the channel's dump before.
     function void dump_taken(csh_dlv_dump x, longint t);
       update_t u;
       if (x.source_chan == null) return;
       dm_reads(t + 1);
+      x.source_chan.dumps_untaken--;
+      x.prompt_written = prompt_en && prompt_mask[x.chan];
+      if (x.prompt_written) x.source_chan.prompt_q.push_back(x.prompt);
       x.sync_flag = x.source_chan.sy_synced;
       if (dump_mgr_dump(x.source_chan, x.dump, u)) x.int_rec = delivery.make_record(SRC_INTCTL, u, x.index);
     endfunction
@@ -1523,6 +1552,15 @@ package csh_model_pkg;
       loop_reads(t);
       coef_reads(t + 31);
       if (loop_dump(x.source_chan, x.dump, u)) x.loop_rec = delivery.make_record(SRC_LOOP, u, x.index);
+    endfunction
+
+    // A prompt record of the block is compared once the model has passed its round and
+    // decided on every dump of its channel that has been closed.
+    function bit prompt_due(prompt_rec_t p);
+      int c;
+      c = int'(p.chan);
+      if (longint'(p.index) >= next_round - 1) return 1'b0;
+      return c >= num_chan || cand[c].size() == 0 || cand[c][0].dumps_untaken == 0;
     endfunction
 
     static function int round_away(real x);
@@ -1983,7 +2021,6 @@ package csh_model_pkg;
       p.p_i = d.acc[TapP].i;
       p.p_q = d.acc[TapP].q;
       p.period_count = d.period_count;
-      m.prompt_q.push_back(p);
       m.dump_q.push_back(d);
       // The units decide on the dump when the delivery reaches its take, forward and issue.
       // The dump is written into the lane's buffer 11 cycles after the head of its pass.
@@ -1992,7 +2029,11 @@ package csh_model_pkg;
         x = delivery.add_dump(m.chan, index, truncated, csh_delivery::head_cycle(m.chan, closing_count) + 11,
                               null, null, null);
         x.dump = d;
+        x.prompt = p;
         x.source_chan = m;
+        m.dumps_untaken++;
+      end else begin
+        m.prompt_q.push_back(p);
       end
       m.clear_acc();
       m.periods_in_int = 0;
