@@ -38,12 +38,17 @@ module tb_effect_cycles;
 
   typedef enum int {
     RegCtrl,
+    RegCtrlEnable,
+    RegCtrlCode,
+    RegCtrlCarr,
     RegAid,
     RegNom,
     RegCoef,
     RegIntcfg,
     RegSynccfg,
     RegSeccode,
+    RegPromptEn,
+    RegPromptMask,
     RegWindow,
     RegCarrThresh,
     RegFreqThresh,
@@ -70,6 +75,8 @@ module tb_effect_cycles;
   csh_sync_cfg sync_now;
   chan_cfg_t sync_bank;
   int lock_now[LOCK_FIELDS];
+  bit prompt_on;
+  logic [31:0] mask_now;
 
   int trials;
   int attempts_used;
@@ -135,16 +142,23 @@ module tb_effect_cycles;
 
   function automatic read_e read_of(reg_e r);
     case (r)
-      RegCtrl, RegAid, RegNom: return AtIssue;
+      RegCtrl, RegCtrlEnable, RegCtrlCode, RegCtrlCarr, RegAid, RegNom: return AtIssue;
       RegCoef: return AtCoefRead;
-      RegIntcfg, RegSynccfg, RegSeccode: return AtTakeRead;
+      RegIntcfg, RegSynccfg, RegSeccode, RegPromptEn, RegPromptMask: return AtTakeRead;
       default: return AtForward;
     endcase
   endfunction
 
+  // registers tried on both loop channels, one in an even and one in an odd slot
+  function automatic bit on_both(reg_e r);
+    return !(r inside {RegIntcfg, RegSynccfg, RegSeccode});
+  endfunction
+
   function automatic int chan_of(reg_e r, int trial);
     case (r)
-      RegCtrl, RegAid, RegNom, RegCoef: return trial[0] ? ChLoopOdd : ChLoopEven;
+      RegCtrl, RegCtrlEnable, RegCtrlCode, RegCtrlCarr, RegAid, RegNom, RegCoef, RegPromptEn, RegPromptMask: begin
+        return trial[0] ? ChLoopOdd : ChLoopEven;
+      end
       RegIntcfg: return ChInt;
       RegSynccfg, RegSeccode: return ChSync;
       default: return trial[0] ? ChLoopOdd : ChLoopEven;
@@ -161,9 +175,9 @@ module tb_effect_cycles;
   // cycle in which the unit reads the register for the dump closed by the pass at head h
   function automatic longint read_cycle(reg_e r, longint h);
     case (r)
-      RegCtrl, RegAid, RegNom: return issue_after(h);
+      RegCtrl, RegCtrlEnable, RegCtrlCode, RegCtrlCarr, RegAid, RegNom: return issue_after(h);
       RegCoef: return issue_after(h) + 31;
-      RegIntcfg, RegSynccfg, RegSeccode: return h + 13;
+      RegIntcfg, RegSynccfg, RegSeccode, RegPromptEn, RegPromptMask: return h + 13;
       RegWindow: return h + 13 + 1;
       RegCarrThresh, RegFreqThresh: return h + 13 + 12;
       default: return h + 13 + 19;
@@ -228,6 +242,13 @@ module tb_effect_cycles;
         env.model.loop_write(c, loop_now[c], model_acts);
         timed.write_acting(csh_regs::loop_ctrl(c), loop_now[c].ctrl_word(), acts, RowLoop, what);
       end
+      RegCtrlEnable, RegCtrlCode, RegCtrlCarr: begin
+        if (r == RegCtrlEnable) loop_now[c].enable = !loop_now[c].enable;
+        if (r == RegCtrlCode) loop_now[c].code_en = !loop_now[c].code_en;
+        if (r == RegCtrlCarr) loop_now[c].carr_mode = 1 - loop_now[c].carr_mode;
+        env.model.loop_write(c, loop_now[c], model_acts);
+        timed.write_acting(csh_regs::loop_ctrl(c), loop_now[c].ctrl_word(), acts, RowLoop, what);
+      end
       RegAid: begin
         loop_now[c].aid = (loop_now[c].aid == AidLow) ? AidHigh : AidLow;
         env.model.loop_write(c, loop_now[c], model_acts);
@@ -259,6 +280,16 @@ module tb_effect_cycles;
       RegSeccode: begin
         env.model.sync_write(c, sync_now, model_acts);
         timed.write_acting(20'h05800 + 20'(16 * c), sync_now.code[31:0], acts, RowDump, what);
+      end
+      RegPromptEn: begin
+        prompt_on = !prompt_on;
+        env.model.prompt_write(-1, 32'(prompt_on), model_acts);
+        timed.write_acting(20'(CSH_DUMP_CTRL), 32'(prompt_on), acts, RowDump, what);
+      end
+      RegPromptMask: begin
+        mask_now[c] = !mask_now[c];
+        env.model.prompt_write(0, mask_now, model_acts);
+        timed.write_acting(20'(CSH_PROMPT_MASK(0)), mask_now, acts, RowDump, what);
       end
       RegWindow: begin
         lock_now[LOCK_WINDOW] = 1 - lock_now[LOCK_WINDOW];
@@ -381,6 +412,26 @@ module tb_effect_cycles;
           check(used == ((offset <= 0) ? loop_now[c].set : 1 - loop_now[c].set),
                 $sformatf("CTRL offset %0d: the model used set %0d for the dump at %0d", offset, used, x));
         end
+        RegCtrlEnable, RegCtrlCode, RegCtrlCarr: begin
+          bit now_on;
+          bit sent;
+          if (r == RegCtrlEnable) now_on = loop_now[c].enable;
+          else if (r == RegCtrlCode) now_on = loop_now[c].code_en;
+          else now_on = loop_now[c].carr_mode == 1;
+          if (r == RegCtrlEnable) sent = d.loop_rec != null;
+          else if (r == RegCtrlCode) sent = d.loop_rec != null && d.loop_rec.upd.code_freq_vld;
+          else sent = d.loop_rec != null && d.loop_rec.upd.carr_freq_vld;
+          check(sent == ((offset <= 0) ? now_on : !now_on),
+                $sformatf("%s offset %0d: the model %s the field's update for the dump at %0d", r.name(), offset,
+                          sent ? "sent" : "did not send", x));
+        end
+        RegPromptEn, RegPromptMask: begin
+          bit now_on;
+          now_on = (r == RegPromptEn) ? prompt_on : mask_now[c];
+          check(d.prompt_written == ((offset <= 0) ? now_on : !now_on),
+                $sformatf("%s offset %0d: the model %s a prompt record for the dump at %0d", r.name(), offset,
+                          d.prompt_written ? "wrote" : "did not write", x));
+        end
         RegIntcfg, RegSynccfg, RegSeccode: begin
           check((d.int_rec != null) == (offset <= 0),
                 $sformatf("%s offset %0d: the model %s a length for the dump at %0d", r.name(), offset,
@@ -489,6 +540,30 @@ module tb_effect_cycles;
     trials++;
   endtask
 
+  // the loop channels' CTRL and the prompt settings back to those of the start, each
+  // written at no particular cycle: CTRL acts from U + 1 and the dump manager's registers
+  // from U + 2, with U two cycles after the write handshake
+  task automatic restore_settings();
+    foreach (loop_now[c]) begin
+      if (c != ChLoopEven && c != ChLoopOdd) continue;
+      if (loop_now[c].enable && loop_now[c].code_en && loop_now[c].carr_mode == 0) continue;
+      loop_now[c].enable = 1'b1;
+      loop_now[c].code_en = 1'b1;
+      loop_now[c].carr_mode = 0;
+      env.host.write_ok(csh_regs::loop_ctrl(c), loop_now[c].ctrl_word());
+      env.model.loop_write(c, loop_now[c], env.host.last_hs_cycle + 3 - round0_cycle);
+    end
+    if (!prompt_on) begin
+      env.set_prompts(1'b1);
+      prompt_on = 1'b1;
+    end
+    if (mask_now != '1) begin
+      mask_now = '1;
+      env.host.write_ok(20'(CSH_PROMPT_MASK(0)), mask_now);
+      env.model.prompt_write(0, mask_now, env.host.last_hs_cycle + 4 - round0_cycle);
+    end
+  endtask
+
   task automatic start_channel(int c, csh_loop_cfg loop, longint start_round, bit secondary);
     chan_cfg_t cfg;
     int accepted;
@@ -530,6 +605,8 @@ module tb_effect_cycles;
     lock_now = '{0, 1, Cn0Low, 64, 64};
     env.set_lock(lock_now[LOCK_WINDOW], lock_now[LOCK_COUNT]);
     env.set_prompts(1'b1);
+    prompt_on = 1'b1;
+    mask_now = '1;
     env.setup_ring(0, env.meas_ring);
     env.setup_ring(1, env.prompt_ring);
     env.host.write_ok(csh_regs::irq_enable(), 32'h3FFF);
@@ -548,19 +625,16 @@ module tb_effect_cycles;
     start_channel(ChSync, loop_settings(1'b1, 1'b0), start_round + 7, 1'b1);
     env.wait_round(start_round + 6000);
 
-    order = '{RegCtrl, RegAid, RegNom, RegCoef, RegIntcfg, RegSynccfg, RegSeccode, RegWindow, RegCarrThresh,
-              RegFreqThresh, RegCn0Thresh};
+    order = '{RegCtrl, RegCtrlEnable, RegCtrlCode, RegCtrlCarr, RegAid, RegNom, RegCoef, RegIntcfg, RegSynccfg,
+              RegSeccode, RegPromptEn, RegPromptMask, RegWindow, RegCarrThresh, RegFreqThresh, RegCn0Thresh};
     foreach (order[k]) begin
       // the coefficient read lies in an odd round slot and every write acts in an even one
       for (int offset = -1; offset <= 1; offset++) begin
         if (order[k] == RegCoef && offset == 0) continue;
         trial(order[k], offset);
-        // a trial on the other loop channel for the registers of the loop engine and lock unit
-        if (read_of(order[k]) == AtIssue || read_of(order[k]) == AtCoefRead ||
-            read_of(order[k]) == AtForward) begin
-          trial(order[k], offset);
-        end
+        if (on_both(order[k])) trial(order[k], offset);
       end
+      restore_settings();
     end
 
     for (int offset = -1; offset <= 1; offset++) begin
