@@ -59,9 +59,18 @@ module tb_mit_write_timing;
     string  what;
   } count_case_t;
 
+  // AGC_ACC after the window that an AGC_CTRL write meets and after the next one
+  typedef struct {
+    longint round;
+    int     slot;
+    logic [31:0] first;
+    logic [31:0] second;
+  } restart_case_t;
+
   floor_case_t floor_cases[$];
   count_case_t count_cases[$];
   acc_case_t acc_cases[$];
+  restart_case_t restart_cases[$];
 
   function automatic logic [19:0] band_reg(int b, int offset);
     return BandBase + 20'(32'h100 * b + offset);
@@ -206,6 +215,90 @@ module tb_mit_write_timing;
     env.model.paths[BandA].write_at(SetAgcCtrl, q + 17, 0, values);
     timed.let_go();
     acc_cases.push_back('{round: q + 15, slot: agc_slot, word: word, read: acc});
+  endtask
+
+  // The AGC loop of band A over windows of 16 samples from slot 0 of round q, and AGC_CTRL
+  // written with GAIN 48 to act in slot ctrl_slot of q + 15, whose sample closes the first
+  // window. In slot 5 the restart wins and the window makes no update. From slot 6 the
+  // update is made with GAIN 16, and in both cases the next window starts with the sample
+  // of q + 16 and closes in q + 31 with GAIN 48.
+  task automatic agc_ctrl_case(int ctrl_slot);
+    restart_case_t c;
+    longint q;
+    int values[3];
+    timed.hold();
+    q = now_count() + 4;
+    env.model.paths[BandA].keep_acc[q + 14] = 1'b1;
+    env.model.paths[BandA].keep_acc[q + 15] = 1'b1;
+    env.model.paths[BandA].keep_acc[q + 31] = 1'b1;
+    timed.write_acting(band_reg(BandA, AgcCtrlOffset), 32'h0010_0401, cycle_at(q, 0), ROW_BAND,
+                       "band 0 AGC_CTRL with LOOP, WINDOW 4 and GAIN 16 acting in slot 0");
+    values = '{32'h0010_0401, 0, 0};
+    env.model.paths[BandA].write_at(SetAgcCtrl, q, 0, values);
+    timed.write_acting(band_reg(BandA, AgcCtrlOffset), 32'h0030_0401, cycle_at(q + 15, ctrl_slot), ROW_BAND,
+                       $sformatf("band 0 AGC_CTRL with GAIN 48 acting in slot %0d of a window's last round",
+                                 ctrl_slot));
+    values = '{32'h0030_0401, 0, 0};
+    env.model.paths[BandA].write_at(SetAgcCtrl, q + 15, ctrl_slot, values);
+    timed.read_sampling(band_reg(BandA, AgcAccOffset), cycle_at(q + 16, 2), ROW_BAND, "AGC_ACC read", c.first);
+    timed.read_sampling(band_reg(BandA, AgcAccOffset), cycle_at(q + 32, 2), ROW_BAND, "AGC_ACC read", c.second);
+    timed.write_acting(band_reg(BandA, AgcCtrlOffset), 32'h0010_0C00, cycle_at(q + 33, 0), ROW_BAND,
+                       "band 0 AGC_CTRL back to host mode");
+    values = '{32'h0010_0C00, 0, 0};
+    env.model.paths[BandA].write_at(SetAgcCtrl, q + 33, 0, values);
+    timed.let_go();
+    c.round = q + 15;
+    c.slot = ctrl_slot;
+    restart_cases.push_back(c);
+  endtask
+
+  // A swap to the same hybrid bank at the sample that enters the notches in round p, armed
+  // ten rounds earlier, and SWAP.ARM cleared to act in disarm_slot of p. By slot 2 the
+  // disarm comes before the decision of slot 2 and no swap is made. From slot 3 the swap
+  // completes, so STATUS still reads ARMED and a standby write is refused until the flip in
+  // slot 6 of p + 1.
+  task automatic disarm_case(int disarm_slot);
+    csh_mit_bank bank;
+    logic [31:0] status_before;
+    logic [31:0] status_armed;
+    logic [31:0] status_after;
+    logic [1:0] standby_resp;
+    logic [31:0] swaps_before;
+    logic [31:0] swaps_after;
+    longint p;
+    bit swapped;
+    bank = env.mit_bank(MitHybrid);
+    env.host.read_ok(csh_regs::mitigation(BandB, 'h00), status_before);
+    env.host.read_ok(csh_regs::mitigation(BandB, 'h24), swaps_before);
+    env.host.write_ok(csh_regs::mitigation(BandB, 'h40), bank.ctrl_word());
+    timed.hold();
+    p = now_count() + 40;
+    timed.write_acting(csh_regs::mitigation(BandB, 'h08), 32'(p + 2), cycle_at(p - 30, 0), ROW_MIT, "SWAP_LO");
+    timed.write_acting(csh_regs::mitigation(BandB, 'h0C), 32'd0, cycle_at(p - 20, 0), ROW_MIT, "SWAP_HI");
+    timed.write_acting(csh_regs::mitigation(BandB, 'h04), 32'd1, cycle_at(p - 10, 0), ROW_MIT, "SWAP ARM");
+    env.model.paths[BandB].arm_at(bank, p + 2, p - 10, 0);
+    timed.write_acting(csh_regs::mitigation(BandB, 'h04), 32'd0, cycle_at(p, disarm_slot), ROW_MIT,
+                       $sformatf("SWAP disarm acting in slot %0d of the decision round", disarm_slot));
+    env.model.paths[BandB].disarm_at(p, disarm_slot);
+    timed.read_sampling(csh_regs::mitigation(BandB, 'h00), cycle_at(p, disarm_slot) + 6, ROW_MIT,
+                        "STATUS before the flip", status_armed);
+    timed.write_acting(csh_regs::mitigation(BandB, 'h40), bank.ctrl_word(), cycle_at(p, disarm_slot) + 14, ROW_MIT,
+                       "BANK_CTRL before the flip", RESP_OKAY, 1'b1);
+    standby_resp = timed.last_resp;
+    timed.let_go();
+    env.run_rounds(10);
+    env.host.read_ok(csh_regs::mitigation(BandB, 'h00), status_after);
+    env.host.read_ok(csh_regs::mitigation(BandB, 'h24), swaps_after);
+    swapped = (disarm_slot > 2);
+    $display("round %0d: disarm acting in slot %0d, STATUS %h before the flip, BANK_CTRL response %0d, STATUS %h to %h, SWAPS %0d to %0d",
+             p, disarm_slot, status_armed, standby_resp, status_before, status_after, swaps_before, swaps_after);
+    check(status_armed[1] == swapped && standby_resp == (swapped ? RESP_SLVERR : RESP_OKAY),
+          $sformatf("disarm acting in slot %0d of the decision round: STATUS %h and a BANK_CTRL response of %0d before the flip",
+                    disarm_slot, status_armed, standby_resp));
+    check(status_after[1] == 1'b0 && status_after[0] == (status_before[0] ^ swapped) && status_after[2] == 1'b0 &&
+          swaps_after == swaps_before + 32'(swapped),
+          $sformatf("disarm acting in slot %0d of the decision round: STATUS %h to %h, SWAPS %0d to %0d",
+                    disarm_slot, status_before, status_after, swaps_before, swaps_after));
   endtask
 
   // a swap to the same hybrid bank at the sample that enters the notches in round p,
@@ -406,6 +499,8 @@ module tb_mit_write_timing;
 
     arm_case(2);
     arm_case(3);
+    disarm_case(2);
+    disarm_case(3);
 
     // thresholds of band A at the requantizer (slot 1), of band B at the output select
     requant_case(BandA, 1, 2);
@@ -422,6 +517,9 @@ module tb_mit_write_timing;
     agc_case(BandB, 9, 'h2A);
     agc_loop_case(9, 'h24);
     agc_loop_case(10, 'h1C);
+    agc_ctrl_case(5);
+    agc_ctrl_case(6);
+    agc_ctrl_case(9);
 
     env.wait_round(env.start_index[BandB] + longint'(FileMs) * 40920 + 2000);
     env.drain();
@@ -482,6 +580,25 @@ module tb_mit_write_timing;
       check(longint'(a.read[17:0]) == want && ((want != (longint'(a.word) <<< 12)) == (a.slot < 10)),
             $sformatf("band 0 AGC %h acting in slot %0d of a window's last round: AGC_ACC %h, model %h", a.word,
                       a.slot, a.read, want));
+    end
+    // AGC_ACC after a window met by an AGC_CTRL write and after the next window
+    foreach (restart_cases[k]) begin
+      restart_case_t c;
+      longint previous;
+      longint first;
+      longint second;
+      c = restart_cases[k];
+      previous = env.model.paths[BandA].acc_at[c.round - 1];
+      first = env.model.paths[BandA].acc_at[c.round];
+      second = env.model.paths[BandA].acc_at[c.round + 16];
+      $display("band 0 AGC_CTRL acting in slot %0d of round %0d: AGC_ACC %h and %h, model %h to %h and %h", c.slot,
+               c.round, c.first, c.second, previous, first, second);
+      check((first == previous) == (c.slot == 5) && second != first,
+            $sformatf("band 0 AGC_CTRL acting in slot %0d of round %0d: the model's AGC_ACC goes %h, %h, %h",
+                      c.slot, c.round, previous, first, second));
+      check(longint'(c.first[17:0]) == first && longint'(c.second[17:0]) == second,
+            $sformatf("band 0 AGC_CTRL acting in slot %0d of a window's last round: AGC_ACC %h and %h, model %h and %h",
+                      c.slot, c.first, c.second, first, second));
     end
     $display("%0d timed register accesses", timed.accesses);
     env.summary();

@@ -41,10 +41,13 @@ package csh_model_mit_pkg;
     SetRequant,
     SetAgc,
     SetAgcCtrl,
+    // an AGC_CTRL, AGC_TARGET or LOCKOUT restart that meets the end of a window
+    SetAgcCut,
     // the parts of a DETECT write, which reach a round by different slots
     SetLevels,
     SetShift,
-    SetArm
+    SetArm,
+    SetDisarm
   } mit_setting_e;
 
 
@@ -133,6 +136,7 @@ package csh_model_mit_pkg;
     longint n_in;
     longint n_p;
     longint taken;
+    bit     cut;
     int     lockouts;
     int     windows;
     agc_event_t events[$];
@@ -156,6 +160,7 @@ package csh_model_mit_pkg;
       n_in = 0;
       n_p = 0;
       taken = 0;
+      cut = 1'b0;
     endfunction
 
     function void set_word(int w);
@@ -179,6 +184,10 @@ package csh_model_mit_pkg;
       end
       taken++;
       if (taken < (longint'(1) << window_log2)) return 1'b0;
+      if (cut) begin
+        restart();
+        return 1'b0;
+      end
       lockout = can_lock && (n_p > longint'(limit));
       if (lockout) begin
         seed = int'((s_all <<< 7) >>> window_log2);
@@ -331,9 +340,19 @@ package csh_model_mit_pkg;
         end
         // the integrator takes the window's step at the end of slot 9
         SetAgc: if (slot >= 10) w.point = 3;
-        // a restart by slot 4 comes before the round's sample joins the window; a later
-        // one can meet the window's end, which tests do not place
-        SetAgcCtrl: if (slot > 4) $fatal(1, "band %0d: AGC_CTRL placed in slot %0d", band, slot);
+        // A restart by slot 4 comes before the round's sample joins the window. One in slot 5
+        // meets the end of a window that the sample completes and wins, so that window
+        // makes no update (no lockout either), and from slot 6 the update is made first.
+        // Either way the round's sample joins no window.
+        SetAgcCtrl: begin
+          if (slot == 5) begin
+            mit_write_t cut;
+            cut = w;
+            cut.what = SetAgcCut;
+            place(cut);
+          end
+          if (slot >= 5) w.point = 3;
+        end
         default: ;
       endcase
       place(w);
@@ -348,6 +367,16 @@ package csh_model_mit_pkg;
       w.point = 0;
       w.bank = b.copy();
       w.index = index;
+      place(w);
+    endfunction
+
+    // SWAP.ARM cleared to act in slot `slot` of round `round`: by slot 2 it disarms before
+    // the decision of that round, and from slot 3 a swap decided there completes
+    function void disarm_at(longint round, int slot);
+      mit_write_t w;
+      w.what = SetDisarm;
+      w.round = (slot <= 2) ? round : round + 1;
+      w.point = 0;
       place(w);
     endfunction
 
@@ -380,6 +409,8 @@ package csh_model_mit_pkg;
             end
             SetAgc: agc.set_word(w.value[0]);
             SetArm: arm(w.bank, w.index);
+            SetDisarm: armed = 1'b0;
+            SetAgcCut: agc.cut = 1'b1;
             SetAgcCtrl: begin
               agc.loop = (w.value[0] & 1) != 0;
               agc.window_log2 = (w.value[0] >> 8) & 15;
