@@ -12,7 +12,6 @@ module tb_acq_abort_sample;
   localparam int TargetSat = 0;
   localparam int Decimation = 20;
   localparam int StateIdle = 0;
-  localparam int StateAbort = 7;
 
   csh_tb_harness #(
     .LargeBuild (1'b0)
@@ -21,7 +20,6 @@ module tb_acq_abort_sample;
   csh_env env;
   csh_acq_env acq;
   csh_timed_host timed;
-  int starts_same_round;
 
   function automatic csh_acq_cfg search();
     csh_acq_cfg cfg;
@@ -34,74 +32,49 @@ module tb_acq_abort_sample;
   endfunction
 
   // START acting in cycle start_at: the rounds whose slot 0 comes after the unit's answer
-  // (start_at) are compared, so with NOW the capture begins in the next round. Returns 0
-  // when the engine still waits for its core and refuses the START.
-  task automatic start_at_cycle(longint start_at, output longint r0, output bit taken);
-    longint read_at;
+  // (start_at) are compared, so with NOW the capture begins in the next round, r0. The
+  // start decision is made in slot 3 of r0 and ACQ_CAP_INDEX takes r0 at the end of it, so
+  // a read that samples it in slot 3 returns 0 and one in slot 4 returns r0.
+  task automatic start_at_cycle(longint start_at, int cap_slot, output longint r0);
     logic [31:0] index;
     timed.write_acting(acq_reg(ACQ_CMD), 32'd1, start_at, ROW_ACQ,
-                       $sformatf("START acting in slot %0d", slot_of(start_at)), RESP_OKAY, 1'b1);
-    taken = (timed.last_resp == RESP_OKAY);
+                       $sformatf("START acting in slot %0d", slot_of(start_at)));
     r0 = count_of_cycle(start_at) + 1;
-    if (!taken) return;
-
-    // the chapter places the load of ACQ_CAP_INDEX in slot 3 of r0, so slot 3 is not sampled
-    read_at = start_at + 5;
-    if (slot_of(read_at) == 3) read_at++;
-    timed.read_sampling(acq_reg(ACQ_CAP_INDEX_LO), read_at, ROW_ACQ, "ACQ_CAP_INDEX_LO after START", index);
-    if (read_at < cycle_at(r0, 3)) begin
-      check(index == 32'd0, $sformatf("ACQ_CAP_INDEX_LO %0d before the capture of round %0d begins", index, r0));
-    end else begin
-      check(index == 32'(r0), $sformatf("START acting in slot %0d: capture from round %0d, expected %0d",
-                                        slot_of(start_at), index, r0));
-    end
-  endtask
-
-  // START when the engine reads idle
-  task automatic start_when_idle(output longint r0);
-    logic [31:0] status;
-    bit taken;
-    int reads;
-    reads = 0;
-    do begin
-      acq.reg_read(ACQ_STATUS, status);
-      check(int'(status[2:0]) inside {StateAbort, StateIdle},
-            $sformatf("ACQ_STATUS %h after an abort", status));
-      reads++;
-    end while (status[2:0] != 3'(StateIdle) && reads < 200);
-    check(status[2:0] == 3'(StateIdle), "the engine is not idle after an abort");
-    check(status[31:16] == 16'd0, $sformatf("SEARCHES %0d after aborts only", status[31:16]));
-    timed.hold();
-    start_at_cycle(cycle_at(count_of_cycle(cycle) + 2, 5), r0, taken);
-    timed.let_go();
-    check(taken, "START refused with the engine idle");
+    timed.read_sampling(acq_reg(ACQ_CAP_INDEX_LO), cycle_at(r0, cap_slot), ROW_ACQ,
+                        $sformatf("ACQ_CAP_INDEX_LO in slot %0d", cap_slot), index);
+    check(index == ((cap_slot >= 4) ? 32'(r0) : 32'd0),
+          $sformatf("START acting in slot %0d: ACQ_CAP_INDEX_LO sampled in slot %0d of round %0d reads %0d",
+                    slot_of(start_at), cap_slot, r0, index));
   endtask
 
   // ABORT acting in slot 4 of the last round of snapshot sample k, whose sample is offered
-  // in slot 9 of that round, then the next START in slot 12 of the same round. The engine
-  // must end the capture without offering the sample, and the next capture must begin in
-  // the next round. The chapter gives no time for STATE 7, so a START that finds the
-  // engine there is refused and made again once it reads idle.
-  task automatic abort_case(int k, input longint r0, output longint next_r0);
+  // in slot 9 of that round. The engine must end the capture without offering the sample.
+  // It is in STATE 7 in U + 2 alone, U = abort_at - 1, so with a read of ACQ_STATUS waiting
+  // behind the ABORT, which samples in U + 4, the next START is taken in slot 0 of the next
+  // round, and without it in slot 12 of the same round. The capture begins in the round
+  // after the START.
+  task automatic abort_case(int k, bit read_state, int cap_slot, input longint r0, output longint next_r0);
     longint abort_at;
     logic [31:0] status;
-    bit taken;
     timed.hold();
     abort_at = cycle_at(r0 + longint'(k * Decimation + Decimation - 1), 4);
-    timed.write_acting(acq_reg(ACQ_CMD), 32'd2, abort_at, ROW_ACQ,
-                       $sformatf("ABORT acting in slot 4 of the last round of snapshot sample %0d", k));
-    start_at_cycle(abort_at + 8, next_r0, taken);
-    timed.let_go();
-    $display("round %0d: capture from round %0d aborted in slot 4 at snapshot sample %0d, %s", count_of_cycle(abort_at),
-             r0, k, taken ? "START in slot 12 of the same round taken" : "START in slot 12 refused in STATE 7");
-    if (taken) begin
-      starts_same_round++;
-      acq.reg_read(ACQ_STATUS, status);
-      check(int'(status[2:0]) inside {1, 2} && status[31:16] == 16'd0,
-            $sformatf("ACQ_STATUS %h after the START that follows the abort", status));
+    if (read_state) begin
+      timed.write_then_read(acq_reg(ACQ_CMD), 32'd2, abort_at, ROW_ACQ, acq_reg(ACQ_STATUS), ROW_ACQ,
+                            $sformatf("ABORT at snapshot sample %0d and ACQ_STATUS behind it", k), status);
+      check(int'(status[2:0]) == StateIdle && status[31:16] == 16'd0,
+            $sformatf("ACQ_STATUS %h sampled four cycles after the ABORT request", status));
+      start_at_cycle(abort_at + 10, cap_slot, next_r0);
     end else begin
-      start_when_idle(next_r0);
+      timed.write_acting(acq_reg(ACQ_CMD), 32'd2, abort_at, ROW_ACQ,
+                         $sformatf("ABORT acting in slot 4 of the last round of snapshot sample %0d", k));
+      start_at_cycle(abort_at + 8, cap_slot, next_r0);
     end
+    timed.let_go();
+    $display("round %0d: capture from round %0d aborted in slot 4 at snapshot sample %0d, START in slot %0d%s",
+             count_of_cycle(abort_at), r0, k, read_state ? 0 : 12, read_state ? " after ACQ_STATUS" : "");
+    acq.reg_read(ACQ_STATUS, status);
+    check(int'(status[2:0]) inside {1, 2} && status[31:16] == 16'd0,
+          $sformatf("ACQ_STATUS %h after the START that follows the abort", status));
   endtask
 
   initial begin
@@ -110,7 +83,6 @@ module tb_acq_abort_sample;
     longint r0;
     logic [31:0] status;
     logic [31:0] wr;
-    bit taken;
 
     #1;
     env = new(u_harness.axil, u_harness.axi, 2, u_harness.misc, Channels);
@@ -144,17 +116,14 @@ module tb_acq_abort_sample;
     acq.configure(cfg);
 
     // every capture but the last is aborted, and the last runs to its record
-    starts_same_round = 0;
     timed.hold();
-    start_at_cycle(cycle_at(count_of_cycle(cycle) + 2, 13), r0, taken);
+    start_at_cycle(cycle_at(count_of_cycle(cycle) + 2, 12), 4, r0);
     timed.let_go();
-    check(taken, "the first START was refused");
     for (int k = 2; k <= 6; k++) begin
       longint next_r0;
-      abort_case(k, r0, next_r0);
+      abort_case(k, k % 2 == 0, (k == 4 || k == 5) ? 4 : 3, r0, next_r0);
       r0 = next_r0;
     end
-    $display("%0d of 5 STARTs taken in the round of the abort", starts_same_round);
     check(acq.done_rises == 0, "acq_done rose for an aborted search");
     item = new();
     item.cfg = cfg.copy();
