@@ -246,6 +246,18 @@ on band A and 12 and 13 on band B, STAT_WINDOW from slots 1,
 3 and 4, AGC in host mode, AGC in slots 9 and 10 of a
 window's last round with band A's loop on, and SWAP.ARM in
 slots 2 and 3 of the round that decides the swap
+AGC_CTRL changing GAIN from 16 to 48, acting in slot 5, 6 and   ``mit_write_timing``
+9 of the round whose sample closes a 16-sample window of band
+A's loop. AGC_ACC read after that round must show no update
+for slot 5 and the update with GAIN 16 for slots 6 and 9, and
+read after the next window, which starts with the next
+round's sample, the update with GAIN 48
+A SWAP.ARM disarm acting in slot 2 and in slot 3 of the round   ``mit_write_timing``
+whose slot 2 decides the swap. STATUS read in the round of the
+decision must show ARMED clear after slot 2 and set after slot
+3, and a BANK_CTRL write before the flip must be answered
+OKAY and SLVERR. STATUS and SWAPS read after the flip must
+show no swap and one swap, ARMED clear
 ==============================================================  ==========================
 
 Each band is stopped for 45 band clocks before its reset, so that the model
@@ -343,10 +355,14 @@ Four windowed searches of signals whose code epochs lie 1.5 to  ``acq_accuracy``
 of the signal's epoch and agree with the floating-point search
 of the same samples
 ABORT acting in slot 4 of the last round of snapshot sample 2   ``acq_abort_sample``
-to 6 of a capture started with NOW, each followed by a START
-in slot 12 of the same round: the capture index of every
-START, no search counted and no ``acq_done``, and the record
-of the last capture
+to 6 of a capture started with NOW, followed by a START in
+slot 12 of the same round (samples 3 and 5) or by a read of
+ACQ_STATUS waiting behind the ABORT, which samples STATE 0 in
+``U + 4``, and a START in slot 0 of the next round (samples 2,
+4 and 6). Every START must be taken. ACQ_CAP_INDEX read in
+slot 3 (0) and slot 4 (``r0``) of each capture's first round,
+no search counted and no ``acq_done``, and the record of the
+last capture
 ==============================================================  ==========================
 
 Late updates and recentring
@@ -591,6 +607,16 @@ cycle after its read 19 cycles after the forward of a window
 that fails after one failing window, so that the code lock
 flag falls at that window with the new limit and stays set
 with the old one
+CTRL writes that change ENABLE, CODE_EN or CARR_MODE (open      ``effect_cycles``
+and PLL) acting one cycle before, in and one cycle after the
+issue of a dump on each loop channel, so that the dump sends
+a record, a code word or a carrier word with the new value
+and not with the old one. Each field is restored afterwards
+PROMPT_EN and the channel's PROMPT_MASK bit toggled by writes   ``effect_cycles``
+acting one cycle before, in and one cycle after the cycle
+after a dump's take, on each loop channel, so that the dump's
+prompt record is written or left out as the new value
+gives
 ==============================================================  ==========================
 
 Measurement records written after the jump to the wrap are read but not
@@ -600,14 +626,25 @@ The cycle from which a write acts is tested at the top for the time base, the
 interrupt registers, the channel manager, the band interface (REQUANT,
 STAT_WINDOW, AGC), the mitigation unit (FLOOR, DETECT, GUARD, SWAP.ARM), the
 measurement ring (CTRL, RD), CLEAR_STATS of the dump manager and the lock unit,
-the acquisition START and ABORT, the loop engine's CTRL, AID, NOM and
-coefficients, the dump manager's INTCFG, SYNCCFG and SECCODE, and the lock
-unit's WINDOW_LOG2, CARR_THRESH, FREQ_THRESH, CN0_THRESH and LOCK_COUNT. The
-following are not tested at the top. A ring's SIZE can be written only while
-the ring is disabled, when every record is dropped whatever its size, so its
-cycle against an admission shows in no record. RECENTRE, AGC_TARGET and LOCKOUT
-are not written while the block runs, and AGC_CTRL only in slot 0, away from
-the slot 5 rule of a window's end.
+the acquisition START and ABORT, ACQ_CAP_INDEX, the loop engine's CTRL (SET,
+ENABLE, CODE_EN and CARR_MODE), AID, NOM and coefficients, the dump manager's
+INTCFG, SYNCCFG, SECCODE, PROMPT_EN and PROMPT_MASK, and the lock unit's
+WINDOW_LOG2, CARR_THRESH, FREQ_THRESH, CN0_THRESH and LOCK_COUNT. The following
+are not tested at the top. A ring's SIZE can be written only while the ring is
+disabled, when every record is dropped whatever its size, so its cycle against
+an admission shows in no record. RECENTRE, AGC_TARGET and LOCKOUT are not
+written while the block runs. AGC_CTRL is written in slots 0, 5, 6 and 9 of
+band A only, so a restart that meets a lockout window of band B is not tested.
+CTRL's COSTAS, BUMP_COUNT, LONG_SET and LONG_EN change no record of the
+channels of ``effect_cycles``, which run open carrier loops and one-period
+integrations, so they are not timed at the top.
+
+STATE 7 after an ABORT lasts the one cycle ``U + 2`` by the acquisition
+chapter, but no host access can sample ACQ_STATUS before ``U + 4``, because
+the register slave launches a read only after the ABORT's response handshake.
+``acq_abort_sample`` therefore checks that STATE 0 is read in ``U + 4`` and
+that a START with its ``U`` in ``U + 8`` is taken, which fails for a STATE 7
+of three cycles or more. The single cycle is checked by the unit test alone.
 
 ``effect_cycles`` fails with a copy of the reference model that reads CTRL,
 AID and NOM, or INTCFG, or SYNCCFG and SECCODE, or any one of the five lock
