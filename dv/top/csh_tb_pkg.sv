@@ -960,8 +960,15 @@ package csh_tb_pkg;
       end
     endfunction
 
-    // expected records that the ring never delivered
+    // expected records that the ring never delivered, and records that the model never
+    // let be compared
     function void final_check(longint last_round);
+      foreach (prompt_pending[k]) begin
+        if (longint'(prompt_pending[k].index) + 20000 < last_round) begin
+          fail($sformatf("prompt record never compared: %s", prompt_str(prompt_pending[k])));
+          break;
+        end
+      end
       foreach (model.cand[c]) begin
         csh_chan_model m;
         if (model.cand[c].size() == 0) continue;
