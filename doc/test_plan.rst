@@ -652,6 +652,20 @@ settings one cycle before the unit does. For the coefficients it fails with a
 copy that reads them two cycles early or one cycle late. One cycle early gives
 the same records, because the read lies in an odd round slot and a coefficient
 write acts only in an even one.
+It also fails when the testbench gives the model the write of ENABLE, CODE_EN,
+CARR_MODE, PROMPT_EN or PROMPT_MASK as acting one cycle earlier than it does,
+one register at a time, with the first mismatch with the block after the
+register's trials whose write acts one cycle after the read.
+
+``mit_write_timing`` fails when the model takes the AGC_CTRL write of slot 5 as
+one of slot 6 and that of slot 6 as one of slot 5, or when the disarm of slot
+2 is expected to be dropped and that of slot 3 to disarm. A write in slot 8 or
+10 has the outcome of one in slot 9, so the slot 9 case fails only against a
+model that takes it before the window closes (as in slot 4).
+
+``acq_abort_sample`` fails when ACQ_CAP_INDEX is expected to hold ``r0`` in slot
+3 and 0 in slot 4, and when STATE 7 is expected in ``U + 4``.
+
 The acquisition registers that a START copies, and CODE_MEM, can only be
 written before the START, because the register slave serves one access at a
 time.
