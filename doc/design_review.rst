@@ -588,3 +588,27 @@ not exist says so.
        and every input is driven by a BUFx4 cell (synthesis chapter, Port
        budgets).
      - ``make synth`` and ``make pnr``
+   * - 52
+     - A SWAP.ARM disarm carried out in slot 2 of the round that decides a
+       swap cleared ARM while the swap went on to its flip, so ARMED read 0,
+       the standby bank took writes while the swap loaded from it, and an arm
+       written before the flip was lost.
+     - medium
+     - A disarm carried out in the decision's cycle is dropped, and ARM clears
+       at the flip (mitigation chapter, Coefficient banks and swap).
+     - ``make test-mitigation`` (disarms in slots 0 and 1 of decision rounds,
+       STATUS and a refused standby write before the flip), which fails on
+       the old RTL and fires ``StandbyHeldForLoad``
+   * - 53
+     - The reference model made the loop record and the integration decision
+       when a dump closed, so the cycle from which a write of the loop
+       engine's, dump manager's or lock unit's settings acts on a dump was
+       untested at the top level.
+     - medium
+     - The specification states the cycle in which each unit reads each
+       setting for a dump (issue, 31 cycles after issue, the cycle after the
+       take, and 1, 12 and 19 cycles after the lock unit's forward), and the
+       model takes each there.
+     - ``make test-effect_cycles`` (61 writes placed one cycle before, at and
+       after the read, every record compared), which fails with the model
+       reading one cycle early for each unit
