@@ -68,6 +68,7 @@ module csh_acq_seq
   logic idle_q;
   logic run_q;
   logic [AbsDriftW-1:0] abs_drift_q;
+  logic signed [ACQ_MD_W-1:0] drift_step_q;
   logic [ACQ_MS_W-1:0] noncoh_q;
   logic [LastDriftW-1:0] last_low_q;
   logic [LastDriftW-1:0] last_high_q;
@@ -118,6 +119,7 @@ module csh_acq_seq
       idle_q <= 1'b1;
       run_q <= 1'b0;
       abs_drift_q <= '0;
+      drift_step_q <= '0;
       noncoh_q <= '0;
       last_low_q <= '0;
       last_high_q <= '0;
@@ -152,6 +154,7 @@ module csh_acq_seq
           if (start) begin
             state_q <= SetupScale;
             abs_drift_q <= cfg_i.drift_en ? abs_drift : '0;
+            drift_step_q <= cfg_i.drift_en ? ACQ_MD_W'(cfg_i.drift_per_bin) : '0;
             noncoh_q <= cfg_i.noncoh_m1;
           end
         end
@@ -220,7 +223,7 @@ module csh_acq_seq
         item_q.ms <= item_q.ms + 1'b1;
         item_q.last_ms <= item_q.ms + 1'b1 == cfg_i.noncoh_m1;
         item_q.base <= item_q.base + ACQ_POS_W'(cfg_i.spms);
-        item_q.drift_ms <= cfg_i.drift_en ? item_q.drift_ms + ACQ_MD_W'(cfg_i.drift_per_bin) : '0;
+        item_q.drift_ms <= item_q.drift_ms + drift_step_q;
         if (item_q.last_ms) begin
           item_ready_q <= 1'b0;
           next_pos_q <= next_pos_q + item_q.cells;
