@@ -351,7 +351,9 @@ module csh_lane_update
     logic        [SLOTS-1:0] host_seen_q;
     logic        [SLOTS-1:0] host_seen_d;
     index_t      [SLOTS-1:0] kept_first_q;
-    index_t      [SLOTS-1:0] kept_first_d;
+    index_t      [SLOTS-1:0] kept_first;
+    logic        [SLOTS-1:0] kept_load_q;
+    logic        [SLOTS-1:0] kept_load_d;
     logic        [SLOTS-1:0] kept_seen_q;
     logic        [SLOTS-1:0] kept_seen_d;
     logic        [SLOTS-1:0] held_q;
@@ -493,7 +495,7 @@ module csh_lane_update
           kept.ahead_gen = '0;
         end
         if (wb_drop[k][s] && !held_q[s]) begin
-          kept.apply_index = drop_ahead ? host_first_q[s] : kept_first_q[s];
+          kept.apply_index = drop_ahead ? host_first_q[s] : kept_first[s];
         end
         if (wb_empty[k][s]) begin
           kept = '0;
@@ -547,9 +549,13 @@ module csh_lane_update
         host_first_d[s] = host_add && (head || !host_seen_q[s]) ?
             upd_meta.apply_index : host_first_q[s];
         kept_seen_d[s] = host_add || ahead_add || (kept_seen_q[s] && !head);
-        kept_first_d[s] = (host_add || ahead_add) && (head || !kept_seen_q[s]) ?
-            upd_meta.apply_index : kept_first_q[s];
+        kept_load_d[s] = (host_add || ahead_add) && (head || !kept_seen_q[s]);
       end
+
+      // The first host or ahead index is loaded a cycle late from the registered port index
+      // (first_s1_q), so that the generation compare stays off its select, and is read through
+      // the late load.
+      assign kept_first[s] = kept_load_q[s] ? first_s1_q : kept_first_q[s];
 
       `CSH_ASSERT(WriteInOnePart, write == $onehot({host_add, base_add, ahead_add}), clk_i, rst_ni)
       `CSH_ASSERT(EmptyWhenNotWaiting, !pending[s] |-> wait_q[s] == '0, clk_i, rst_ni)
@@ -572,13 +578,15 @@ module csh_lane_update
         host_first_q <= '0;
         host_seen_q <= '0;
         kept_first_q <= '0;
+        kept_load_q <= '0;
         kept_seen_q <= '0;
         held_q <= '0;
       end else begin
         wait_q <= wait_d;
         host_first_q <= host_first_d;
         host_seen_q <= host_seen_d;
-        kept_first_q <= kept_first_d;
+        kept_first_q <= kept_first;
+        kept_load_q <= kept_load_d;
         kept_seen_q <= kept_seen_d;
         held_q <= held_d;
       end
