@@ -100,6 +100,19 @@ module csh_loop_regs
     end
   end
 
+  // Each per-channel register has its own write decode, apart from the response's select, so
+  // that the encoded select stays off the write enables of the register files.
+  logic chan_page;
+  logic ctrl_hit;
+  logic aid_hit;
+  logic nominal_hit;
+
+  assign chan_page = reg_req_i.addr[19:16] == WIN_LOOP[19:16] && reg_req_i.addr[1:0] == 2'b00
+      && chan_ok;
+  assign ctrl_hit = chan_page && chan_offset == 9'h000;
+  assign aid_hit = chan_page && chan_offset == 9'h004;
+  assign nominal_hit = chan_page && chan_offset == 9'h008;
+
   // write mask from the byte strobes
   logic [31:0] wmask;
 
@@ -142,11 +155,11 @@ module csh_loop_regs
   logic       [          1:0][   CTRL_W-1:0] ctrl_rdata;
   logic       [          1:0][    AID_W-1:0] aid_rdata;
   logic       [          1:0][    NCO_W-1:0] nominal_rdata;
+  logic       [  NCO_W/8-1:0]                nominal_we;
   logic       [         31:0]                ctrl_old;
   logic       [         31:0]                aid_old;
   logic       [         31:0]                ctrl_new;
   logic       [         31:0]                aid_new;
-  logic       [         31:0]                nominal_new;
   loop_ctrl_t                                ctrl_write;
 
   assign chan_waddr    = ChanAddrW'(req_chan);
@@ -157,7 +170,6 @@ module csh_loop_regs
   assign aid_old       = 32'(aid_rdata[1]);
   assign ctrl_new      = merge(ctrl_old, reg_req_i.wdata, wmask);
   assign aid_new       = merge(aid_old, reg_req_i.wdata, wmask);
-  assign nominal_new   = merge(nominal_rdata[1], reg_req_i.wdata, wmask);
 
   always_comb begin
     ctrl_write      = loop_ctrl_t'(ctrl_new[CTRL_W-1:0]);
@@ -172,7 +184,7 @@ module csh_loop_regs
   ) u_ctrl (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .we_i   (chan_we && sel == RegCtrl),
+      .we_i   (chan_we && ctrl_hit),
       .waddr_i(chan_waddr),
       .wdata_i(ctrl_write),
       .raddr_i(chan_raddr),
@@ -187,27 +199,38 @@ module csh_loop_regs
   ) u_aid (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .we_i   (chan_we && sel == RegAid),
+      .we_i   (chan_we && aid_hit),
       .waddr_i(chan_waddr),
       .wdata_i(aid_new[AID_W-1:0]),
       .raddr_i(chan_raddr),
       .rdata_o(aid_rdata)
   );
 
-  csh_regfile #(
-      .Depth        (NumChannels),
-      .Width        (NCO_W),
-      .ReadPorts    (2),
-      .ResetContents(1'b0)
-  ) u_nominal (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .we_i   (chan_we && sel == RegNominal),
-      .waddr_i(chan_waddr),
-      .wdata_i(nominal_new),
-      .raddr_i(chan_raddr),
-      .rdata_o(nominal_rdata)
-  );
+  // The nominal code word is stored a byte to a register file and written by the strobes, so
+  // that a write needs no read of the old word.
+  for (genvar b = 0; b < NCO_W / 8; b++) begin : g_nominal
+    logic [1:0][7:0] byte_rdata;
+
+    assign nominal_we[b] = chan_we && nominal_hit && reg_req_i.wstrb[b];
+
+    csh_regfile #(
+        .Depth        (NumChannels),
+        .Width        (8),
+        .ReadPorts    (2),
+        .ResetContents(1'b0)
+    ) u_nominal (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .we_i   (nominal_we[b]),
+        .waddr_i(chan_waddr),
+        .wdata_i(reg_req_i.wdata[8*b+:8]),
+        .raddr_i(chan_raddr),
+        .rdata_o(byte_rdata)
+    );
+
+    assign nominal_rdata[0][8*b+:8] = byte_rdata[0];
+    assign nominal_rdata[1][8*b+:8] = byte_rdata[1];
+  end
 
   assign dp_ctrl_o    = loop_ctrl_t'(ctrl_rdata[0]);
   assign dp_aid_o     = aid_rdata[0];
@@ -349,5 +372,8 @@ module csh_loop_regs
   `CSH_ASSERT(HostHeldDuringAccess, (coef_wait_q || coef_data_q) |-> reg_req_i.valid, clk_i, rst_ni)
   `CSH_ASSERT_NEVER(DatapathInHostSlot, dp_coef_re_i && host_slot_i, clk_i, rst_ni)
   `CSH_ASSERT(OnePulse, rsp_q.ready |=> !rsp_q.ready, clk_i, rst_ni)
+  `CSH_ASSERT(CtrlDecode, chan_we |-> ctrl_hit == (sel == RegCtrl), clk_i, rst_ni)
+  `CSH_ASSERT(AidDecode, chan_we |-> aid_hit == (sel == RegAid), clk_i, rst_ni)
+  `CSH_ASSERT(NominalDecode, chan_we |-> nominal_hit == (sel == RegNominal), clk_i, rst_ni)
 
 endmodule
