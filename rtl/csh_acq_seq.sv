@@ -420,6 +420,9 @@ module csh_acq_seq
   `CSH_ASSERT_NEVER(WriteOverFull, issue && half_state_q[write_half_q] != HalfEmpty, clk_i, rst_ni)
   `CSH_ASSERT(DoneWhileWriting, mac_done_i |-> half_state_q[mac_done_half_i] == HalfWriting, clk_i,
               rst_ni)
+  `CSH_ASSERT(DriftStepHeld,
+              issue |-> drift_step_q == (cfg_i.drift_en ? ACQ_MD_W'(cfg_i.drift_per_bin) : '0),
+              clk_i, rst_ni)
   `CSH_ASSERT(IdleFlag, idle_q == (state_q == Idle), clk_i, rst_ni)
   `CSH_ASSERT(RunFlag, run_q == (state_q == Run), clk_i, rst_ni)
   `CSH_ASSERT(PosZeroFlag, pos_zero_q == (pos_q == '0), clk_i, rst_ni)
