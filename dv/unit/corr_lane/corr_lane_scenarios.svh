@@ -961,7 +961,9 @@ endfunction
 // generation taken between the head read of the commit's pass and its write-back joins no sum,
 // so a host slew taken behind it applies at its own index, one or two rounds on, and so does a
 // loop slew of the new generation taken after the write-back and before the next head read. An
-// old loop slew taken in the write-back cycle itself is dropped as well.
+// old loop slew taken in the write-back cycle itself is dropped as well. A host slew taken in the
+// write-back cycle behind such a loop slew starts the sum that is left, at its own index, which
+// falls after the next epoch, so a sum left at any other index shows in the first epoch pair.
 task automatic reseed_slew_case(int unsigned k, int unsigned order);
   update_t         recs[$];
   int              after[$];
@@ -981,6 +983,7 @@ task automatic reseed_slew_case(int unsigned k, int unsigned order);
        : order == 1 ? "re-seed: loop slew joining a waiting host slew"
        : order == 4 ? "re-seed: old loop slew in the commit pass, new one after its write-back"
        : order == 5 ? "re-seed: old loop slew in the write-back cycle of the commit pass"
+       : order == 6 ? "re-seed: old loop slew in the commit pass, host slew in its write-back cycle"
        : $sformatf("re-seed: old loop slew in the commit pass, host slew due %0d on", 4 - order);
   c = active_cfg(k);
   c.load_freq = 1'b0;
@@ -1012,20 +1015,30 @@ task automatic reseed_slew_case(int unsigned k, int unsigned order);
   end else if (order == 5) begin
     send_at(loop_rec, 2, round_index + (k + csh_corr_lane_pkg::LANE_WB) / SLOTS,
             (k + csh_corr_lane_pkg::LANE_WB) % SLOTS);
+  end else if (order == 6) begin
+    longint unsigned round;
+    round = round_index;
+    send_at(loop_rec, 200, round, k + 3);
+    send_at(host_rec, int'(epoch_period) + 10, round + (k + csh_corr_lane_pkg::LANE_WB) / SLOTS,
+            (k + csh_corr_lane_pkg::LANE_WB) % SLOTS);
   end else if (order >= 2) begin
     recs = '{loop_rec, host_rec};
     after = '{200, 4 - int'(order)};
     send_burst_at(recs, after, round_index, k + 3);
   end
   epoch_pair(m, k, earlier, later);
-  if (order == 5) check_carrier_slews(what, earlier, later, 0, 0);
+  if (order == 5 || order == 6) check_carrier_slews(what, earlier, later, 0, 0);
   else check_carrier_slews(what, earlier, later, sext(host_value), 1);
+  if (order == 6) begin
+    epoch_pair(m + 1, k, earlier, later);
+    check_carrier_slews({what, ", epoch after"}, earlier, later, sext(host_value), 1);
+  end
   check(dut_discarded == discarded + 1, {what, ": discarded records"});
   check(later.gen == gen + 8'd1, {what, ": commit applied"});
 endtask
 
 task automatic part_reseed_slews(int unsigned k);
-  for (int unsigned order = 0; order < 6; order++) reseed_slew_case(k, order);
+  for (int unsigned order = 0; order < 7; order++) reseed_slew_case(k, order);
 endtask
 
 // random slews of both kinds, host and loop, some of an old generation, on four channels
