@@ -612,3 +612,16 @@ not exist says so.
      - ``make test-effect_cycles`` (61 writes placed one cycle before, at and
        after the read, every record compared), which fails with the model
        reading one cycle early for each unit
+   * - 54
+     - Three units synthesized alone missed the clock by netlist timing from
+       their unit boundary ports: the lane by 4.5 ps, the search core by
+       16.3 ps and the loop engine by 1.7 ps.
+     - low
+     - The lane loads its first host or ahead index a cycle late from the
+       registered port index, the search core copies its drift step at the
+       start of a search, and the loop engine decodes each register write
+       apart from the response select and keeps the nominal word by byte,
+       with no change of cycle timing (synthesis chapter, Measured results).
+     - ``make synth SYN_TOPS="csh_corr_lane csh_acq_search
+       csh_loop_engine"``; ``make test-corr_lane`` and ``make
+       test-loop_engine`` reach the new late load and byte writes
