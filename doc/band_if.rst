@@ -556,12 +556,23 @@ and takes the high bits from a copy incremented in advance, which is ready
 because a sample comes at most once a round. The window count of STAT_SEQ is
 incremented in advance in the same way, so the window end only selects it.
 
-The read side decides a delivery and every pop from the equality of a tag with
-the expected tag and from the compare that the head register holds, because
-the full compare of the FIFO's first entry comes late through the FIFO's read
-mux. That compare only feeds registers, the cause, the bottom condition and
-the compare of an entry moving into the head register, and it is built from
-two 8-bit halves, the upper half subtracted with and without the borrow of the
-lower. The Wait threshold, the top and the surplus are compared with the
-FIFO's own level, one lower when the register holds an entry, so the sum
-shown in STATUS.LEVEL stays off the pop.
+The read side decides a delivery from the equality of a tag with the expected
+tag and from the compare that the head register holds, because the full
+compare of the FIFO's first entry comes late through the FIFO's read mux. That
+compare only feeds registers, the cause, the bottom condition and the compare
+of an entry moving into the head register, and it is built from two 8-bit
+halves, the upper half subtracted with and without the borrow of the lower.
+
+The pop does not wait for the entry. ``F`` is delivered only in a cycle in
+which the register is empty or gives up ``R``, and ``F`` moves into the
+register in every such cycle that does not deliver it, so the FIFO pops
+whenever it shows an entry in such a cycle. The register's entry is loaded on
+every pop, and after a delivery from the FIFO the register is empty, so that
+copy is never used. The FIFO holds its incremented read pointer, its Gray form
+and a one-hot select of the first entry in registers, so a pop only selects
+them and the read mux needs no decode of the pointer, and it keeps the binary
+form of the synchronized write pointer beside the Gray one. The pop thus
+follows only the FIFO's empty flag and level, the head register's compare, the
+counts and the round input. The Wait threshold, the top and the surplus are
+compared with the FIFO's own level, one lower when the register holds an
+entry, so the sum shown in STATUS.LEVEL stays off the pop.

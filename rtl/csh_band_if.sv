@@ -290,10 +290,13 @@ module csh_band_if
     end
   end
 
+  // F is delivered only when the register is empty or gives up R, that is when F would move in
+  // anyway, so the pop is decided without the entry read. The register takes F on every pop,
+  // and after a delivery from the fifo it is empty, so that copy is never read.
   assign take        = take_head | take_fifo;
   assign head_leaves = take_head | discard;
-  assign load        = fifo_shown && !take_fifo && (!head_valid || head_leaves);
-  assign rd_pop      = load | take_fifo;
+  assign rd_pop      = fifo_shown && (!head_valid || head_leaves);
+  assign load        = rd_pop && !take_fifo;
 
   // compare of the entry that the head register holds in the next cycle
   always_comb begin
@@ -320,7 +323,7 @@ module csh_band_if
     end else begin
       head_valid_q  <= load || (head_valid && !head_leaves);
       head_behind_q <= head_behind_d;
-      if (load) begin
+      if (rd_pop) begin
         head_q     <= rd_entry;
         head_gap_q <= rd_gap;
       end
@@ -717,7 +720,7 @@ module csh_band_if
               rst_ni)
   `CSH_ASSERT(HeadCompareCurrent,
               head_valid |-> head_behind_q == tag_behind(head_q.tag, expect_tag_q), clk_i, rst_ni)
-  `CSH_ASSERT(OnePopPerCycle, !(load && take_fifo), clk_i, rst_ni)
+  `CSH_ASSERT(PopCoversFifoTake, take_fifo |-> rd_pop, clk_i, rst_ni)
   // the sampled reset keeps the attempt that starts on the release edge out, because the
   // flops leave reset only one edge later
   `CSH_ASSERT(ExpectAdvancesEveryRound, rst_ni && round_start && !take |=> expect_tag_q == $past

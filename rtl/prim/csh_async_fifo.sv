@@ -135,6 +135,10 @@ module csh_async_fifo #(
   logic   [ PtrW-1:0] wr_gray_sync_q;
   logic   [ PtrW-1:0] rd_bin_q;
   logic   [ PtrW-1:0] rd_gray_q;
+  logic   [ PtrW-1:0] rd_bin_next_q;
+  logic   [ PtrW-1:0] rd_gray_next_q;
+  logic   [Depth-1:0] rd_slot_q;
+  logic   [ PtrW-1:0] wr_bin_sync_q;
   logic   [ PtrW-1:0] rd_gray_meta;
   logic   [ PtrW-1:0] rd_gray_sync_q;
   logic               full;
@@ -143,9 +147,9 @@ module csh_async_fifo #(
   logic               gap_q;
   logic   [DropW-1:0] drop_count_q;
   logic   [ PtrW-1:0] wr_bin_next;
-  logic   [ PtrW-1:0] rd_bin_next;
   logic               empty;
   logic               pop;
+  entry_t             rd_entry;
 
   // write side
   assign full = wr_gray_q == {~rd_gray_sync_q[PtrW-1-:2], rd_gray_sync_q[PtrW-3:0]};
@@ -207,18 +211,29 @@ module csh_async_fifo #(
   // read side
   assign empty         = rd_gray_q == wr_gray_sync_q;
   assign pop           = rd_pop_i & ~empty & rd_live;
-  assign rd_bin_next   = rd_bin_q + PtrW'(1);
 
+  // The incremented pointer and a one-hot select of the head entry are held ready, so a pop
+  // only selects them and the entry read needs no decode of the pointer. This keeps the read
+  // mux and the increment out of the loop through the consumer's pop decision.
   always_ff @(posedge rd_clk_i or negedge rd_rst_n) begin
     if (!rd_rst_n) begin
-      rd_bin_q  <= '0;
-      rd_gray_q <= '0;
+      rd_bin_q       <= '0;
+      rd_gray_q      <= '0;
+      rd_bin_next_q  <= PtrW'(1);
+      rd_gray_next_q <= bin2gray(PtrW'(1));
+      rd_slot_q      <= Depth'(1);
     end else if (rd_flush) begin
-      rd_bin_q  <= '0;
-      rd_gray_q <= '0;
+      rd_bin_q       <= '0;
+      rd_gray_q      <= '0;
+      rd_bin_next_q  <= PtrW'(1);
+      rd_gray_next_q <= bin2gray(PtrW'(1));
+      rd_slot_q      <= Depth'(1);
     end else if (pop) begin
-      rd_bin_q  <= rd_bin_next;
-      rd_gray_q <= bin2gray(rd_bin_next);
+      rd_bin_q       <= rd_bin_next_q;
+      rd_gray_q      <= rd_gray_next_q;
+      rd_bin_next_q  <= rd_bin_next_q + PtrW'(1);
+      rd_gray_next_q <= bin2gray(rd_bin_next_q + PtrW'(1));
+      rd_slot_q      <= {rd_slot_q[Depth-2:0], rd_slot_q[Depth-1]};
     end
   end
 
@@ -231,19 +246,30 @@ module csh_async_fifo #(
       .q_o   (wr_gray_meta)
   );
 
+  // the binary form is decoded beside the last flop, so the level is one subtract
   always_ff @(posedge rd_clk_i or negedge rd_rst_n) begin
     if (!rd_rst_n) begin
       wr_gray_sync_q <= '0;
+      wr_bin_sync_q  <= '0;
     end else begin
       wr_gray_sync_q <= wr_gray_meta;
+      wr_bin_sync_q  <= gray2bin(wr_gray_meta);
     end
   end
 
-  assign rd_data_o       = mem_q[rd_bin_q[AddrW-1:0]].data;
-  assign rd_gap_o        = mem_q[rd_bin_q[AddrW-1:0]].gap;
-  assign rd_drop_count_o = mem_q[rd_bin_q[AddrW-1:0]].drop_count;
+  // and-or read mux on the one-hot select
+  always_comb begin
+    rd_entry = '0;
+    for (int slot = 0; slot < Depth; slot++) begin
+      rd_entry = rd_entry | (mem_q[slot] & {$bits(entry_t) {rd_slot_q[slot]}});
+    end
+  end
+
+  assign rd_data_o       = rd_entry.data;
+  assign rd_gap_o        = rd_entry.gap;
+  assign rd_drop_count_o = rd_entry.drop_count;
   assign rd_empty_o      = empty | ~rd_live;
-  assign rd_level_o      = rd_live ? gray2bin(wr_gray_sync_q) - rd_bin_q : '0;
+  assign rd_level_o      = rd_live ? wr_bin_sync_q - rd_bin_q : '0;
   assign rd_in_reset_o   = ~rd_live;
 
   `CSH_ASSERT_STATIC(DepthPowerOfTwo, Depth >= 4 && (Depth & (Depth - 1)) == 0)
@@ -255,6 +281,10 @@ module csh_async_fifo #(
               rd_clk_i, rd_rst_n)
   `CSH_ASSERT(WrGrayMatchesBin, wr_gray_q == bin2gray(wr_bin_q), wr_clk_i, wr_rst_n)
   `CSH_ASSERT(RdGrayMatchesBin, rd_gray_q == bin2gray(rd_bin_q), rd_clk_i, rd_rst_n)
+  `CSH_ASSERT(RdNextAhead, rd_bin_next_q == rd_bin_q + PtrW'(1), rd_clk_i, rd_rst_n)
+  `CSH_ASSERT(RdNextGray, rd_gray_next_q == bin2gray(rd_bin_next_q), rd_clk_i, rd_rst_n)
+  `CSH_ASSERT(RdSlotMatchesBin, rd_slot_q == Depth'(1) << rd_bin_q[AddrW-1:0], rd_clk_i, rd_rst_n)
+  `CSH_ASSERT(WrBinSyncMatchesGray, wr_bin_sync_q == gray2bin(wr_gray_sync_q), rd_clk_i, rd_rst_n)
   `CSH_ASSERT(WrEmptyWhileBusy, wr_busy_q |-> wr_bin_q == '0 && !gap_q, wr_clk_i, wr_rst_n)
   `CSH_ASSERT(RdEmptyWhileBusy, rd_busy_q |-> rd_bin_q == '0, rd_clk_i, rd_rst_n)
   `CSH_ASSERT(WrReqHeldForAnswer, wr_req_q && !rd_busy_sync |=> wr_req_q, wr_clk_i, wr_rst_n)
