@@ -570,9 +570,8 @@ whenever it shows an entry in such a cycle. The register's entry is loaded on
 every pop, and after a delivery from the FIFO the register is empty, so that
 copy is never used. The FIFO holds its incremented read pointer, its Gray form
 and a one-hot select of the first entry in registers, so a pop only selects
-them and the read mux needs no decode of the pointer, and it keeps the binary
-form of the synchronized write pointer beside the Gray one. The pop thus
-follows only the FIFO's empty flag and level, the head register's compare, the
-counts and the round input. The Wait threshold, the top and the surplus are
+them and the read mux needs no decode of the pointer, and it registers its
+level. The pop thus follows only registers, through the FIFO's empty compare,
+the level and the head register's compare, and the round input. The Wait threshold, the top and the surplus are
 compared with the FIFO's own level, one lower when the register holds an
 entry, so the sum shown in STATUS.LEVEL stays off the pop.

@@ -94,8 +94,9 @@ entry whenever ``rd_empty_o`` is low, and ``rd_pop_i`` removes it at the next
 read clock edge. The read side holds its incremented pointer, that pointer's
 Gray form and a one-hot select of the oldest entry in registers, so a pop only
 selects them and the read mux is an AND-OR of the entries with no decode of
-the pointer. The binary form of the synchronized write pointer is registered
-beside it, so ``rd_level_o`` is one subtraction.
+the pointer. ``rd_level_o`` is a register, loaded with the difference of the
+next cycle's pointers, with the pop selecting between the difference after a
+pop and the one without.
 
 ===================  =====  ===========  ====================================================
 Port                 Dir    Width        Meaning
@@ -179,8 +180,7 @@ pointer across.
 Assertions check that no pop is made while the FIFO is empty, that each
 pointer changes in one Gray bit per step except when it is flushed and matches
 its binary copy, that the incremented read pointer, its Gray form, the one-hot
-select and the binary synchronized write pointer match the pointers they are
-kept from, that a busy side holds a zero pointer, that a request is held
+select and the registered level match the pointers they are kept from, that a busy side holds a zero pointer, that a request is held
 until it is answered, that the level never exceeds the depth, and that the
 open write side is full only with ``Depth`` entries outstanding.
 

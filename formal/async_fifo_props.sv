@@ -189,7 +189,7 @@ module csh_async_fifo_fv #(
                                     && csh_async_fifo.rd_bin_next_q == PtrW'(1)
                                     && csh_async_fifo.rd_gray_next_q == PtrW'(1)
                                     && csh_async_fifo.rd_slot_q == Depth'(1)
-                                    && csh_async_fifo.wr_bin_sync_q == '0
+                                    && csh_async_fifo.level_q == '0
                                     && csh_async_fifo.u_wr_ptr_sync.meta_q == '0
                                     && csh_async_fifo.u_wr_ptr_sync.sync_q == '0
                                     && csh_async_fifo.wr_gray_sync_q == '0
@@ -243,7 +243,7 @@ module csh_async_fifo_fv #(
             && csh_async_fifo.rd_gray_next_q
                == ((rd_bin + 1'b1) ^ ((rd_bin + 1'b1) >> 1))
             && csh_async_fifo.rd_slot_q == Depth'(1) << rd_bin[AddrW-1:0]
-            && csh_async_fifo.wr_bin_sync_q == seen_wr_3);
+            && csh_async_fifo.level_q == PtrW'(seen_wr_3 - rd_bin));
     inv_counts : assert (PtrW'(push_count_q) == wr_bin && PtrW'(pop_count_q) == rd_bin);
     inv_read_view :
     assert (PtrW'(seen_wr_3 - rd_bin) <= PtrW'(seen_wr_2 - rd_bin)

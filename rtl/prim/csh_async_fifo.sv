@@ -138,7 +138,8 @@ module csh_async_fifo #(
   logic   [ PtrW-1:0] rd_bin_next_q;
   logic   [ PtrW-1:0] rd_gray_next_q;
   logic   [Depth-1:0] rd_slot_q;
-  logic   [ PtrW-1:0] wr_bin_sync_q;
+  logic   [ PtrW-1:0] wr_bin_seen;
+  logic   [ PtrW-1:0] level_q;
   logic   [ PtrW-1:0] rd_gray_meta;
   logic   [ PtrW-1:0] rd_gray_sync_q;
   logic               full;
@@ -246,14 +247,28 @@ module csh_async_fifo #(
       .q_o   (wr_gray_meta)
   );
 
-  // the binary form is decoded beside the last flop, so the level is one subtract
   always_ff @(posedge rd_clk_i or negedge rd_rst_n) begin
     if (!rd_rst_n) begin
       wr_gray_sync_q <= '0;
-      wr_bin_sync_q  <= '0;
     end else begin
       wr_gray_sync_q <= wr_gray_meta;
-      wr_bin_sync_q  <= gray2bin(wr_gray_meta);
+    end
+  end
+
+  // The level is registered from the pointers of the next cycle, with the pop selecting
+  // between the two differences, so a consumer that decides its pop from the level does not
+  // loop through the subtraction.
+  assign wr_bin_seen = gray2bin(wr_gray_meta);
+
+  always_ff @(posedge rd_clk_i or negedge rd_rst_n) begin
+    if (!rd_rst_n) begin
+      level_q <= '0;
+    end else if (rd_flush) begin
+      level_q <= wr_bin_seen;
+    end else if (pop) begin
+      level_q <= wr_bin_seen - rd_bin_next_q;
+    end else begin
+      level_q <= wr_bin_seen - rd_bin_q;
     end
   end
 
@@ -269,7 +284,7 @@ module csh_async_fifo #(
   assign rd_gap_o        = rd_entry.gap;
   assign rd_drop_count_o = rd_entry.drop_count;
   assign rd_empty_o      = empty | ~rd_live;
-  assign rd_level_o      = rd_live ? wr_bin_sync_q - rd_bin_q : '0;
+  assign rd_level_o      = rd_live ? level_q : '0;
   assign rd_in_reset_o   = ~rd_live;
 
   `CSH_ASSERT_STATIC(DepthPowerOfTwo, Depth >= 4 && (Depth & (Depth - 1)) == 0)
@@ -284,7 +299,8 @@ module csh_async_fifo #(
   `CSH_ASSERT(RdNextAhead, rd_bin_next_q == rd_bin_q + PtrW'(1), rd_clk_i, rd_rst_n)
   `CSH_ASSERT(RdNextGray, rd_gray_next_q == bin2gray(rd_bin_next_q), rd_clk_i, rd_rst_n)
   `CSH_ASSERT(RdSlotMatchesBin, rd_slot_q == Depth'(1) << rd_bin_q[AddrW-1:0], rd_clk_i, rd_rst_n)
-  `CSH_ASSERT(WrBinSyncMatchesGray, wr_bin_sync_q == gray2bin(wr_gray_sync_q), rd_clk_i, rd_rst_n)
+  `CSH_ASSERT(LevelMatchesPointers, level_q == gray2bin(wr_gray_sync_q) - rd_bin_q, rd_clk_i,
+              rd_rst_n)
   `CSH_ASSERT(WrEmptyWhileBusy, wr_busy_q |-> wr_bin_q == '0 && !gap_q, wr_clk_i, wr_rst_n)
   `CSH_ASSERT(RdEmptyWhileBusy, rd_busy_q |-> rd_bin_q == '0, rd_clk_i, rd_rst_n)
   `CSH_ASSERT(WrReqHeldForAnswer, wr_req_q && !rd_busy_sync |=> wr_req_q, wr_clk_i, wr_rst_n)
