@@ -547,7 +547,11 @@ The 48-bit tag adds 32 bits to each of the 16 FIFO entries, the band
 domain's counter and the expected tag, which accounts for most of the
 registers added since the 16-bit tag (2,293 registers and 58.1 ps of slack).
 The shift of a recentring is one 48-bit subtract from registers in slot 0, and
-its saturated sum into SLIP one 49-bit add in slot 1.
+its saturated sum into SLIP one 49-bit add in slot 1. The upper 32 bits of the
+expected tag take the carry out of the lower 16 in the cycle after the round
+start, so the Wait delivery only selects between registers at the round start.
+This holds because only the round start reads them and round starts are a
+round apart, which an assertion checks.
 
 The STAT_WINDOW write and the STAT_SEQ read are decoded from the incoming
 request and registered beside it, because they enable wide registers of the

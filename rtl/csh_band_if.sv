@@ -185,6 +185,7 @@ module csh_band_if
   logic                        reset_pending_q;
   logic         [    TagW-1:0] expect_tag_q;
   logic         [TagHighW-1:0] expect_high_q;
+  logic                        expect_carry_q;
   logic                        at_top;
   logic                        at_half;
   logic                        above_half;
@@ -341,6 +342,7 @@ module csh_band_if
       reset_pending_q <= 1'b0;
       expect_tag_q    <= '0;
       expect_high_q   <= '0;
+      expect_carry_q  <= 1'b0;
       top_count_q     <= '0;
       bottom_count_q  <= '0;
     end else begin
@@ -363,14 +365,24 @@ module csh_band_if
         flush_q <= 1'b0;
       end
 
+      // The carry into the upper tag is added in the cycle after the round start, so the take
+      // of Wait only selects registers. Only a round start reads the upper tag, and round
+      // starts are a round apart.
+      if (round_start) begin
+        if (take_head && state_q == StWait) begin
+          expect_high_q  <= head_q.tag_high;
+          expect_carry_q <= head_q.tag == '1;
+        end else begin
+          expect_carry_q <= expect_tag_q == '1;
+        end
+      end else begin
+        expect_high_q  <= expect_high_q + TagHighW'(expect_carry_q);
+        expect_carry_q <= 1'b0;
+      end
+
       if (round_start) begin
         in_fault_q   <= !take;
         expect_tag_q <= take_head && state_q == StWait ? head_next_tag : expect_tag_q + TagW'(1);
-        if (take_head && state_q == StWait) begin
-          expect_high_q <= head_q.tag_high + TagHighW'(head_q.tag == '1);
-        end else begin
-          expect_high_q <= expect_high_q + TagHighW'(expect_tag_q == '1);
-        end
         if (cause.reset || cause.recentre) begin
           state_q    <= StWait;
           recentre_q <= cause.recentre;
@@ -725,6 +737,7 @@ module csh_band_if
   // flops leave reset only one edge later
   `CSH_ASSERT(ExpectAdvancesEveryRound, rst_ni && round_start && !take |=> expect_tag_q == $past
                                         (expect_tag_q) + TagW'(1), clk_i, rst_ni)
+  `CSH_ASSERT(RoundStartsApart, rst_ni && round_start |=> !round_start, clk_i, rst_ni)
   `CSH_ASSERT(NoPopWhenEmpty, rd_pop |-> !rd_empty, clk_i, rst_ni)
   `CSH_ASSERT(FaultAtStart, fault_o |-> round_i.start, clk_i, rst_ni)
   `CSH_ASSERT(OneCausePerEvent, $onehot0(cause), clk_i, rst_ni)
