@@ -540,7 +540,7 @@ estimate of the laid-out path.
 ==============  =============  ========  ======  =========  ========
 Top             Netlist slack  Estimate  Cells   Registers  Area um2
 ==============  =============  ========  ======  =========  ========
-csh_band_if     43.8 ps        152 ps    11,884  2,965      1,878.4
+csh_band_if     174.9 ps       177 ps    11,875  2,993      1,892.2
 ==============  =============  ========  ======  =========  ========
 
 The 48-bit tag adds 32 bits to each of the 16 FIFO entries, the band
