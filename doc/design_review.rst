@@ -625,3 +625,18 @@ not exist says so.
      - ``make synth SYN_TOPS="csh_corr_lane csh_acq_search
        csh_loop_engine"``; ``make test-corr_lane`` and ``make
        test-loop_engine`` reach the new late load and byte writes
+   * - 55
+     - The band FIFO's read pointer closed a loop of 20 levels in one core
+       cycle, from the read pointer through the entry read, the band
+       interface's pop decision and the increment back into the pointer, so
+       the small build missed the clock by 26.6 ps and the margin moved across
+       zero between synthesis runs.
+     - medium
+     - The band interface pops whenever the FIFO shows an entry and its head
+       register is empty or gives up its entry, and the FIFO keeps the next
+       pointer, its Gray form, a one-hot select of the oldest entry and its
+       level in registers, with no change at any port (band interface
+       chapter, Read side).
+     - ``make synth SYN_TOPS="csh_gnss csh_gnss_small"``; ``make
+       test-band_if``, ``make test-prim_fifo`` and ``make
+       formal-async_fifo`` on the new read side
