@@ -588,3 +588,55 @@ not exist says so.
        and every input is driven by a BUFx4 cell (synthesis chapter, Port
        budgets).
      - ``make synth`` and ``make pnr``
+   * - 52
+     - A SWAP.ARM disarm carried out in slot 2 of the round that decides a
+       swap cleared ARM while the swap went on to its flip, so ARMED read 0,
+       the standby bank took writes while the swap loaded from it, and an arm
+       written before the flip was lost.
+     - medium
+     - A disarm carried out in the decision's cycle is dropped, and ARM clears
+       at the flip (mitigation chapter, Coefficient banks and swap).
+     - ``make test-mitigation`` (disarms in slots 0 and 1 of decision rounds,
+       STATUS and a refused standby write before the flip), which fails on
+       the old RTL and fires ``StandbyHeldForLoad``
+   * - 53
+     - The reference model made the loop record and the integration decision
+       when a dump closed, so the cycle from which a write of the loop
+       engine's, dump manager's or lock unit's settings acts on a dump was
+       untested at the top level.
+     - medium
+     - The specification states the cycle in which each unit reads each
+       setting for a dump (issue, 31 cycles after issue, the cycle after the
+       take, and 1, 12 and 19 cycles after the lock unit's forward), and the
+       model takes each there.
+     - ``make test-effect_cycles`` (61 writes placed one cycle before, at and
+       after the read, every record compared), which fails with the model
+       reading one cycle early for each unit
+   * - 54
+     - Three units synthesized alone missed the clock by netlist timing from
+       their unit boundary ports: the lane by 4.5 ps, the search core by
+       16.3 ps and the loop engine by 1.7 ps.
+     - low
+     - The lane loads its first host or ahead index a cycle late from the
+       registered port index, the search core copies its drift step at the
+       start of a search, and the loop engine decodes each register write
+       apart from the response select and keeps the nominal word by byte,
+       with no change of cycle timing (synthesis chapter, Measured results).
+     - ``make synth SYN_TOPS="csh_corr_lane csh_acq_search
+       csh_loop_engine"``; ``make test-corr_lane`` and ``make
+       test-loop_engine`` reach the new late load and byte writes
+   * - 55
+     - The band FIFO's read pointer closed a loop of 20 levels in one core
+       cycle, from the read pointer through the entry read, the band
+       interface's pop decision and the increment back into the pointer, so
+       the small build missed the clock by 26.6 ps and the margin moved across
+       zero between synthesis runs.
+     - medium
+     - The band interface pops whenever the FIFO shows an entry and its head
+       register is empty or gives up its entry, and the FIFO keeps the next
+       pointer, its Gray form, a one-hot select of the oldest entry and its
+       level in registers, with no change at any port (band interface
+       chapter, Read side).
+     - ``make synth SYN_TOPS="csh_gnss csh_gnss_small"``; ``make
+       test-band_if``, ``make test-prim_fifo`` and ``make
+       formal-async_fifo`` on the new read side
