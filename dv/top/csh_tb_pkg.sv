@@ -770,8 +770,7 @@ package csh_tb_pkg;
 
     // compares what the model has reached
     function void compare();
-      while (prompt_pending.size() > 0 &&
-             longint'(prompt_pending[0].index) < model.next_round - 1) begin
+      while (prompt_pending.size() > 0 && model.prompt_due(prompt_pending[0])) begin
         compare_prompt(prompt_pending.pop_front());
       end
       while (header_pending.size() > 0 &&
@@ -961,8 +960,15 @@ package csh_tb_pkg;
       end
     endfunction
 
-    // expected records that the ring never delivered
+    // expected records that the ring never delivered, and records that the model never
+    // let be compared
     function void final_check(longint last_round);
+      foreach (prompt_pending[k]) begin
+        if (longint'(prompt_pending[k].index) + 20000 < last_round) begin
+          fail($sformatf("prompt record never compared: %s", prompt_str(prompt_pending[k])));
+          break;
+        end
+      end
       foreach (model.cand[c]) begin
         csh_chan_model m;
         if (model.cand[c].size() == 0) continue;
