@@ -144,8 +144,8 @@ requirements' figures.
 | Cycle slips in 1,000 bandwidth switches at 40 dB-Hz | at most 2 | 0 | `make test-loop_accuracy` |
 | Loop updates when 84 channels dump in one round | all within 256 rounds | worst margin 218 rounds beyond the 16-round reserve | `make test-loop_engine` |
 | Dump collection, 84 dumps ready at once | 84 cycles | 84 cycles | `make test-dump_mgr` |
-| Core clock 572.88 MHz, ASAP7 slow corner, large build | met | met: +28.6 ps by netlist timing, +150 ps by the layout estimate, with port loads, driving cells and crossing bounds; alone, the correlator lane (-4.5 ps), search core (-16.3 ps) and loop engine (-1.7 ps) miss from their unit-boundary ports | `make synth SYN_TOPS=csh_gnss` |
-| Core clock 572.88 MHz, ASAP7 slow corner, small build | met | missed by netlist timing: -26.6 ps on 8 endpoints in the band FIFO's read pointer loop (+13.3 ps in a run just before an unrelated channel manager change); met by the layout estimate, +143 ps | `make synth SYN_TOPS=csh_gnss_small` |
+| Core clock 572.88 MHz, ASAP7 slow corner, large build | met | met: +22.8 ps by netlist timing, +168 ps by the layout estimate, with port loads, driving cells and crossing bounds; every unit alone meets too (`syn/README.rst`) | `make synth SYN_TOPS=csh_gnss` |
+| Core clock 572.88 MHz, ASAP7 slow corner, small build | met | met: +34.3 ps by netlist timing, +175 ps by the layout estimate | `make synth SYN_TOPS=csh_gnss_small` |
 | RTL lines and branches covered | 90 % each | 97.9 % of lines (1,886 of 1,927), 98.4 % of branches (2,057 of 2,090) | `make coverage` |
 | Test plan cover points | every point hit | 18 of 18 hit | `make coverage` |
 | Formal proofs | every proof passes | 27 tasks pass: 21 proofs by k-induction at the depths in `doc/formal.rst` and 6 cover tasks | `make formal` |
@@ -174,17 +174,6 @@ proofs (`doc/formal.rst`) run in CI.
 
 ## Known issues
 
-- The small build misses the clock by netlist timing by 26.6 ps on 8
-  endpoints, on the band FIFO's read pointer loop through the band
-  interface's pop decision (20 levels, fan-out 69). A run of the RTL just
-  before the channel manager's last change, which touches no part of that
-  loop, met it with 13.3 ps, so the loop's margin lies within the spread of
-  synthesis between runs, and no fix has been tried. The large build meets
-  (+28.6 ps). Three units synthesized alone miss the clock from their
-  unit-boundary ports, now that every port has a load and a driving cell: the
-  correlator lane by 4.5 ps on 7 endpoints, the acquisition search core by
-  16.3 ps and the loop engine by 1.7 ps. Each meets by the layout estimate
-  (`make synth`, `syn/README.rst`).
 - The layout covers the block only in part (`syn/README.rst`, Layout). `make
   pnr` lays out 32 runs, unit by unit and sub-unit by sub-unit, and 30 of
   them pass every check, the crossing bounds at both corners and the
@@ -238,17 +227,20 @@ proofs (`doc/formal.rst`) run in CI.
   verification after the bit edges move by half a bit (`PERIODS` = K = 20
   on codes of 300 and 255 samples a period) or a secondary code with data
   moves by one period, and the sync found again.
-- The effect cycles of the loop engine's `CTRL`, `AID`, `NOM` and
-  coefficients, the dump manager's `INTCFG`, `SYNCCFG` and `SECCODE`, the
-  lock unit's thresholds and a ring's `SIZE` are not tested at the top,
-  because the model makes the loop record and the integration decision when
-  the dump closes and not at its issue or take. The specification leaves
-  open how long the acquisition engine stays in state 7 after an `ABORT` in
-  state 2, whether a read of `ACQ_CAP_INDEX` in slot 3 of the capture's
-  first round sees that round, an `AGC_CTRL` restart acting in slots 6 to 9
-  of the round that ends a window, the cycle at which the lock unit takes
-  `WINDOW_LOG2`, and `SWAP.ARM` cleared in the cycle of the slot-2 swap
-  decision (`doc/test_plan.rst`, Register timing and presets).
+- `effect_cycles` places a write one cycle before, in and one cycle after
+  the cycle in which its unit reads it for the loop engine's `CTRL` (`SET`,
+  `ENABLE`, `CODE_EN`, `CARR_MODE`), `AID`, `NOM` and coefficients, the dump
+  manager's `INTCFG`, `SYNCCFG`, `SECCODE`, `PROMPT_EN` and `PROMPT_MASK`,
+  and the lock unit's thresholds and `WINDOW_LOG2`; `mit_write_timing` and
+  `acq_abort_sample` check the `AGC_CTRL`, `SWAP.ARM`, `ACQ_STATUS` and
+  `ACQ_CAP_INDEX` slot rules. Not tested at the top: `CTRL`'s `COSTAS`,
+  `BUMP_COUNT`, `LONG_SET` and `LONG_EN` (no record of that test's open-loop
+  one-period channels shows them), a ring's `SIZE` (writable only while the
+  ring is disabled), `RECENTRE`, `AGC_TARGET` and `LOCKOUT` while the block
+  runs, an `AGC_CTRL` restart on band B, and the single cycle of state 7
+  after an `ABORT`, which the register slave cannot sample before it ends
+  (`make test-acq` checks it). Each trial runs one seed (`doc/test_plan.rst`,
+  Register timing and presets).
 - The correlator lane's unit test compares the `discarded`, `late_update`
   and `refused` events by count only. Their cycle is checked in `make
   test-chan_mgr` for `discarded` and `refused` alone.
@@ -262,8 +254,8 @@ proofs (`doc/formal.rst`) run in CI.
   review row 47) never reaches a port, because the next capture start clears
   it, so `acq_abort_sample` finds it only through the block's assertion
   `CaptureOnlyWhenRunning`; `make test-acq` checks the capture's outputs.
-- The AGC write and restart slot rules are checked on the AGC unit's inputs
-  and not through the band registers, and `LOCKOUTS` only with band A's AGC
+- The AGC restart slot rules are checked through the band registers for
+  band A alone (slots 5, 6 and 9 in `mit_write_timing`), and `LOCKOUTS` only with band A's AGC
   samples forced flagged, because band A never locks out (`make
   test-mitigation`, `make test-band_if`).
 - A backward preset of the round index while a slew waits holds every later
