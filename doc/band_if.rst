@@ -346,8 +346,9 @@ after that round. After a core reset it places band clock edges in chosen
 slots, so that a late entry is seen in any slot from 6 to 13 with the entry of
 the round seen after it in any later slot up to slot 1, and a missing sample is
 followed by an entry that is first seen in any slot from 9 to 2. It then runs
-the band clock at periods from 1.05 to 35.5 core cycles per sample (1.05 and
-1.1 at the edge of the requirement on the band clock period), each from a
+the band clock at periods from 1.01 to 35.5 core cycles per sample (1.01,
+1.02, 1.05 and 1.1 at the edge of the requirement on the band clock period),
+each from a
 random phase after a stop, with missing samples, and checks every presented
 sample, the fault counters, SLIP and DROP_COUNT against the model. In these
 runs no sample that was seen by the round start of its round was lost, and no

@@ -1527,8 +1527,8 @@ module tb_band_if;
     // divided by 14. Each step stops the band for a while, runs it from a random phase with
     // a missing sample now and then, and takes a recentring limit that lets it recentre often.
     begin
-      // 1.05 and 1.1 lie just above the shortest band clock period allowed, one core cycle
-      real periods[] = '{1.05, 1.1, 1.3, 1.7, 2.2, 3.1, 4.9, 7.0, 9.7, 12.6, 13.97, 14.0, 14.03, 15.4,
+      // 1.01 to 1.1 lie just above the shortest band clock period allowed, one core cycle
+      real periods[] = '{1.01, 1.02, 1.05, 1.1, 1.3, 1.7, 2.2, 3.1, 4.9, 7.0, 9.7, 12.6, 13.97, 14.0, 14.03, 15.4,
                          18.3, 21.0, 27.9, 35.5};
       int  limits[] = '{4, 20, 63};
       foreach (periods[k]) begin
