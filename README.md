@@ -274,10 +274,14 @@ proofs (`doc/formal.rst`) run in CI.
   record (`late_lock`) are forced late.
 - The band interface delivers every sample seen in time only while every band
   clock period is longer than a core clock period, which the interface
-  specification requires. Its unit test's model of the write side differed
-  from the RTL by one in the count of entries seen in one cycle with a band
-  clock of 1.02 core cycles, which is within that requirement and was not
-  traced, so the sweep runs 1.05 and 1.1. No top-level test saturates `SLIP`.
+  specification requires. The unit test sweeps band clocks of 1.01, 1.02,
+  1.05 and 1.1 core cycles (`make test-band_if`, both simulators). A
+  one-entry difference between the test's model and the RTL once seen at 1.02
+  core cycles did not recur on the present RTL or on the RTL of that time
+  with seeds 1 to 13, so its cause is unknown. The test's `REQUANT` boundary
+  check finds no threshold set that tells its sample apart on some seeds (7
+  and 11 of 1 to 13), a limit of its stimulus. No top-level test saturates
+  `SLIP`.
 - `reset_domains` compares every record across the resets of band A and band
   B, the band model taking each band reset at the round that the band
   interface chapter gives (Resets), but the cycle model of the band interface
