@@ -1,4 +1,5 @@
 rtl/csh_pkg.sv
+rtl/csh_corr_lane_pkg.sv
 dv/top/model/csh_model_mit_pkg.sv
 dv/top/model/csh_model_pkg.sv
 dv/top/csh_tb_if.sv
