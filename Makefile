@@ -126,17 +126,19 @@ synth:
 	$(PYTHON) $(SYNTH_SUMMARY) build/syn $(SYN_TOPS)
 
 # gate-level checks of the small build's netlist (not in CI): a start from unknown values through
-# the reset, then the main path's sequence shortened; make synth writes the netlist, or this
-# target synthesizes it when it is missing
+# the reset in the simulator, then the main path's sequence shortened in Verilator from a random
+# start, because the simulator runs that sequence on the netlist at fewer than 30 cycles a second;
+# make synth writes the netlist, or this target synthesizes it when it is missing
 NETLIST := build/syn/csh_gnss_small/synth.v
 NETLIST_CELLS := $(sort $(wildcard $(SYN_PLATFORM_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_*.v))
 NETLIST_SEED := 1
+NETLIST_JOBS := 3
 
 netlist: $(NETLIST)
-	@export NETLIST_CELLS="$(NETLIST_CELLS)"; status=0; \
+	@export NETLIST_CELLS="$(NETLIST_CELLS)" NETLIST_LIBS="$(SYN_SLOW_LIBS)"; status=0; \
 	$(NETLIST_RUN) $(ROOT) build/netlist/reset_known dv/netlist/reset_known $(NETLIST) x || status=1; \
-	$(NETLIST_RUN) $(ROOT) build/netlist/main_short dv/netlist/main_short $(NETLIST) $(NETLIST_SEED) \
-	  || status=1; \
+	$(PYTHON) scripts/run_netlist.py dv/netlist/main_short $(NETLIST) build/netlist/main_short \
+	  --seed $(NETLIST_SEED) --jobs $(NETLIST_JOBS) || status=1; \
 	exit $$status
 
 $(NETLIST):
