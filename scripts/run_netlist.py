@@ -10,8 +10,8 @@ models, before elaborating them. The copy's top is renamed to csh_gnss_netlist, 
 testbenches instantiate csh_gnss with its build parameter and dv/netlist/csh_gnss_netlist_top.sv
 stands in for it. The RAM macros come from rtl/prim/models. Verilator starts every flop, latch
 and macro word from a random value drawn from the seed. OUT/result holds PASS or FAIL with its reason, OUT/times the wall and CPU
-seconds of the build and the run, and OUT/memory the peak resident memory of each, summed over
-every process of the step. The build and the run each fail after SECONDS of wall time.
+seconds of each step (Verilator, the C++ compiler and the run), and OUT/memory the peak resident
+memory of each, summed over every process of the step. Each step fails after SECONDS of wall time.
 """
 import argparse
 import os
@@ -30,9 +30,11 @@ import netlist_liberty
 
 ROOT = Path(__file__).resolve().parent.parent
 VERILATOR = os.environ.get("VERILATOR", "verilator")
-# The generated code is split into many small files and functions, because the compiler's time
-# and memory grow faster than a file's size, and the netlist gives millions of statements.
-VERILATOR_BUILD = ["--binary", "--timing", "--assert", "--x-initial", "unique", "--x-assign", "unique",
+# Verilator writes the C++ and make compiles it in a second step, so that Verilator's own memory
+# (about 11 GiB for the small build) is freed before the compiler jobs start. The code is split
+# into files of about 20,000 statements, each compiled alone against the precompiled header,
+# because the files that Verilator joins for a parallel build each took over 2.5 GiB and grew.
+VERILATOR_BUILD = ["--main", "--exe", "--timing", "--assert", "--x-initial", "unique", "--x-assign", "unique",
                    "--timescale", "1ns/1ps", "--output-split", "20000", "--output-split-cfuncs", "1000",
                    "-Wno-fatal", "-Wno-lint", "-Wno-style"]
 ERROR_RE = r"^%(Error|Fatal)\b|^\[\d+\] %(Error|Fatal)|^ERROR\b|^FATAL\b"
@@ -173,24 +175,26 @@ def main():
     (out / "files.f").write_text("\n".join(lines) + "\n")
 
     top = f"tb_{name}"
-    build = [VERILATOR] + VERILATOR_BUILD + [
-        "-j", str(args.jobs), "-MAKEFLAGS", "OPT_SLOW=-O0", "-MAKEFLAGS", "OPT_GLOBAL=-O1",
-        "-MAKEFLAGS", "OPT_FAST=-O1", f"-I{ROOT / 'rtl'}", "--top-module", top, "-Mdir", "obj",
-        "-f", str(out / "files.f")]
+    verilate = [VERILATOR] + VERILATOR_BUILD + [
+        f"-I{ROOT / 'rtl'}", "--top-module", top, "-Mdir", "obj", "-f", str(out / "files.f")]
+    compile_cpp = ["make", "-C", "obj", "-f", f"V{top}.mk", "-j", str(args.jobs), "OPT_SLOW=-O0",
+                   "OPT_GLOBAL=-O1", "OPT_FAST=-O1"]
     sim = [str(out / "obj" / f"V{top}"), f"+verilator+seed+{args.seed}", "+verilator+rand+reset+2",
            "+verilator+error+limit+100"]
-    (out / "command").write_text(shlex.join(build) + "\n" + shlex.join(sim) + "\n")
+    (out / "command").write_text("\n".join(shlex.join(c) for c in (verilate, compile_cpp, sim)) + "\n")
 
-    code, wall, cpu, peak = run(build, out, out / "build.log", args.limit)
-    stages.append(f"build {wall:.1f} s wall, {cpu:.1f} s cpu\n")
-    memory.append(f"build {peak / 2**30:.2f} GiB\n")
-    if code is None:
-        verdict("FAIL", f"Verilator build over the wall-clock limit of {args.limit} s")
-    if code != 0:
-        with open(out / "build.log", errors="replace") as handle:
-            first = next((l.strip() for l in handle if "%Error" in l), f"exit {code}")
-        verdict("FAIL", f"build error: {first}")
-    build_wall = wall
+    build_wall = 0.0
+    for stage, cmd in (("verilate", verilate), ("compile", compile_cpp)):
+        code, wall, cpu, peak = run(cmd, out, out / f"{stage}.log", args.limit)
+        stages.append(f"{stage} {wall:.1f} s wall, {cpu:.1f} s cpu\n")
+        memory.append(f"{stage} {peak / 2**30:.2f} GiB\n")
+        build_wall += wall
+        if code is None:
+            verdict("FAIL", f"Verilator {stage} step over the wall-clock limit of {args.limit} s")
+        if code != 0:
+            with open(out / f"{stage}.log", errors="replace") as handle:
+                first = next((l.strip() for l in handle if re.search(r"%Error|error:", l)), f"exit {code}")
+            verdict("FAIL", f"build error: {first}")
 
     code, wall, cpu, peak = run(sim, out, out / "sim.log", args.limit)
     stages.append(f"run {wall:.1f} s wall, {cpu:.1f} s cpu\n")
