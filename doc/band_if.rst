@@ -491,9 +491,13 @@ has the update's step added to the written integrator. A write to AGC_CTRL,
 AGC_TARGET or LOCKOUT restarts the window and clears its sums. Such a write
 that acts by slot 4 of the round whose sample would complete the window
 restarts it before that sample joins. One that acts in slot 5 meets the window
-end and wins, so that window makes no update, as for STAT_WINDOW. The window,
-target and gain of an update are those in force when its window closed. Band A
-never locks out.
+end and wins, so that window makes no update and its last sample joins no
+window. One that acts in slots 6 to 9 of that round comes after the window has
+closed: the update is still made at the end of slot 9, with the LOOP, WINDOW,
+TARGET, GAIN and LIMIT in force when its window closed, and the next window
+starts empty with the next valid sample under the written settings. Every
+update uses the settings in force when its window closed. Band A never locks
+out.
 
 A band reset makes the band deliver invalid samples, which the window does not
 count, so the loop holds until the band runs again. An update in progress
@@ -540,14 +544,18 @@ estimate of the laid-out path.
 ==============  =============  ========  ======  =========  ========
 Top             Netlist slack  Estimate  Cells   Registers  Area um2
 ==============  =============  ========  ======  =========  ========
-csh_band_if     43.8 ps        152 ps    11,884  2,965      1,878.4
+csh_band_if     174.9 ps       177 ps    11,875  2,993      1,892.2
 ==============  =============  ========  ======  =========  ========
 
 The 48-bit tag adds 32 bits to each of the 16 FIFO entries, the band
 domain's counter and the expected tag, which accounts for most of the
 registers added since the 16-bit tag (2,293 registers and 58.1 ps of slack).
 The shift of a recentring is one 48-bit subtract from registers in slot 0, and
-its saturated sum into SLIP one 49-bit add in slot 1.
+its saturated sum into SLIP one 49-bit add in slot 1. The upper 32 bits of the
+expected tag take the carry out of the lower 16 in the cycle after the round
+start, so the Wait delivery only selects between registers at the round start.
+This holds because only the round start reads them and round starts are a
+round apart, which an assertion checks.
 
 The STAT_WINDOW write and the STAT_SEQ read are decoded from the incoming
 request and registered beside it, because they enable wide registers of the
@@ -556,12 +564,22 @@ and takes the high bits from a copy incremented in advance, which is ready
 because a sample comes at most once a round. The window count of STAT_SEQ is
 incremented in advance in the same way, so the window end only selects it.
 
-The read side decides a delivery and every pop from the equality of a tag with
-the expected tag and from the compare that the head register holds, because
-the full compare of the FIFO's first entry comes late through the FIFO's read
-mux. That compare only feeds registers, the cause, the bottom condition and
-the compare of an entry moving into the head register, and it is built from
-two 8-bit halves, the upper half subtracted with and without the borrow of the
-lower. The Wait threshold, the top and the surplus are compared with the
-FIFO's own level, one lower when the register holds an entry, so the sum
-shown in STATUS.LEVEL stays off the pop.
+The read side decides a delivery from the equality of a tag with the expected
+tag and from the compare that the head register holds, because the full
+compare of the FIFO's first entry comes late through the FIFO's read mux. That
+compare only feeds registers, the cause, the bottom condition and the compare
+of an entry moving into the head register, and it is built from two 8-bit
+halves, the upper half subtracted with and without the borrow of the lower.
+
+The pop does not wait for the entry. ``F`` is delivered only in a cycle in
+which the register is empty or gives up ``R``, and ``F`` moves into the
+register in every such cycle that does not deliver it, so the FIFO pops
+whenever it shows an entry in such a cycle. The register's entry is loaded on
+every pop, and after a delivery from the FIFO the register is empty, so that
+copy is never used. The FIFO holds its incremented read pointer, its Gray form
+and a one-hot select of the first entry in registers, so a pop only selects
+them and the read mux needs no decode of the pointer, and it registers its
+level. The pop thus follows only registers, through the FIFO's empty compare,
+the level and the head register's compare, and the round input. The Wait threshold, the top and the surplus are
+compared with the FIFO's own level, one lower when the register holds an
+entry, so the sum shown in STATUS.LEVEL stays off the pop.

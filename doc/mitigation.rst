@@ -288,8 +288,12 @@ Requests that meet                             Outcome
 Standby or SWAP_INDEX write while armed        SLVERR, nothing changes
 ARM = 1 while armed                            No effect. Written in the cycle of the flip, it arms
                                                the next swap
-ARM = 0 while armed                            Disarms, unless the swap has been decided (slot 2 of
-                                               round ``p``), in which case it completes
+ARM = 0 while armed                            Disarms, unless the swap has been decided: a write
+                                               that acts from slot 3 of round ``p`` on, which
+                                               includes one carried out in the decision's own
+                                               cycle (slot 2), changes nothing, the swap completes
+                                               and ARM stays set up to the flip. One that acts by
+                                               slot 2 disarms before the decision
 FLOOR write and a floor update or seed         A write that acts by slot 5 has the update formed from
                                                the written floor. One that acts in slot 6 wins over
                                                the update and one that acts in slot 7 over a seed.
@@ -344,7 +348,7 @@ hybrid         4.2%                          0.34 dB      1.5 dB
 =============  ============================  ===========  =========
 
 ``make test-mitigation`` compares every output sample, AGC word and lockout of
-36,900 rounds with a model written from this chapter. Its cases are pulses of
+37,100 rounds with a model written from this chapter. Its cases are pulses of
 5 to 100 times the noise amplitude in bypass and blank mode, a swap into blank
 mode on a pulse, the adapting notch on a tone, a swap into hybrid mode with a
 pulse across the swap sample and notch 0 keeping its adapted K, a late swap, a
@@ -379,7 +383,17 @@ the band interface chapter gives them (AGC). The testbench drives the AGC's
 write and restart inputs in the cycle before the write acts, as the band
 interface's registers do. For each write, the generator checks that the same
 write one slot off changes the AGC words of the next 12 rounds. Then four
-windows lock out with LOCKOUT 0. FLOOR is read in slot 6 and slot 7 of two of
+windows lock out with LOCKOUT 0.
+
+The last 200 rounds hold three swaps decided in slot 2 of their round, each
+with a disarm requested in slot 0 (acting in slot 2, so the swap is not made)
+or in slot 1 (carried out in the decision's cycle, so the swap is made).
+STATUS is read and a standby write is refused before the flip, and STATUS and
+SWAPS are read after it. The generator checks that the same disarm a slot off
+gives the other outcome. Then settings writes that change GAIN act in slots 7,
+8 and 9 of rounds that close a window, and the generator checks that the same
+write acting in slot 5, and an update made with the written gain, change the
+AGC words that follow. FLOOR is read in slot 6 and slot 7 of two of
 their rounds, and a FLOOR write acting in slot 7 of a third reads back as the
 written value, where the same write acting in slot 6 would leave the seed.
 
@@ -398,12 +412,13 @@ own at the ASAP7 slow corner against the core clock (1.746 ns), with the unit's
 inputs and outputs given a fifth of the period. The netlist slack is the worst
 over every data endpoint without wires, and the estimate is the synthesis
 tool's own estimate of the laid-out path. The figures are those of the blanker
-that takes FULL with MULT and forms the floor step from a write in its slot.
+that takes FULL with MULT and forms the floor step from a write in its slot,
+and of the swap that drops a disarm meeting its decision.
 
 ==============  =============  ========  ======  =========  ========
 Top             Netlist slack  Estimate  Cells   Registers  Area um2
 ==============  =============  ========  ======  =========  ========
-csh_mitigation  126.1 ps       142 ps    11,630  2,897      1,960.2
+csh_mitigation  140.1 ps       140 ps    11,641  2,897      1,960.8
 ==============  =============  ========  ======  =========  ========
 
 The swap reaches the coefficient read of the notch through one gate, because

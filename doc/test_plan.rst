@@ -27,10 +27,13 @@ prim_sync            Handshake crossing of the AGC word under resets of each sid
                      chained reset synchronizers from a reset low at time zero
 prim_reset           FIFO and handshake behind a chained core reset from a random start
 band_if              Tag alignment, faults, re-centring, requantizer, statistics, resets
-mitigation           Every output sample, AGC word and lockout round of 36,000 rounds
+mitigation           Every output sample, AGC word and lockout round of 37,100 rounds
                      against the unit model: pulses in bypass and blank mode, swaps, an
                      adapting notch, hybrid mode, a late swap, a 12 dB level step,
-                     register reads and two core resets
+                     register reads and two core resets. Writes in chosen slots, among
+                     them a disarm acting in slot 2 and in slot 3 of the round that
+                     decides a swap, and AGC settings acting in slots 4 to 9 of a
+                     window's last round, each against the same write a slot off
 mitigation_cascade   The same cases with three more swaps after the first reset that
                      load all four notches, the last on a sample where every notch steps
 mitigation_loss      Post-correlation SNR loss of blank and hybrid mode against two
@@ -51,17 +54,28 @@ corr_lane            All 14 slots against a lane model, commits, slews, updates,
 corr_lane_period     The lane at the code period bound of 255 samples: code words and
                      code slews taken and refused at the bound
 corr_lane_mutants    Commit window of the lane control block
-dump_mgr             Collection of 84 dumps, prompt path, integration control, isolation
-lock_cn0             Bit-exact C/N0 and lock flags, C/N0 accuracy from 30 to 50 dB-Hz
+dump_mgr             Collection of 84 dumps, prompt path, integration control, isolation,
+                     the prompt FIFO's offer and drop cycles in every cycle, INTCFG
+                     written to act a cycle before, in and after a dump reads it
+lock_cn0             Bit-exact C/N0 and lock flags, C/N0 accuracy from 30 to 50 dB-Hz,
+                     WINDOW_LOG2, CARR_THRESH and CN0_THRESH written to act a cycle
+                     before, in and after the cycle in which a dump reads them
 loop_engine          Bit-exact discriminators and loops, 84 dumps in one round
 loop_engine_mutants  Late rule of the loop engine's output queue
 loop_recip           Reciprocal over every seed bin against the loop model
 loop_accuracy        Closed-loop jitter, cycle slips and bump-jump on the engine alone
 host_if              AXI4-Lite responses, orderings, backpressure, interrupts
-ring_dma             Bursts, ring wrap, full rings, error stop, measurement hold and skip
+ring_dma             Bursts, ring wrap, full rings, error stop, measurement hold and skip,
+                     a record admitted a cycle before a failing response's handshake
+                     issued and one admitted in its cycle dropped without a burst, the
+                     cycle of every epoch's decision, with RD writes of ring 0 reaching
+                     it one and two cycles before an epoch round and in its first cycle
 acq                  Acquisition engine of the small build between stand-ins for the
                      channel manager and the ring: registers, refused starts, aborts in
-                     each phase, a core reset in mid-search, eight searches whose
+                     each phase, STATE read in the one cycle of state 7 after an abort
+                     in states 1 and 2 and in the cycle after it, ACQ_CAP_INDEX read in
+                     slots 3 and 4 of the capture's first round, a core reset in
+                     mid-search, eight searches whose
                      capture, record, handoff (started, busy, refused, late) and timing
                      are checked against the testbench's models, and the gated capture
                      against a free-running one
@@ -69,8 +83,9 @@ acq_search           Search core with the large build's 32 hypotheses and 4 FFT
                      pipelines: full and windowed searches, BOC(1,1), 10,230 chips with
                      the drift shift over 4 and 20 ms, abort, reset, a slow capture, a
                      drift span too large and a short capture. Every result field
-                     against the unit model, and the gated core against a free-running
-                     one
+                     against the unit model, the gated core against a free-running
+                     one, and the cycles of every search against the search timing
+                     rule (so also in acq_search_small, acq_detect and acq_perf)
 acq_search_small     The same cases without the full 1 ms search and the 20 ms drift,
                      with the small build's 8 hypotheses and 1 FFT pipeline
 acq_detect           200 windowed searches at 39 dB-Hz and 200 noise-only windows on the
@@ -550,6 +565,32 @@ with apply index 128, past its next epoch at 127, so no dump
 may close at 127 and the dump at the epoch after it must be
 truncated with two periods. A channel armed before the wrap
 with start index 300 starts there, not late
+Writes of the loop engine's CTRL (coefficient set), AID and     ``effect_cycles``
+NOM acting one cycle before, in and one cycle after the issue
+of a dump, on a channel in an even and one in an odd slot, and
+of a coefficient of the active set acting one cycle before and
+one after its read 31 cycles after issue (the read lies in an
+odd slot, where no coefficient write acts). Every prompt
+record and measurement entry is compared with the model, and
+the model must find each dump taken, forwarded and issued in
+the cycles that the placement assumed
+INTCFG, SYNCCFG and SECCODE writes acting one cycle before, in  ``effect_cycles``
+and one cycle after the cycle after a dump's take, in which
+the dump manager reads them: INTCFG from two periods to one on
+a channel running two-period integrations, and SYNCCFG and
+word 0 of SECCODE, unchanged, on a channel synced to a
+four-bit secondary code with four-period integrations, whose
+restart must post one period at that dump or at the next
+WINDOW_LOG2 (0 and 1), CARR_THRESH, FREQ_THRESH and             ``effect_cycles``
+CN0_THRESH acting one cycle before, in and one cycle after the
+cycle in which the lock unit reads them for a one-dump window
+(1, 12 and 19 cycles after the forward), with the flags and
+C/N0 of every lock record seen in the measurement entries
+LOCK_COUNT from 3 to 1 acting one cycle before, in and one      ``effect_cycles``
+cycle after its read 19 cycles after the forward of a window
+that fails after one failing window, so that the code lock
+flag falls at that window with the new limit and stays set
+with the old one
 ==============================================================  ==========================
 
 Measurement records written after the jump to the wrap are read but not
@@ -559,14 +600,21 @@ The cycle from which a write acts is tested at the top for the time base, the
 interrupt registers, the channel manager, the band interface (REQUANT,
 STAT_WINDOW, AGC), the mitigation unit (FLOOR, DETECT, GUARD, SWAP.ARM), the
 measurement ring (CTRL, RD), CLEAR_STATS of the dump manager and the lock unit,
-and the acquisition START and ABORT. The following are not tested at the top.
-The loop engine's CTRL, AID, NOM and coefficient writes against the issue of a
-dump, and the dump manager's INTCFG, SYNCCFG and SECCODE writes against the
-take of a dump, need a model that makes the loop record at the issue and the
-integration decision at the take, while the reference model makes both when
-the dump closes. The lock unit's thresholds and WINDOW_LOG2, the ring's SIZE,
-RECENTRE, AGC_TARGET and LOCKOUT are not written while the block runs, and
-AGC_CTRL only in slot 0, away from the slot 5 rule of a window's end.
+the acquisition START and ABORT, the loop engine's CTRL, AID, NOM and
+coefficients, the dump manager's INTCFG, SYNCCFG and SECCODE, and the lock
+unit's WINDOW_LOG2, CARR_THRESH, FREQ_THRESH, CN0_THRESH and LOCK_COUNT. The
+following are not tested at the top. A ring's SIZE can be written only while
+the ring is disabled, when every record is dropped whatever its size, so its
+cycle against an admission shows in no record. RECENTRE, AGC_TARGET and LOCKOUT
+are not written while the block runs, and AGC_CTRL only in slot 0, away from
+the slot 5 rule of a window's end.
+
+``effect_cycles`` fails with a copy of the reference model that reads CTRL,
+AID and NOM, or INTCFG, or SYNCCFG and SECCODE, or any one of the five lock
+settings one cycle before the unit does. For the coefficients it fails with a
+copy that reads them two cycles early or one cycle late. One cycle early gives
+the same records, because the read lies in an odd round slot and a coefficient
+write acts only in an even one.
 The acquisition registers that a START copies, and CODE_MEM, can only be
 written before the START, because the register slave serves one access at a
 time.

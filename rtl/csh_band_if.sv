@@ -185,6 +185,7 @@ module csh_band_if
   logic                        reset_pending_q;
   logic         [    TagW-1:0] expect_tag_q;
   logic         [TagHighW-1:0] expect_high_q;
+  logic                        expect_carry_q;
   logic                        at_top;
   logic                        at_half;
   logic                        above_half;
@@ -290,10 +291,13 @@ module csh_band_if
     end
   end
 
+  // F is delivered only when the register is empty or gives up R, that is when F would move in
+  // anyway, so the pop is decided without the entry read. The register takes F on every pop,
+  // and after a delivery from the fifo it is empty, so that copy is never read.
   assign take        = take_head | take_fifo;
   assign head_leaves = take_head | discard;
-  assign load        = fifo_shown && !take_fifo && (!head_valid || head_leaves);
-  assign rd_pop      = load | take_fifo;
+  assign rd_pop      = fifo_shown && (!head_valid || head_leaves);
+  assign load        = rd_pop && !take_fifo;
 
   // compare of the entry that the head register holds in the next cycle
   always_comb begin
@@ -320,7 +324,7 @@ module csh_band_if
     end else begin
       head_valid_q  <= load || (head_valid && !head_leaves);
       head_behind_q <= head_behind_d;
-      if (load) begin
+      if (rd_pop) begin
         head_q     <= rd_entry;
         head_gap_q <= rd_gap;
       end
@@ -338,6 +342,7 @@ module csh_band_if
       reset_pending_q <= 1'b0;
       expect_tag_q    <= '0;
       expect_high_q   <= '0;
+      expect_carry_q  <= 1'b0;
       top_count_q     <= '0;
       bottom_count_q  <= '0;
     end else begin
@@ -360,14 +365,24 @@ module csh_band_if
         flush_q <= 1'b0;
       end
 
+      // The carry into the upper tag is added in the cycle after the round start, so the take
+      // of Wait only selects registers. Only a round start reads the upper tag, and round
+      // starts are a round apart.
+      if (round_start) begin
+        if (take_head && state_q == StWait) begin
+          expect_high_q  <= head_q.tag_high;
+          expect_carry_q <= head_q.tag == '1;
+        end else begin
+          expect_carry_q <= expect_tag_q == '1;
+        end
+      end else begin
+        expect_high_q  <= expect_high_q + TagHighW'(expect_carry_q);
+        expect_carry_q <= 1'b0;
+      end
+
       if (round_start) begin
         in_fault_q   <= !take;
         expect_tag_q <= take_head && state_q == StWait ? head_next_tag : expect_tag_q + TagW'(1);
-        if (take_head && state_q == StWait) begin
-          expect_high_q <= head_q.tag_high + TagHighW'(head_q.tag == '1);
-        end else begin
-          expect_high_q <= expect_high_q + TagHighW'(expect_tag_q == '1);
-        end
         if (cause.reset || cause.recentre) begin
           state_q    <= StWait;
           recentre_q <= cause.recentre;
@@ -717,11 +732,12 @@ module csh_band_if
               rst_ni)
   `CSH_ASSERT(HeadCompareCurrent,
               head_valid |-> head_behind_q == tag_behind(head_q.tag, expect_tag_q), clk_i, rst_ni)
-  `CSH_ASSERT(OnePopPerCycle, !(load && take_fifo), clk_i, rst_ni)
+  `CSH_ASSERT(PopCoversFifoTake, take_fifo |-> rd_pop, clk_i, rst_ni)
   // the sampled reset keeps the attempt that starts on the release edge out, because the
   // flops leave reset only one edge later
   `CSH_ASSERT(ExpectAdvancesEveryRound, rst_ni && round_start && !take |=> expect_tag_q == $past
                                         (expect_tag_q) + TagW'(1), clk_i, rst_ni)
+  `CSH_ASSERT(RoundStartsApart, rst_ni && round_start |=> !round_start, clk_i, rst_ni)
   `CSH_ASSERT(NoPopWhenEmpty, rd_pop |-> !rd_empty, clk_i, rst_ni)
   `CSH_ASSERT(FaultAtStart, fault_o |-> round_i.start, clk_i, rst_ni)
   `CSH_ASSERT(OneCausePerEvent, $onehot0(cause), clk_i, rst_ni)

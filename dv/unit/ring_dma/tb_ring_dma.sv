@@ -300,6 +300,10 @@ module tb_ring_dma;
   int unsigned end_cuts;
   logic [39:0] err_addr[Rings];
   bit          err_seen[Rings];
+  int unsigned ring_bursts[Rings];
+  // the directed case of a stop drives the prompt port and the responses itself
+  bit          manual_prompt;
+  bit          manual_b;
 
   // unread region that no beat may touch, [rd, wr_seen)
   logic [31:0] sw_rd[Rings];
@@ -364,6 +368,7 @@ module tb_ring_dma;
         end
         aw_queue.push_back(b);
         bursts_seen++;
+        if (b.ring >= 0) ring_bursts[b.ring]++;
         outstanding++;
         if (outstanding > max_outstanding) max_outstanding = outstanding;
       end
@@ -422,6 +427,8 @@ module tb_ring_dma;
       bvalid <= 1'b0;
       bresp  <= Okay;
       bid    <= '0;
+    end else if (manual_b) begin
+      // driven by the directed case
     end else if (b_queue.size() != 0 && b_wait[0] == 0) begin
       bvalid <= 1'b1;
       bresp  <= b_queue[0].resp;
@@ -680,6 +687,93 @@ module tb_ring_dma;
     return 20'h04000 + 20'(r * 'h40) + 20'(index * 4);
   endfunction
 
+  // The measurement decision (chapter, Record sources) is made in the first cycle from the
+  // epoch round's first cycle on that is not one of the two cycles after a pointer change of
+  // ring 0, and an admitted record raises meas_hold_o in the cycle after it. An RD or SIZE write
+  // with its request in cycle U reaches the ring in U + 2. Each epoch is judged 12 cycles after
+  // its first cycle, when every write that can delay it has been answered.
+  localparam int unsigned WriteReachesRing = 2;
+  localparam int unsigned ChangeHold = 2;
+  int unsigned ring0_changes[$];
+  int unsigned epoch_firsts[$];
+  int unsigned hold_rises[$];
+  int unsigned change_due;
+  bit          change_pending;
+  bit          request_seen;
+  bit          hold_seen;
+  bit          decision_check_on;
+  int unsigned decision_delays[4];
+
+  // a pointer change in one of the ChangeHold cycles before c holds the decision off c
+  function automatic bit held_in(input int unsigned c);
+    foreach (ring0_changes[i]) begin
+      if (ring0_changes[i] < c && ring0_changes[i] + ChangeHold >= c) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ring0_changes.delete();
+      epoch_firsts.delete();
+      hold_rises.delete();
+      change_pending = 1'b0;
+      request_seen = 1'b0;
+      hold_seen = 1'b0;
+    end else begin
+      if (reg_req.valid && !request_seen && reg_req.write &&
+          (reg_req.addr == ring_reg(0, 4) || reg_req.addr == ring_reg(0, 2))) begin
+        change_due = cycle + WriteReachesRing;
+        change_pending = 1'b1;
+      end
+      request_seen = reg_req.valid;
+      if (reg_rsp.ready && change_pending) begin
+        if (!reg_rsp.err) ring0_changes.push_back(change_due);
+        change_pending = 1'b0;
+      end
+      if (round.start && round.meas_epoch && !meas_hold && decision_check_on) begin
+        epoch_firsts.push_back(cycle);
+      end
+      if (meas_hold && !hold_seen) hold_rises.push_back(cycle);
+      hold_seen = meas_hold;
+      if (epoch_firsts.size() != 0 && cycle == epoch_firsts[0] + 12) begin
+        int unsigned first;
+        int unsigned decision;
+        first = epoch_firsts.pop_front();
+        decision = first;
+        while (held_in(decision)) decision++;
+        foreach (hold_rises[i]) begin
+          if (hold_rises[i] >= first && hold_rises[i] <= first + 12) begin
+            check(hold_rises[i] == decision + 1, $sformatf(
+                  "epoch at cycle %0d: meas_hold_o rose in cycle %0d, the decision rule gives %0d",
+                  first, hold_rises[i], decision + 1));
+            if (decision - first < 4) decision_delays[decision - first]++;
+          end
+        end
+      end
+      while (ring0_changes.size() != 0 && ring0_changes[0] + 64 < cycle) void'(ring0_changes.pop_front());
+      while (hold_rises.size() != 0 && hold_rises[0] + 64 < cycle) void'(hold_rises.pop_front());
+    end
+  end
+
+  // an RD write of ring 0 with its request in the current cycle, which must find the bus idle
+  task automatic rd_write_now(input logic [31:0] value);
+    reg_note_ring = 0;
+    reg_note_index = 4;
+    reg_note_value = value;
+    reg_note_valid = 1'b1;
+    reg_req.valid = 1'b1;
+    reg_req.write = 1'b1;
+    reg_req.addr  = ring_reg(0, 4);
+    reg_req.wdata = value;
+    reg_req.wstrb = 4'hF;
+    do @(posedge clk); while (!reg_rsp.ready);
+    check(!reg_rsp.err, "RD write of ring 0 refused");
+    @(negedge clk);
+    reg_req = '0;
+    @(negedge clk);
+  endtask
+
   task automatic reg_write(input int r, input int index, input logic [31:0] value,
                            input bit expect_err = 1'b0, input logic [3:0] strb = 4'hF);
     logic [31:0] ignored;
@@ -772,6 +866,8 @@ module tb_ring_dma;
   always @(negedge clk) begin
     if (!rst_seen_n) begin
       prompt_valid <= 1'b0;
+    end else if (manual_prompt) begin
+      // driven by the directed case
     end else if (prompt_pending) begin
       // held until taken
     end else if (sources_on_q[1] && pick(random_prompt, 0, 999) < prompt_rate_q) begin
@@ -882,6 +978,99 @@ module tb_ring_dma;
                                                    model_skips));
   endtask
 
+  // One prompt record offered in the current cycle, which must be a cycle in which the ring
+  // takes it.
+  task automatic offer_prompt_now();
+    prompt_rec_t p;
+    for (int k = 0; k < SmallWords; k++) p[64*k+:64] = next_random(random_prompt);
+    p.index = 48'h1_0000_0000 + 48'(prompt_sent);
+    p.rtype = RecPrompt;
+    prompt = p;
+    prompt_valid = 1'b1;
+    prompt_sent++;
+    #0.1;
+    check(prompt_ready, "prompt record taken in the cycle it is offered");
+  endtask
+
+  // An idle writer takes a prompt record in the cycle after its admission a, and the stop of a
+  // failing response reaches the writer in the cycle after its handshake h (ring DMA chapter,
+  // Error responses). The record is issued when a is before h and dropped without a burst when
+  // a is h. gap is h - a.
+  localparam int TakeAfterAdmission = 1;
+
+  task automatic stop_edge_case(input int gap);
+    logic [31:0] status;
+    logic [31:0] wr;
+    int unsigned bursts_before;
+    int          waited;
+    bit          issued;
+    aw_rate = 100;
+    w_rate = 100;
+    manual_prompt = 1'b1;
+    manual_b = 1'b1;
+    @(negedge clk);
+    bvalid = 1'b0;
+    prompt_valid = 1'b0;
+
+    // record A, whose burst fails and whose response is held
+    inject_skip = 0;
+    inject_ring = 1;
+    inject_code = SlvErr;
+    @(negedge clk);
+    while (!prompt_ready) @(negedge clk);
+    offer_prompt_now();
+    @(negedge clk);
+    prompt_valid = 1'b0;
+    repeat (40) @(negedge clk);
+    check(b_queue.size() == 1 && b_queue[0].ring == 1 && b_queue[0].resp == SlvErr &&
+          !awvalid && !wvalid, "the failing burst waits for its response and the writer is idle");
+    bursts_before = ring_bursts[1];
+
+    // record B admitted in cycle a, the failing response taken in a + gap
+    for (int k = 0; k <= gap; k++) begin
+      if (k == 0) offer_prompt_now();
+      if (k == gap) begin
+        bvalid = 1'b1;
+        bresp  = b_queue[0].resp;
+        b_ring = b_queue[0].ring;
+      end
+      @(negedge clk);
+      prompt_valid = 1'b0;
+    end
+    bvalid = 1'b0;
+    bresp  = 'x;
+    repeat (40) @(negedge clk);
+    issued = TakeAfterAdmission <= gap;
+    // a record can be cut in two bursts at a 4 KiB boundary or the ring end
+    check((ring_bursts[1] != bursts_before) == issued, $sformatf(
+          "a record admitted %0d cycles before the failing response's handshake gave %0d bursts, the rule issues %0s",
+          gap, ring_bursts[1] - bursts_before, issued ? "it" : "none"));
+    manual_b = 1'b0;
+    manual_prompt = 1'b0;
+
+    // restart where the ring stopped
+    waited = 0;
+    do begin
+      repeat (20) @(negedge clk);
+      reg_read(1, 6, status);
+      waited++;
+    end while (status[4] && waited < 500);
+    check(status[0] && status[2:1] == SlvErr && !status[4], $sformatf(
+          "ring 1 status %02h after the stop case", status[4:0]));
+    reg_read(1, 3, wr);
+    consume(1);
+    reg_write(1, 5, 32'h3);
+    waited = 0;
+    do begin
+      repeat (4) @(negedge clk);
+      reg_read(1, 6, status);
+      waited++;
+    end while (status[0] && waited < 1000);
+    check(status[4:0] == 5'd0, $sformatf("ring 1 restarted, status %02h", status[4:0]));
+    model_stopped[1] = 1'b0;
+    model_resv[1] = wr;
+  endtask
+
   // stop one ring with an error response and restart it
   task automatic error_and_restart(input int r, input logic [1:0] code, input int skip_bursts);
     logic [31:0] status;
@@ -962,6 +1151,10 @@ module tb_ring_dma;
     inject_skip = 0;
     max_outstanding = 0;
     bursts_seen = 0;
+    decision_check_on = 1'b1;
+    decision_delays = '{default: 0};
+    manual_prompt = 1'b0;
+    manual_b = 1'b0;
     page_cuts = 0;
     end_cuts = 0;
     prompt_rate = 0;
@@ -997,6 +1190,7 @@ module tb_ring_dma;
       sw_wr_seen[r] = 0;
       sources_on[r] = 1'b0;
       err_seen[r] = 1'b0;
+      ring_bursts[r] = 0;
     end
 
     repeat (6) @(negedge clk);
@@ -1129,6 +1323,8 @@ module tb_ring_dma;
     epoch_period = 40;
     for (int r = 0; r < Rings; r++) sources_on[r] = 1'b1;
     epochs_on = 1'b1;
+    // a restart changes ring 0's reservation unseen by the decision check, which stays off here
+    decision_check_on = 1'b0;
     error_and_restart(1, SlvErr, 0);
     error_and_restart(0, DecErr, 7);
     error_and_restart(2, SlvErr, 1);
@@ -1136,6 +1332,37 @@ module tb_ring_dma;
     error_and_restart(0, SlvErr, 0);
     run(8000);
     settle_and_account("errors");
+
+    // RD writes of ring 0 that reach it two cycles, one cycle and no cycle before an epoch
+    // round's first cycle delay its decision by one, two and no cycles
+    begin
+      for (int r = 0; r < Rings; r++) sources_on[r] = 1'b0;
+      epoch_period = 48;
+      epochs_on = 1'b1;
+      decision_check_on = 1'b1;
+      for (int k = WriteReachesRing + ChangeHold; k >= WriteReachesRing; k--) begin
+        repeat (2) begin
+          do begin
+            @(negedge clk);
+            #0.1;
+          end while (!(slot_count == 14 - k && (round_index + 1) % epoch_period_q == 0));
+          rd_write_now(sw_rd[0]);
+          repeat (700) @(negedge clk);
+          consume(0);
+        end
+      end
+      for (int delay = 0; delay <= ChangeHold; delay++) begin
+        check(decision_delays[delay] != 0, $sformatf("no epoch decision delayed by %0d cycles",
+                                                     delay));
+      end
+      $display("epoch decisions delayed by 0, 1, 2 cycles: %0d, %0d, %0d", decision_delays[0],
+               decision_delays[1], decision_delays[2]);
+      settle_and_account("decision timing");
+    end
+
+    // a record admitted in the cycle before a failing response is issued, one in its cycle not
+    for (int gap = 0; gap <= 1; gap++) stop_edge_case(gap);
+    settle_and_account("stop edge");
 
     // a disabled ring drops what arrives
     begin
