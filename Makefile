@@ -133,12 +133,17 @@ NETLIST := build/syn/csh_gnss_small/synth.v
 NETLIST_CELLS := $(sort $(wildcard $(SYN_PLATFORM_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_*.v))
 NETLIST_SEED := 1
 NETLIST_JOBS := 3
+# wall-clock seconds for both runs together, the second getting what the first left
+NETLIST_LIMIT := 7200
 
 netlist: $(NETLIST)
 	@export NETLIST_CELLS="$(NETLIST_CELLS)" NETLIST_LIBS="$(SYN_SLOW_LIBS)"; status=0; \
-	$(NETLIST_RUN) $(ROOT) build/netlist/reset_known dv/netlist/reset_known $(NETLIST) x || status=1; \
+	start=$$(date +%s); \
+	$(NETLIST_RUN) $(ROOT) build/netlist/reset_known dv/netlist/reset_known $(NETLIST) x $(NETLIST_LIMIT) || status=1; \
+	left=$$(( $(NETLIST_LIMIT) - $$(date +%s) + start )); [ $$left -gt 0 ] || left=1; \
 	$(PYTHON) scripts/run_netlist.py dv/netlist/main_short $(NETLIST) build/netlist/main_short \
-	  --seed $(NETLIST_SEED) --jobs $(NETLIST_JOBS) || status=1; \
+	  --seed $(NETLIST_SEED) --jobs $(NETLIST_JOBS) --limit $$left || status=1; \
+	echo "netlist: $$(( $$(date +%s) - start )) s"; \
 	exit $$status
 
 $(NETLIST):

@@ -11,7 +11,8 @@ testbenches instantiate csh_gnss with its build parameter and dv/netlist/csh_gns
 stands in for it. The RAM macros come from rtl/prim/models. Verilator starts every flop, latch
 and macro word from a random value drawn from the seed. OUT/result holds PASS or FAIL with its reason, OUT/times the wall and CPU
 seconds of each step (Verilator, the C++ compiler and the run), and OUT/memory the peak resident
-memory of each, summed over every process of the step. Each step fails after SECONDS of wall time.
+memory of each, summed over every process of the step. The whole run fails once SECONDS of wall time
+(7200 by default) have passed since it started.
 """
 import argparse
 import os
@@ -115,6 +116,10 @@ def main():
     parser.add_argument("--limit", type=int, default=7200)
     parser.add_argument("--jobs", type=int, default=int(os.environ.get("VERILATOR_JOBS", "2")))
     args = parser.parse_args()
+    deadline = time.time() + args.limit
+
+    def left():
+        return max(1.0, deadline - time.time())
 
     test_dir = (ROOT / args.test_dir).resolve()
     name = test_dir.name
@@ -163,7 +168,7 @@ def main():
     python = os.environ.get("PYTHON", sys.executable)
     for gen in sorted(test_dir.glob("gen*.py")):
         code, wall, cpu, _ = run([python, str(gen), str(ROOT), str(args.seed)], out,
-                                 out / f"{gen.stem}.log", args.limit)
+                                 out / f"{gen.stem}.log", left())
         stages.append(f"{gen.stem} {wall:.1f} s wall, {cpu:.1f} s cpu\n")
         if code != 0:
             verdict("FAIL", f"generator {gen.name} " + ("over the wall-clock limit" if code is None
@@ -185,22 +190,22 @@ def main():
 
     build_wall = 0.0
     for stage, cmd in (("verilate", verilate), ("compile", compile_cpp)):
-        code, wall, cpu, peak = run(cmd, out, out / f"{stage}.log", args.limit)
+        code, wall, cpu, peak = run(cmd, out, out / f"{stage}.log", left())
         stages.append(f"{stage} {wall:.1f} s wall, {cpu:.1f} s cpu\n")
         memory.append(f"{stage} {peak / 2**30:.2f} GiB\n")
         build_wall += wall
         if code is None:
-            verdict("FAIL", f"Verilator {stage} step over the wall-clock limit of {args.limit} s")
+            verdict("FAIL", f"Verilator {stage} step past the wall-clock limit of {args.limit} s")
         if code != 0:
             with open(out / f"{stage}.log", errors="replace") as handle:
                 first = next((l.strip() for l in handle if re.search(r"%Error|error:", l)), f"exit {code}")
             verdict("FAIL", f"build error: {first}")
 
-    code, wall, cpu, peak = run(sim, out, out / "sim.log", args.limit)
+    code, wall, cpu, peak = run(sim, out, out / "sim.log", left())
     stages.append(f"run {wall:.1f} s wall, {cpu:.1f} s cpu\n")
     memory.append(f"run {peak / 2**30:.2f} GiB\n")
     if code is None:
-        verdict("FAIL", f"run over the wall-clock limit of {args.limit} s")
+        verdict("FAIL", f"run past the wall-clock limit of {args.limit} s")
 
     # read line by line, because a run that fails a check every cycle can write a very long log
     error, passed = "", False
