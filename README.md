@@ -114,7 +114,7 @@ make mutants         # the deliberate test bugs of dv/mutants.tsv, each on a cop
 make ci              # lint, test, elab, coverage, formal and mutants, every run in one make graph
 make synth           # synthesis and timing of both builds and every unit (not in CI)
 make pnr             # layout and equivalence of the units' runs in syn/layout/runs.txt (not in CI)
-make netlist         # the small build's netlist in the simulator (not in CI)
+make netlist         # the small build's netlist: reset check in the simulator, main_short in Verilator (not in CI)
 ```
 
 CI runs `.ci/run`, which installs what the tests use and runs `make venv`
@@ -153,7 +153,7 @@ requirements' figures.
 | CI wall time on 8 cores | about 30 minutes | 17.5 minutes (1,050 s) on a clean clone with an empty HOME, the machine otherwise idle; the tests and mutants took 6,772 CPU seconds | `.ci/run` |
 | CI wall time held to 2 cores | under 80 minutes | 60.7 minutes (3,639 s) on a clean clone with an empty HOME, every step passed, while a synthesis run used other cores for its first 8 minutes | `taskset -c 0,1 bash .ci/run` |
 | Layout of every unit, routed, no DRC, no setup or hold violation at WC and BC, crossing bounds met, routed netlist equal to the RTL | every unit | missed: 30 of 32 unit and sub-unit runs pass every check with the routed netlist proved equal; `acq_accum` and `loop_regs` fail on router DRC at register-file macros; the code generator, the lane's update unit, the loop discriminator, the FFT pipeline and the glue of the larger units are in no run | `make pnr` |
-| Small build's netlist: one top-level test, and every control output known after reset from unknown values | both pass | missed: the reset check passes on the present netlist (`reset_known`, run alone); the shortened main path does not finish | `make netlist` |
+| Small build's netlist: one top-level test, and every control output known after reset from unknown values | both pass | missed so far: `reset_known` passes (13 s); `main_short` in Verilator on the netlist has not yet finished a run (about 105 of the target's 120 minutes needed at the measured rate) | `make netlist` |
 
 The acquisition and mitigation figures are long runs on the units (the search
 core with the large build's 32 hypotheses and 4 FFT pipelines, and one
@@ -192,12 +192,13 @@ proofs (`doc/formal.rst`) run in CI.
   skew check, and whether the layout's fast corner times the ports' driving
   cell with the fast library was not checked (`syn/README.rst`,
   Crossing bounds).
-- `make netlist` fails. The small build's netlist leaves reset with every
-  control output known from a start at unknown values (`reset_known`), but the shortened main path (`main_short`) runs at
-  fewer than 30 core cycles per second on the netlist and cannot finish
-  within the target's limit of 7,200 s, so no record has been compared with
-  the model on a netlist (`syn/README.rst`, Netlist checks). Only
-  `reset_known` was run on the present netlist.
+- `make netlist` has not passed. The small build's netlist leaves reset with
+  every control output known from a start at unknown values (`reset_known`),
+  but the shortened main path (`main_short`), now run in Verilator on the
+  netlist, needs about 105 of the target's 120 minutes at the measured rate of
+  170 to 200 core cycles a second, and no run has reached its end, so no
+  record has been compared with the model on a netlist (`syn/README.rst`,
+  Netlist checks).
 - `make test-verilator` has not been run whole on the present tree. 14 of the
   55 top-level tests (`acq_accuracy` to `code_bound` in name order) passed in
   Verilator on a tree before this round's testbench and RTL changes, and
