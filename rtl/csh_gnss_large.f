@@ -6,6 +6,7 @@ rtl/csh_acq_snapshot.sv
 rtl/csh_acq_code.sv
 rtl/csh_acq_mac.sv
 rtl/csh_acq_fft_stage.sv
+rtl/csh_acq_fft_power.sv
 rtl/csh_acq_fft.sv
 rtl/csh_acq_accum.sv
 rtl/csh_acq_peak.sv
