@@ -15,231 +15,24 @@ module csh_loop_disc
     output logic                    bump_down_o
 );
 
-  localparam int unsigned FllLat = FLL_PRE_LAT + NORM_LAT + CORDIC_LAT;
-  localparam int unsigned CodeLat = CORDIC_LAT + RECIP_LAT;
-  localparam int unsigned ErrShift = ANGLE_W - ERR_W;
-  localparam int unsigned FllW = 2 * SUM_W + 1;
-
-  // prompt angle and all five magnitudes
-  logic signed [ANGLE_W-1:0]              prompt_angle;
-  logic        [   TAPS-1:0][  MAG_W-1:0] mag;
-  logic        [   TAPS-1:0][ANGLE_W-1:0] unused_angle;
-
-  for (genvar k = 0; k < TAPS; k++) begin : g_tap
-    if (k == TapP) begin : g_prompt
-      csh_cordic u_cordic (
-          .clk_i          (clk_i),
-          .x_i            (sums_i[k].i),
-          .y_i            (sums_i[k].q),
-          .four_quadrant_i(!costas_i),
-          .angle_o        (prompt_angle),
-          .mag_o          (mag[k])
-      );
-      assign unused_angle[k] = '0;
-    end else begin : g_other
-      csh_cordic u_cordic (
-          .clk_i          (clk_i),
-          .x_i            (sums_i[k].i),
-          .y_i            (sums_i[k].q),
-          .four_quadrant_i(1'b1),
-          .angle_o        (unused_angle[k]),
-          .mag_o          (mag[k])
-      );
-    end
-  end
-
-  // fll operands, registered once for each product and kept apart in synthesis, because the
-  // prompt also feeds its cordic and the delay to the loop filter
-  // Two copies for each product, one per half of the other operand, so that every bit loads a
-  // single partial product.
-  (* keep *)logic [1:0][SUM_W-1:0] prev_i_for_cross_q;
-  (* keep *)logic [1:0][SUM_W-1:0] prev_q_for_cross_q;
-  (* keep *)logic [1:0][SUM_W-1:0] prev_i_for_dot_q;
-  (* keep *)logic [1:0][SUM_W-1:0] prev_q_for_dot_q;
-  (* keep *)logic [1:0][SUM_W-1:0] cur_q_for_cross_q;
-  (* keep *)logic [1:0][SUM_W-1:0] cur_i_for_cross_q;
-  (* keep *)logic [1:0][SUM_W-1:0] cur_i_for_dot_q;
-  (* keep *)logic [1:0][SUM_W-1:0] cur_q_for_dot_q;
-
-  always_ff @(posedge clk_i) begin
-    for (int c = 0; c < 2; c++) begin
-      prev_i_for_cross_q[c] <= prev_i.i;
-      prev_q_for_cross_q[c] <= prev_i.q;
-      prev_i_for_dot_q[c]   <= prev_i.i;
-      prev_q_for_dot_q[c]   <= prev_i.q;
-      cur_q_for_cross_q[c]  <= sums_i[TapP].q;
-      cur_i_for_cross_q[c]  <= sums_i[TapP].i;
-      cur_i_for_dot_q[c]    <= sums_i[TapP].i;
-      cur_q_for_dot_q[c]    <= sums_i[TapP].q;
-    end
-  end
-
-  // fll products of this and the previous prompt
-  logic [2*SUM_W-1:0] prev_i_cur_q;
-  logic [2*SUM_W-1:0] prev_q_cur_i;
-  logic [2*SUM_W-1:0] prev_i_cur_i;
-  logic [2*SUM_W-1:0] prev_q_cur_q;
-  logic               costas_q     [FLL_PRE_LAT+NORM_LAT];
-
-  csh_loop_mul #(
-      .AW     (SUM_W),
-      .BW     (SUM_W),
-      .ASigned(1'b1),
-      .BSigned(1'b1),
-      .Copies (2)
-  ) u_prev_i_cur_q (
-      .clk_i (clk_i),
-      .a_i   (prev_i_for_cross_q),
-      .b_i   (cur_q_for_cross_q),
-      .prod_o(prev_i_cur_q)
+  // phase, code and bump-jump errors from the five taps
+  csh_loop_disc_envelope u_envelope (
+      .clk_i      (clk_i),
+      .sums_i     (sums_i),
+      .costas_i   (costas_i),
+      .phase_err_o(phase_err_o),
+      .code_err_o (code_err_o),
+      .bump_up_o  (bump_up_o),
+      .bump_down_o(bump_down_o)
   );
 
-  csh_loop_mul #(
-      .AW     (SUM_W),
-      .BW     (SUM_W),
-      .ASigned(1'b1),
-      .BSigned(1'b1),
-      .Copies (2)
-  ) u_prev_q_cur_i (
-      .clk_i (clk_i),
-      .a_i   (prev_q_for_cross_q),
-      .b_i   (cur_i_for_cross_q),
-      .prod_o(prev_q_cur_i)
+  // frequency error from this and the previous prompt
+  csh_loop_disc_fll u_fll (
+      .clk_i     (clk_i),
+      .prompt_i  (sums_i[TapP]),
+      .prev_i    (prev_i),
+      .costas_i  (costas_i),
+      .freq_err_o(freq_err_o)
   );
-
-  csh_loop_mul #(
-      .AW     (SUM_W),
-      .BW     (SUM_W),
-      .ASigned(1'b1),
-      .BSigned(1'b1),
-      .Copies (2)
-  ) u_prev_i_cur_i (
-      .clk_i (clk_i),
-      .a_i   (prev_i_for_dot_q),
-      .b_i   (cur_i_for_dot_q),
-      .prod_o(prev_i_cur_i)
-  );
-
-  csh_loop_mul #(
-      .AW     (SUM_W),
-      .BW     (SUM_W),
-      .ASigned(1'b1),
-      .BSigned(1'b1),
-      .Copies (2)
-  ) u_prev_q_cur_q (
-      .clk_i (clk_i),
-      .a_i   (prev_q_for_dot_q),
-      .b_i   (cur_q_for_dot_q),
-      .prod_o(prev_q_cur_q)
-  );
-
-  always_ff @(posedge clk_i) begin
-    costas_q[0] <= costas_i;
-    for (int i = 1; i < FLL_PRE_LAT + NORM_LAT; i++) begin
-      costas_q[i] <= costas_q[i-1];
-    end
-  end
-
-  // cross = prev_i * cur_q - prev_q * cur_i and dot = prev_i * cur_i + prev_q * cur_q
-  logic signed [1:0][ FllW-1:0] cross_dot;
-  logic signed [1:0][SUM_W-1:0] cross_dot_norm;
-
-  csh_loop_add48 #(
-      .Width   (FllW),
-      .Saturate(1'b0),
-      .CarryIn (1)
-  ) u_cross (
-      .clk_i(clk_i),
-      .a_i  (FllW'($signed(prev_i_cur_q))),
-      .b_i  (~FllW'($signed(prev_q_cur_i))),
-      .c_i  ('0),
-      .sum_o(cross_dot[1])
-  );
-
-  csh_loop_add48 #(
-      .Width   (FllW),
-      .Saturate(1'b0)
-  ) u_dot (
-      .clk_i(clk_i),
-      .a_i  (FllW'($signed(prev_i_cur_i))),
-      .b_i  (FllW'($signed(prev_q_cur_q))),
-      .c_i  ('0),
-      .sum_o(cross_dot[0])
-  );
-
-  csh_loop_norm #(
-      .Count(2),
-      .InW  (FllW)
-  ) u_fll_norm (
-      .clk_i (clk_i),
-      .data_i(cross_dot),
-      .data_o(cross_dot_norm)
-  );
-
-  logic signed [ANGLE_W-1:0] fll_angle;
-  logic        [  MAG_W-1:0] unused_fll_mag;
-
-  csh_cordic u_fll_cordic (
-      .clk_i          (clk_i),
-      .x_i            ($signed(cross_dot_norm[0])),
-      .y_i            ($signed(cross_dot_norm[1])),
-      .four_quadrant_i(!costas_q[FLL_PRE_LAT+NORM_LAT-1]),
-      .angle_o        (fll_angle),
-      .mag_o          (unused_fll_mag)
-  );
-
-  // normalized early minus late envelope, straight from the cordic
-  logic signed [ERR_W-1:0] code_err;
-
-  csh_recip u_recip (
-      .clk_i  (clk_i),
-      .early_i(mag[TapE]),
-      .late_i (mag[TapL]),
-      .ratio_o(code_err)
-  );
-
-  // bump-jump comparisons and the carrier errors, delayed to the discriminator latency
-  logic                    up;
-  logic                    down;
-  logic signed [ERR_W-1:0] phase_err;
-  logic signed [ERR_W-1:0] freq_err;
-
-  assign up = mag[TapVe] > mag[TapP] && mag[TapVe] >= mag[TapVl];
-  assign down = !up && mag[TapVl] > mag[TapP];
-  assign phase_err = ERR_W'(prompt_angle >>> ErrShift);
-  assign freq_err = ERR_W'(fll_angle >>> ErrShift);
-
-  csh_loop_delay #(
-      .Width(ERR_W + 2),
-      .Depth(DISC_LAT - CORDIC_LAT)
-  ) u_prompt_delay (
-      .clk_i (clk_i),
-      .data_i({phase_err, up, down}),
-      .data_o({phase_err_o, bump_up_o, bump_down_o})
-  );
-
-  csh_loop_delay #(
-      .Width(ERR_W),
-      .Depth(DISC_LAT - FllLat)
-  ) u_fll_delay (
-      .clk_i (clk_i),
-      .data_i(freq_err),
-      .data_o(freq_err_o)
-  );
-
-  csh_loop_delay #(
-      .Width(ERR_W),
-      .Depth(DISC_LAT - CodeLat)
-  ) u_code_delay (
-      .clk_i (clk_i),
-      .data_i(code_err),
-      .data_o(code_err_o)
-  );
-
-  logic unused_outputs;
-  assign unused_outputs = ^{unused_angle, unused_fll_mag};
-
-  `CSH_ASSERT_STATIC(FllFits, FllLat <= DISC_LAT)
-  `CSH_ASSERT_STATIC(CodeFits, CodeLat <= DISC_LAT)
 
 endmodule

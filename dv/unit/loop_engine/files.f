@@ -11,6 +11,8 @@ rtl/csh_loop_mul.sv
 rtl/csh_cordic.sv
 rtl/csh_recip.sv
 rtl/csh_loop_aid.sv
+rtl/csh_loop_disc_envelope.sv
+rtl/csh_loop_disc_fll.sv
 rtl/csh_loop_disc.sv
 rtl/csh_loop_filter.sv
 rtl/csh_loop_regs.sv
