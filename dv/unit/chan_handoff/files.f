@@ -1,6 +1,7 @@
 +incdir+rtl
 rtl/csh_pkg.sv
 rtl/csh_corr_lane_pkg.sv
+rtl/csh_code_gen_pkg.sv
 rtl/prim/csh_ram_sp_macro.sv
 rtl/prim/csh_ram_sp.sv
 rtl/prim/csh_regfile.sv
@@ -14,6 +15,9 @@ rtl/csh_lane_corr.sv
 rtl/csh_lane_meas.sv
 rtl/csh_lane_dump_fifo.sv
 rtl/csh_lane_code_ram.sv
+rtl/csh_code_gen_lfsr_cfg.sv
+rtl/csh_code_gen_seq_cfg.sv
+rtl/csh_code_gen_step.sv
 rtl/csh_code_gen.sv
 rtl/csh_lane_decide.sv
 rtl/csh_corr_lane.sv

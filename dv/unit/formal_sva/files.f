@@ -1,6 +1,7 @@
 +incdir+rtl
 rtl/csh_pkg.sv
 rtl/csh_corr_lane_pkg.sv
+rtl/csh_code_gen_pkg.sv
 rtl/prim/csh_rst_sync.sv
 rtl/prim/csh_sync2.sv
 rtl/prim/csh_async_fifo.sv
@@ -24,6 +25,9 @@ rtl/csh_lane_dump_fifo.sv
 rtl/prim/csh_ram_sp_macro.sv
 rtl/prim/csh_ram_sp.sv
 rtl/csh_lane_code_ram.sv
+rtl/csh_code_gen_lfsr_cfg.sv
+rtl/csh_code_gen_seq_cfg.sv
+rtl/csh_code_gen_step.sv
 rtl/csh_code_gen.sv
 rtl/csh_lane_decide.sv
 rtl/csh_corr_lane.sv
