@@ -20,7 +20,7 @@ reach: depth 18
 smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL -D CSH_NO_SVA -I . csh_pkg.sv csh_corr_lane_pkg.sv csh_code_gen_pkg.sv csh_regfile.sv csh_lane_carrier_table.sv csh_lane_ctrl.sv csh_lane_update.sv csh_lane_nco.sv csh_lane_corr.sv csh_lane_meas.sv csh_lane_dump_fifo.sv fakeram_blackbox.sv csh_ram_sp_macro.sv csh_ram_sp.sv csh_lane_code_ram.sv csh_code_gen_lfsr_cfg.sv csh_code_gen_seq_cfg.sv csh_code_gen_step.sv csh_code_gen.sv csh_lane_decide.sv csh_corr_lane.sv corr_lane_props.sv --top csh_corr_lane -G NumBands=2
+read_slang -D FORMAL -D CSH_NO_SVA -I . csh_pkg.sv csh_corr_lane_pkg.sv csh_lane_update_pkg.sv csh_code_gen_pkg.sv csh_regfile.sv csh_lane_carrier_table.sv csh_lane_ctrl.sv csh_lane_update_slew.sv csh_lane_update_pass.sv csh_lane_update.sv csh_lane_nco.sv csh_lane_corr.sv csh_lane_meas.sv csh_lane_dump_fifo.sv fakeram_blackbox.sv csh_ram_sp_macro.sv csh_ram_sp.sv csh_lane_code_ram.sv csh_code_gen_lfsr_cfg.sv csh_code_gen_seq_cfg.sv csh_code_gen_step.sv csh_code_gen.sv csh_lane_decide.sv csh_corr_lane.sv corr_lane_props.sv --top csh_corr_lane -G NumBands=2
 prep -top csh_corr_lane
 cutpoint w:u_nco.*_o w:u_update.*_o w:u_corr.*_o w:u_meas.*_o w:u_dump_fifo.*_o w:u_code_gen.*_o w:u_code_ram.*_o
 cutpoint -blackbox
@@ -37,10 +37,13 @@ reach: chformal -assert -remove
 ../rtl/csh_assert.svh
 ../rtl/csh_pkg.sv
 ../rtl/csh_corr_lane_pkg.sv
+../rtl/csh_lane_update_pkg.sv
 ../rtl/csh_code_gen_pkg.sv
 ../rtl/prim/csh_regfile.sv
 ../rtl/csh_lane_carrier_table.sv
 ../rtl/csh_lane_ctrl.sv
+../rtl/csh_lane_update_slew.sv
+../rtl/csh_lane_update_pass.sv
 ../rtl/csh_lane_update.sv
 ../rtl/csh_lane_nco.sv
 ../rtl/csh_lane_corr.sv

@@ -36,6 +36,7 @@ rtl/csh_mit_notch.sv
 rtl/csh_mitigation.sv
 rtl/csh_chan_mgr.sv
 rtl/csh_corr_lane_pkg.sv
+rtl/csh_lane_update_pkg.sv
 rtl/csh_code_gen_pkg.sv
 rtl/csh_code_gen_lfsr_cfg.sv
 rtl/csh_code_gen_seq_cfg.sv
@@ -43,6 +44,8 @@ rtl/csh_code_gen_step.sv
 rtl/csh_code_gen.sv
 rtl/csh_lane_carrier_table.sv
 rtl/csh_lane_ctrl.sv
+rtl/csh_lane_update_slew.sv
+rtl/csh_lane_update_pass.sv
 rtl/csh_lane_update.sv
 rtl/csh_lane_nco.sv
 rtl/csh_lane_corr.sv

@@ -3,6 +3,7 @@
 module csh_lane_update
   import csh_pkg::*;
   import csh_corr_lane_pkg::*;
+  import csh_lane_update_pkg::*;
 #(
     parameter int unsigned LaneIndex = 0,
     // stage in which the pass reports whether it took the integration-control record
@@ -40,948 +41,103 @@ module csh_lane_update
     input gen_t  wb_reseed_gen_i
 );
 
-  localparam int unsigned G = UPD_GROUPS;
-  localparam chan_t LaneBase = chan_t'(LaneIndex * SLOTS);
-  localparam int unsigned TagPipe = TakeStage - 2;
-  localparam int unsigned SlewKinds = 2;
-  localparam int unsigned SlewCode = 0;
-  localparam int unsigned SlewCarr = 1;
-  localparam int unsigned SlotCodes = 1 << SLOT_W;
+  slot_t                                      upd_slot;
+  logic       [UPD_SLEW_KINDS-1:0]            slew_write;
+  logic       [UPD_SLEW_KINDS-1:0][SLOTS-1:0] slot_write;
+  logic       [         SLOTS-1:0]            slot_here;
+  logic       [         SLOTS-1:0]            slot_base;
+  logic       [         SLOTS-1:0]            slot_ahead;
+  gen_t       [         SLOTS-1:0]            reseed;
+  logic       [         SLOTS-1:0]            moved;
+  gen_t                                       moved_gen;
+  logic       [UPD_SLEW_KINDS-1:0][SLOTS-1:0] slew_pending;
+  slot_t                                      s1_slot;
+  logic       [UPD_SLEW_KINDS-1:0]            s1_current;
+  slot_t                                      s2_slot;
+  logic       [UPD_SLEW_KINDS-1:0]            s2_pending;
+  logic       [UPD_SLEW_KINDS-1:0]            take;
+  slew_wait_t [UPD_SLEW_KINDS-1:0]            s2_slew;
+  upd_tag_t   [UPD_SLEW_KINDS-1:0]            rest_writes;
+  slew_wait_t [UPD_SLEW_KINDS-1:0]            rd_slew;
+  logic       [UPD_SLEW_KINDS-1:0][SLOTS-1:0] wb_drop;
+  logic       [UPD_SLEW_KINDS-1:0][SLOTS-1:0] wb_empty;
 
-  // write side
-  slot_t             upd_slot;
-  logic      [G-1:0] upd_write;
-  upd_meta_t         upd_meta;
-
-  assign upd_slot = slot_t'(upd_i.chan - LaneBase);
-  assign upd_meta = '{apply_index: upd_i.apply_index, gen: upd_i.gen, host: upd_i.host};
-
-  assign upd_write[GrpFreq] = upd_valid_i && (upd_i.carr_freq_vld || upd_i.code_freq_vld);
-  assign upd_write[GrpCodeSl] = upd_valid_i && upd_i.code_slew_vld;
-  assign upd_write[GrpCarrSl] = upd_valid_i && upd_i.carr_slew_vld;
-  assign upd_write[GrpStatus] = upd_valid_i && (upd_i.cn0_vld || upd_i.lock_vld);
-  assign upd_write[GrpIntCtl] = upd_valid_i && (upd_i.intctl_vld || upd_i.sec_vld);
-
-  // Loop slews of an old generation are dropped as they arrive, so that they never join a sum,
-  // against the reseed generation of the slot's last write-back. Each slot compares by itself,
-  // and the port only selects. The next pass of the slot counts the discard.
-  gen_t [    SLOTS-1:0]            reseed_q;
-  logic [    SLOTS-1:0][    G-1:0] slot_write;
-  logic [    SLOTS-1:0]            slot_here;
-  logic [    SLOTS-1:0]            slot_base;
-  logic [    SLOTS-1:0]            slot_ahead;
-  logic [    SLOTS-1:0]            slot_dropped;
-  logic [SlewKinds-1:0][SLOTS-1:0] wb_drop;
-  logic [SlewKinds-1:0][SLOTS-1:0] wb_empty;
-  logic [    SLOTS-1:0]            dropped_q;
-  logic [    SLOTS-1:0]            dropped_d;
-  logic [SlotCodes-1:0]            dropped_read;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      reseed_q <= '0;
-    end else if (wb_valid_i) begin
-      reseed_q[wb_slot_i] <= wb_reseed_gen_i;
-    end
-  end
-
-  // The waiting sums see a write-back a cycle late, from registers: a slot whose reseed
-  // generation moved and the new generation. A loop slew taken in the write-back cycle is
-  // therefore judged against the old generation and dropped with the others, and the slot's next
-  // head read comes two cycles after that.
-  gen_t [SlotCodes-1:0] reseed_read;
-  logic [    SLOTS-1:0] moved_q;
-  gen_t                 moved_gen_q;
-
-  assign reseed_read = (SlotCodes * GEN_W)'(reseed_q);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      moved_q <= '0;
-      moved_gen_q <= '0;
-    end else begin
-      for (int s = 0; s < SLOTS; s++) begin
-        moved_q[s] <= wb_valid_i && wb_slot_i == slot_t'(s)
-            && wb_reseed_gen_i != reseed_read[wb_slot_i];
-      end
-      moved_gen_q <= wb_reseed_gen_i;
-    end
-  end
-
-  for (genvar s = 0; s < SLOTS; s++) begin : g_arrive
-    logic here;
-    logic old;
-    gen_t reseed;
-    gen_t gen_diff;
-
-    assign here = upd_slot == slot_t'(s);
-    assign reseed = reseed_q[s];
-    assign gen_diff = upd_i.gen - reseed;
-    assign old = !upd_i.host && gen_diff[GEN_W-1];
-    assign slot_here[s] = here;
-
-    // The sums select each part by its own flag, and only the ahead part waits for the sign of
-    // the difference. The base part needs equality alone, and the host part no compare.
-    assign slot_base[s] = !upd_i.host && upd_i.gen == reseed;
-    assign slot_ahead[s] = !upd_i.host && upd_i.gen != reseed && !gen_diff[GEN_W-1];
-
-    for (genvar g = 0; g < G; g++) begin : g_group
-      if (g == GrpCodeSl || g == GrpCarrSl) begin : g_slew_write
-        assign slot_write[s][g] = here && upd_write[g] && !old;
-      end else begin : g_record_write
-        assign slot_write[s][g] = here && upd_write[g];
-      end
-    end
-
-    assign slot_dropped[s] = here && old && (upd_write[GrpCodeSl] || upd_write[GrpCarrSl]);
-    assign dropped_d[s] = slot_dropped[s] || wb_drop[SlewCode][s] || wb_drop[SlewCarr][s]
-        || (dropped_q[s] && head_slot_i != slot_t'(s));
-  end
-
-  assign dropped_read = SlotCodes'(dropped_q);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      dropped_q <= '0;
-    end else begin
-      dropped_q <= dropped_d;
-    end
-  end
-
-  upd_freq_t   wr_freq;
-  upd_status_t wr_status;
-  upd_intctl_t wr_intctl;
-
-  assign wr_freq = '{
-          meta: upd_meta,
-          carr_freq_vld: upd_i.carr_freq_vld,
-          carr_freq: upd_i.carr_freq,
-          code_freq_vld: upd_i.code_freq_vld,
-          code_freq: upd_i.code_freq
-      };
-  assign wr_status = '{
-          meta: upd_meta,
-          cn0_vld: upd_i.cn0_vld,
-          cn0: upd_i.cn0,
-          lock_vld: upd_i.lock_vld,
-          lock: upd_i.lock
-      };
-  assign wr_intctl = '{
-          meta: upd_meta,
-          int_vld: upd_i.intctl_vld,
-          int_periods: upd_i.int_periods,
-          sec_vld: upd_i.sec_vld,
-          sec_index: upd_i.sec_index
-      };
-
-  // pending and unseen bits and write tags per slot and group
-  // A pass clears a record only if the tag it read is still current, so a record
-  // written while an older one of the same group is in flight is never lost.
-  typedef logic [UPD_TAG_W-1:0] tag_t;
-
-  logic [SLOTS-1:0][G-1:0] pending_q;
-  logic [SLOTS-1:0][G-1:0] pending_d;
-  logic [SLOTS-1:0][G-1:0] unseen_q;
-  logic [SLOTS-1:0][G-1:0] unseen_d;
-  tag_t [SLOTS-1:0][G-1:0] tag_q;
-  tag_t [SLOTS-1:0][G-1:0] tag_d;
-
-  // reads by slot go through copies padded to every slot code, so that no read passes the end
-  logic [SlotCodes-1:0][G-1:0] pending_read;
-  logic [SlotCodes-1:0][G-1:0] unseen_read;
-  tag_t [SlotCodes-1:0][G-1:0] tag_read;
-
-  assign pending_read = (SlotCodes * G)'(pending_q);
-  assign unseen_read = (SlotCodes * G)'(unseen_q);
-  assign tag_read = (SlotCodes * G * UPD_TAG_W)'(tag_q);
-
-  // slot and bits of a pass in stages 1 and 2
-  typedef struct packed {
-    slot_t        slot;
-    logic [G-1:0] pending;
-    logic [G-1:0] unseen;
-    tag_t [G-1:0] tag;
-  } upd_pass_t;
-
-  upd_pass_t                   s1_q;
-  upd_pass_t                   s2_q;
-  slew_wait_t  [SlewKinds-1:0] s2_slew_q;
-  logic        [        G-1:0] s2_drop;
-  logic        [        G-1:0] s2_apply;
-  logic        [        G-1:0] s2_clear;
-
-  // record files
-  upd_freq_t                   rd_freq;
-  upd_status_t                 rd_status;
-  upd_intctl_t                 rd_intctl;
-
-  csh_regfile #(
-      .Depth        (SLOTS),
-      .Width        ($bits(upd_freq_t)),
-      .ResetContents(1'b1)
-  ) u_freq (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .we_i   (upd_write[GrpFreq]),
-      .waddr_i(upd_slot),
-      .wdata_i(wr_freq),
-      .raddr_i(head_slot_i),
-      .rdata_o(rd_freq)
+  // record files, pending bits and the pass decisions
+  csh_lane_update_pass #(
+      .LaneIndex(LaneIndex),
+      .TakeStage(TakeStage),
+      .MinPeriod(MinPeriod)
+  ) u_pass (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .upd_valid_i    (upd_valid_i),
+      .upd_i          (upd_i),
+      .head_slot_i    (head_slot_i),
+      .head_index_i   (head_index_i),
+      .reseed_gen_i   (reseed_gen_i),
+      .len_m1_i       (len_m1_i),
+      .code_freq_i    (code_freq_i),
+      .slewing_i      (slewing_i),
+      .running_early_i(running_early_i),
+      .running_i      (running_i),
+      .outcome_o      (outcome_o),
+      .intctl_take_i  (intctl_take_i),
+      .wb_valid_i     (wb_valid_i),
+      .wb_slot_i      (wb_slot_i),
+      .wb_reseed_gen_i(wb_reseed_gen_i),
+      .upd_slot_o     (upd_slot),
+      .slew_write_o   (slew_write),
+      .slot_write_o   (slot_write),
+      .slot_here_o    (slot_here),
+      .slot_base_o    (slot_base),
+      .slot_ahead_o   (slot_ahead),
+      .reseed_o       (reseed),
+      .moved_o        (moved),
+      .moved_gen_o    (moved_gen),
+      .slew_pending_o (slew_pending),
+      .s1_slot_o      (s1_slot),
+      .s1_current_o   (s1_current),
+      .s2_slot_o      (s2_slot),
+      .s2_pending_o   (s2_pending),
+      .take_o         (take),
+      .s2_slew_o      (s2_slew),
+      .rest_writes_o  (rest_writes),
+      .rd_slew_i      (rd_slew),
+      .wb_drop_i      (wb_drop),
+      .wb_empty_i     (wb_empty)
   );
 
-  csh_regfile #(
-      .Depth        (SLOTS),
-      .Width        ($bits(upd_status_t)),
-      .ResetContents(1'b1)
-  ) u_status (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .we_i   (upd_write[GrpStatus]),
-      .waddr_i(upd_slot),
-      .wdata_i(wr_status),
-      .raddr_i(head_slot_i),
-      .rdata_o(rd_status)
-  );
-
-  csh_regfile #(
-      .Depth        (SLOTS),
-      .Width        ($bits(upd_intctl_t)),
-      .ResetContents(1'b1)
-  ) u_intctl (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .we_i   (upd_write[GrpIntCtl]),
-      .waddr_i(upd_slot),
-      .wdata_i(wr_intctl),
-      .raddr_i(head_slot_i),
-      .rdata_o(rd_intctl)
-  );
-
-  // slew records
-  // A slew that meets a waiting one of its kind is added to it, host and loop records in parts of
-  // their own, so that a pass can discard the loop part alone. The sums sit in flops because both
-  // the update port and the pass write them.
-  typedef struct packed {
-    logic [SLEW_W-1:0] partial;
-    logic [SLEW_W-1:0] carry;
-  } carry_save_t;
-
-  function automatic carry_save_t add3(logic [SLEW_W-1:0] a, logic [SLEW_W-1:0] b,
-                                       logic [SLEW_W-1:0] c, logic carry_in);
-    logic [SLEW_W-2:0] majority;
-    majority = (a[SLEW_W-2:0] & b[SLEW_W-2:0]) | (a[SLEW_W-2:0] & c[SLEW_W-2:0])
-             | (b[SLEW_W-2:0] & c[SLEW_W-2:0]);
-    return '{partial: a ^ b ^ c, carry: {majority, carry_in}};
-  endfunction
-
-  function automatic slew_part_t part_add(slew_part_t part, logic [SLEW_W-1:0] value);
-    carry_save_t sum;
-    sum = add3(part.partial, part.carry, value, 1'b0);
-    return '{partial: sum.partial, carry: sum.carry, count: part.count + SLEW_CNT_W'(1)};
-  endfunction
-
-  // what a part gained since the head read, all zero when it gained nothing
-  function automatic slew_part_t part_rest(slew_part_t now, slew_part_t head);
-    carry_save_t                  step;
-    carry_save_t                  sum;
-    logic        [SLEW_CNT_W-1:0] count;
-    step  = add3(now.partial, now.carry, ~head.partial, 1'b1);
-    sum   = add3(step.partial, step.carry, ~head.carry, 1'b1);
-    count = now.count - head.count;
-    return count == '0 ? '0 : '{partial: sum.partial, carry: sum.carry, count: count};
-  endfunction
-
-  // two parts of the same records and value, whatever their carry-save rows
-  function automatic logic part_same(slew_part_t a, slew_part_t b);
-    return a.count == b.count && a.partial + a.carry == b.partial + b.carry;
-  endfunction
-
-  // four addends as one carry-save pair
-  function automatic carry_save_t add4(logic [SLEW_W-1:0] a, logic [SLEW_W-1:0] b,
-                                       logic [SLEW_W-1:0] c, logic [SLEW_W-1:0] d);
-    carry_save_t step;
-    step = add3(a, b, c, 1'b0);
-    return add3(step.partial, step.carry, d, 1'b0);
-  endfunction
-
-  function automatic logic gen_older(gen_t a, gen_t b);
-    gen_t diff;
-    diff = a - b;
-    return diff[GEN_W-1];
-  endfunction
-
-  slew_wait_t [SlewKinds-1:0] rd_slew;
-
-  for (genvar k = 0; k < SlewKinds; k++) begin : g_slew
-    localparam int unsigned Group = k == SlewCode ? GrpCodeSl : GrpCarrSl;
-
-    logic       [   SLEW_W-1:0] wr_slew;
-    logic       [    SLOTS-1:0] pending;
-    logic                       take;
-    logic                       take_rest;
-    slew_wait_t [    SLOTS-1:0] wait_q;
-    slew_wait_t [    SLOTS-1:0] wait_d;
-    slew_wait_t [SlotCodes-1:0] wait_read;
-
-    assign wait_read = (SlotCodes * $bits(slew_wait_t))'(wait_q);
-
-    assign wr_slew   = k == SlewCode ? upd_i.code_slew : upd_i.carr_slew;
-
-    always_comb begin
-      for (int s = 0; s < SLOTS; s++) begin
-        pending[s] = pending_q[s][Group];
-      end
-    end
-
-    assign rd_slew[k] = wait_read[head_slot_i];
-
-    // first records since the head read
-    // A take hands the apply index of the first record taken after its head read to what it
-    // leaves, so the slots in stages 1 and 2 keep it, and the oldest generation of the ahead
-    // records among them. Every slot also keeps the index of its first host record and of its
-    // first host or ahead record until its next head read: a sum that no pass has kept yet takes
-    // one of them when its write-back drops loop parts, because those records would have started
-    // the sum.
-    index_t                  first_s1_q;
-    index_t                  first_s2_q;
-    gen_t                    ahead_gen_s1_q;
-    gen_t                    ahead_gen_s2_q;
-    index_t      [SLOTS-1:0] host_first_q;
-    index_t      [SLOTS-1:0] host_first_d;
-    logic        [SLOTS-1:0] host_seen_q;
-    logic        [SLOTS-1:0] host_seen_d;
-    index_t      [SLOTS-1:0] kept_first_q;
-    index_t      [SLOTS-1:0] kept_first_d;
-    logic        [SLOTS-1:0] kept_seen_q;
-    logic        [SLOTS-1:0] kept_seen_d;
-    logic        [SLOTS-1:0] held_q;
-    logic        [SLOTS-1:0] held_d;
-
-    // Records for the slots in stages 0 and 1 are compared once more with the reseed generation
-    // of that slot, so that what a take leaves comes from registers and stays off the fan-out of
-    // the sums' selects.
-    gen_t                    head_reseed;
-    gen_t                    s1_reseed;
-    slew_taken_t             taken_head;
-    slew_taken_t             taken_s1;
-    slew_taken_t             taken_s1_q;
-    slew_taken_t             taken_first_q;
-    slew_taken_t             taken_second_q;
-
-    function automatic slew_taken_t taken_for(logic here, gen_t reseed);
-      slew_taken_t taken;
-      logic        loop;
-      loop = here && upd_write[Group] && !upd_i.host;
-      taken.host = here && upd_write[Group] && upd_i.host;
-      taken.base = loop && upd_i.gen == reseed;
-      taken.ahead = loop && upd_i.gen != reseed && !gen_older(upd_i.gen, reseed);
-      taken.value = wr_slew;
-      return taken;
-    endfunction
-
-    assign head_reseed = reseed_read[head_slot_i];
-    assign s1_reseed = reseed_read[s1_q.slot];
-    assign taken_head = taken_for(upd_slot == head_slot_i, head_reseed);
-    assign taken_s1 = taken_for(upd_slot == s1_q.slot, s1_reseed);
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        taken_s1_q <= '0;
-        taken_first_q <= '0;
-        taken_second_q <= '0;
-      end else begin
-        taken_s1_q <= taken_head;
-        taken_first_q <= taken_s1_q;
-        taken_second_q <= taken_s1;
-      end
-    end
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        first_s1_q <= '0;
-        first_s2_q <= '0;
-        ahead_gen_s1_q <= '0;
-        ahead_gen_s2_q <= '0;
-      end else begin
-        first_s1_q <= upd_meta.apply_index;
-        first_s2_q <= tag_read[s1_q.slot][Group] == s1_q.tag[Group] ? upd_meta.apply_index
-            : first_s1_q;
-        ahead_gen_s1_q <= upd_i.gen;
-        ahead_gen_s2_q <= taken_s1_q.ahead && (!taken_s1.ahead || gen_older(
-            ahead_gen_s1_q, upd_i.gen
-        )) ? ahead_gen_s1_q : upd_i.gen;
-      end
-    end
-
-    // The take leaves the records taken since its head read, at most one a cycle, each as one
-    // row of a carry-save pair.
-    function automatic slew_part_t taken_part(logic first, logic second);
-      slew_part_t part;
-      part.partial = first ? taken_first_q.value : '0;
-      part.carry   = second ? taken_second_q.value : '0;
-      part.count   = SLEW_CNT_W'(first) + SLEW_CNT_W'(second);
-      return part;
-    endfunction
-
-    slew_part_t rest_host;
-    slew_part_t rest_base;
-    slew_part_t rest_ahead;
-    slew_wait_t rest;
-
-    assign take = s2_clear[Group];
-    assign take_rest = |{taken_first_q.host, taken_first_q.base, taken_first_q.ahead,
-        taken_second_q.host, taken_second_q.base, taken_second_q.ahead};
-    assign rest_host = taken_part(taken_first_q.host, taken_second_q.host);
-    assign rest_base = taken_part(taken_first_q.base, taken_second_q.base);
-    assign rest_ahead = taken_part(taken_first_q.ahead, taken_second_q.ahead);
-    assign rest = '{
-            apply_index: first_s2_q,
-            base_gen: rest_base.count == '0 ? '0 : reseed_read[s2_q.slot],
-            ahead_gen: rest_ahead.count == '0 ? '0 : ahead_gen_s2_q,
-            host: rest_host,
-            base: rest_base,
-            ahead: rest_ahead
-        };
-
-    // Every slot adds a write to what it holds by itself, so the update port only selects the
-    // slot. The take and the drops choose what the record joins from registers alone, and the
-    // record then selects each part by a flag of its own.
-    for (genvar s = 0; s < SLOTS; s++) begin : g_slot
-      logic       write;
-      logic       host_add;
-      logic       base_add;
-      logic       ahead_add;
-      logic       head;
-      logic       take_here;
-      logic       drop_base;
-      logic       drop_ahead;
-      logic       start;
-      logic       ahead_older;
-      slew_wait_t kept;
-      slew_wait_t joined;
-      slew_wait_t next;
-
-      assign write = slot_write[s][Group];
-      assign head = head_slot_i == slot_t'(s);
-      assign take_here = take && s2_q.slot == slot_t'(s);
-
-      assign host_add = slot_here[s] && upd_write[Group] && upd_i.host;
-      assign base_add = slot_here[s] && upd_write[Group] && slot_base[s];
-      assign ahead_add = slot_here[s] && upd_write[Group] && slot_ahead[s];
-
-      // A write-back that moves the reseed generation drops the loop parts it passes, in the
-      // next cycle. Loop slews taken since the head read were judged against the generation
-      // before that pass, so the base part holds that generation alone and every move passes
-      // it. A move by one step passes no ahead record, and a reseed passes all of them.
-      assign drop_base = moved_q[s] && wait_q[s].base.count != '0;
-      assign drop_ahead = moved_q[s] && wait_q[s].ahead.count != '0 && gen_older(
-          wait_q[s].ahead_gen, moved_gen_q
-      );
-      assign wb_drop[k][s] = drop_base || drop_ahead;
-      assign wb_empty[k][s] = wb_drop[k][s] && wait_q[s].host.count == '0
-          && (drop_base || wait_q[s].base.count == '0)
-          && (drop_ahead || wait_q[s].ahead.count == '0);
-
-      always_comb begin
-        kept = wait_q[s];
-        if (drop_base) begin
-          kept.base = '0;
-          kept.base_gen = '0;
-        end
-        if (drop_ahead) begin
-          kept.ahead = '0;
-          kept.ahead_gen = '0;
-        end
-        if (wb_drop[k][s] && !held_q[s]) begin
-          kept.apply_index = drop_ahead ? host_first_q[s] : kept_first_q[s];
-        end
-        if (wb_empty[k][s]) begin
-          kept = '0;
-        end
-      end
-
-      // what the record joins, and whether it starts the sum
-      // The ahead compare is formed apart from the drop and the take, to keep it off that path.
-      always_comb begin
-        if (take_here) begin
-          joined = take_rest ? rest : '0;
-          if (write) begin
-            start = !take_rest;
-          end else begin
-            start = 1'b0;
-          end
-          ahead_older = rest_ahead.count == '0 || gen_older(upd_i.gen, ahead_gen_s2_q);
-        end else begin
-          joined = kept;
-          start = write && (!pending[s] || wb_empty[k][s]);
-          ahead_older = drop_ahead || wait_q[s].ahead.count == '0 ||
-              gen_older(upd_i.gen, wait_q[s].ahead_gen);
-        end
-      end
-
-      // record added to its own part
-      always_comb begin
-        next = joined;
-        if (start) begin
-          next.apply_index = upd_meta.apply_index;
-        end
-        if (host_add) begin
-          next.host = part_add(joined.host, wr_slew);
-        end
-        if (base_add) begin
-          next.base = part_add(joined.base, wr_slew);
-          next.base_gen = upd_i.gen;
-        end
-        if (ahead_add) begin
-          next.ahead = part_add(joined.ahead, wr_slew);
-          if (ahead_older) begin
-            next.ahead_gen = upd_i.gen;
-          end
-        end
-      end
-
-      always_comb begin
-        wait_d[s] = next;
-        held_d[s] = s2_q.slot == slot_t'(s) ? s2_q.pending[Group] && !take : held_q[s];
-        host_seen_d[s] = host_add || (host_seen_q[s] && !head);
-        host_first_d[s] = host_add && (head || !host_seen_q[s]) ?
-            upd_meta.apply_index : host_first_q[s];
-        kept_seen_d[s] = host_add || ahead_add || (kept_seen_q[s] && !head);
-        kept_first_d[s] = (host_add || ahead_add) && (head || !kept_seen_q[s]) ?
-            upd_meta.apply_index : kept_first_q[s];
-      end
-
-      `CSH_ASSERT(WriteInOnePart, write == $onehot({host_add, base_add, ahead_add}), clk_i, rst_ni)
-      `CSH_ASSERT(EmptyWhenNotWaiting, !pending[s] |-> wait_q[s] == '0, clk_i, rst_ni)
-      `CSH_ASSERT(BaseOfReseed,
-                  wait_q[s].base.count != '0 |-> wait_q[s].base_gen == reseed_q[s] || moved_q[s],
-                  clk_i, rst_ni)
-      `CSH_ASSERT(PartCountNoWrap,
-                  write |-> (upd_i.host ? wait_q[s].host.count
-                      : slot_base[s] ? wait_q[s].base.count : wait_q[s].ahead.count) != '1,
-                  clk_i, rst_ni)
-      `CSH_ASSERT(HostFirstSeen,
-                  wb_drop[k][s] && !wb_empty[k][s] && !held_q[s] |->
-                      (drop_ahead ? host_seen_q[s] : kept_seen_q[s]),
-                  clk_i, rst_ni)
-    end
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        wait_q <= '0;
-        host_first_q <= '0;
-        host_seen_q <= '0;
-        kept_first_q <= '0;
-        kept_seen_q <= '0;
-        held_q <= '0;
-      end else begin
-        wait_q <= wait_d;
-        host_first_q <= host_first_d;
-        host_seen_q <= host_seen_d;
-        kept_first_q <= kept_first_d;
-        kept_seen_q <= kept_seen_d;
-        held_q <= held_d;
-      end
-    end
-
-    `CSH_ASSERT(TakeOnlyWaiting, take |-> pending[s2_q.slot], clk_i, rst_ni)
-
-    // the rest checked against the difference of the sum and its head read
-    tag_t       rest_writes;
-    slew_part_t rest_host_diff;
-    slew_part_t rest_base_diff;
-    slew_part_t rest_ahead_diff;
-
-    assign rest_writes = tag_read[s2_q.slot][Group] - s2_q.tag[Group];
-    assign rest_host_diff = part_rest(wait_read[s2_q.slot].host, s2_slew_q[k].host);
-    assign rest_base_diff = part_rest(wait_read[s2_q.slot].base, s2_slew_q[k].base);
-    assign rest_ahead_diff = part_rest(wait_read[s2_q.slot].ahead, s2_slew_q[k].ahead);
-
-    `CSH_ASSERT(RestOfTwoCycles, take && take_rest |-> 32'(rest_writes) <= 2, clk_i, rst_ni)
-    `CSH_ASSERT(RestIsDifference, part_same(rest_host, rest_host_diff) && part_same(
-                rest_base, rest_base_diff) && part_same(rest_ahead, rest_ahead_diff
-                ) && (rest_base.count == '0 || rest.base_gen == wait_read[s2_q.slot].base_gen),
-                clk_i, rst_ni)
-    `CSH_ASSERT(RestWhenWritten, take_rest == (rest_writes != '0), clk_i, rst_ni)
-    `CSH_ASSERT(
-        RestCountsWrites,
-        32'(rest_host.count) + 32'(rest_base.count) + 32'(rest_ahead.count) == 32'(rest_writes),
-        clk_i, rst_ni)
-    `CSH_ASSERT(TakeAllWhenNoneAdded, take && !take_rest |-> wait_q[s2_q.slot] == s2_slew_q[k],
-                clk_i, rst_ni)
-    `CSH_COVER(SlewAdded, upd_write[Group] && pending[upd_slot], clk_i, rst_ni)
-    `CSH_COVER(TakeLeavesRest, take && take_rest, clk_i, rst_ni)
-    `CSH_COVER(WriteOnTakeWithRest, take && take_rest && upd_write[Group] && upd_slot == s2_q.slot,
-               clk_i, rst_ni)
-    `CSH_COVER(LoopDroppedAtWriteBack, |wb_drop[k], clk_i, rst_ni)
-    `CSH_COVER(HostKeptAtWriteBack, |(wb_drop[k] & ~wb_empty[k]), clk_i, rst_ni)
-  end
-
-  // the take and the write-back drop never meet in one slot
-  `CSH_ASSERT(WriteBackApartFromTake, wb_valid_i |-> wb_slot_i != s2_q.slot, clk_i, rst_ni)
-  `CSH_ASSERT(DropApartFromTake, !moved_q[s2_q.slot], clk_i, rst_ni)
-  `CSH_ASSERT(DropBeforeHead, !moved_q[head_slot_i], clk_i, rst_ni)
-
-  // stage 1
-  index_t s1_index_q;
-  index_t s1_next_index_q;
-  upd_freq_t s1_freq_q;
-  slew_wait_t [SlewKinds-1:0] s1_slew_q;
-  logic s1_dropped_q;
-  upd_status_t s1_status_q;
-  upd_intctl_t s1_intctl_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s1_q <= '0;
-      s1_index_q <= '0;
-      s1_next_index_q <= '0;
-      s1_freq_q <= '0;
-      s1_slew_q <= '0;
-      s1_dropped_q <= 1'b0;
-      s1_status_q <= '0;
-      s1_intctl_q <= '0;
-    end else begin
-      s1_q <= '{
-          slot: head_slot_i,
-          pending: pending_read[head_slot_i],
-          unseen: unseen_read[head_slot_i],
-          tag: tag_read[head_slot_i]
-      };
-      s1_index_q <= head_index_i;
-      s1_next_index_q <= index_next(head_index_i);
-      s1_freq_q <= rd_freq;
-      s1_slew_q <= rd_slew;
-      s1_dropped_q <= dropped_read[head_slot_i];
-      s1_status_q <= rd_status;
-      s1_intctl_q <= rd_intctl;
-    end
-  end
-
-  // low halves of the slew sums
-  localparam int unsigned SlewHalf = SLEW_W / 2;
-
-  logic [SlewKinds-1:0][SlewHalf:0] s1_both_lo;
-
-  carry_save_t [SlewKinds-1:0] s1_loop;
-
-  for (genvar k = 0; k < SlewKinds; k++) begin : g_slew_s1
-    carry_save_t both;
-
-    assign s1_loop[k] = add4(
-        s1_slew_q[k].base.partial,
-        s1_slew_q[k].base.carry,
-        s1_slew_q[k].ahead.partial,
-        s1_slew_q[k].ahead.carry
+  // waiting slew sums, code and carrier
+  for (genvar k = 0; k < UPD_SLEW_KINDS; k++) begin : g_slew
+    csh_lane_update_slew u_slew (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .write_i      (slew_write[k]),
+        .upd_slot_i   (upd_slot),
+        .host_i       (upd_i.host),
+        .gen_i        (upd_i.gen),
+        .apply_index_i(upd_i.apply_index),
+        .value_i      (k == UPD_SLEW_CODE ? upd_i.code_slew : upd_i.carr_slew),
+        .slot_write_i (slot_write[k]),
+        .slot_here_i  (slot_here),
+        .slot_base_i  (slot_base),
+        .slot_ahead_i (slot_ahead),
+        .reseed_i     (reseed),
+        .moved_i      (moved),
+        .moved_gen_i  (moved_gen),
+        .pending_i    (slew_pending[k]),
+        .head_slot_i  (head_slot_i),
+        .s1_slot_i    (s1_slot),
+        .s1_current_i (s1_current[k]),
+        .s2_slot_i    (s2_slot),
+        .s2_pending_i (s2_pending[k]),
+        .take_i       (take[k]),
+        .rd_slew_o    (rd_slew[k]),
+        .wb_drop_o    (wb_drop[k]),
+        .wb_empty_o   (wb_empty[k]),
+        .s2_slew_i    (s2_slew[k]),
+        .rest_writes_i(rest_writes[k])
     );
-    assign both = add4(
-        s1_slew_q[k].host.partial, s1_slew_q[k].host.carry, s1_loop[k].partial, s1_loop[k].carry
-    );
-    assign s1_both_lo[k] = {1'b0, both.partial[SlewHalf-1:0]} + {1'b0, both.carry[SlewHalf-1:0]};
-
-    `CSH_ASSERT(LoopCurrentAtPass, (s1_slew_q[k].base.count == '0 || !gen_older(
-                s1_slew_q[k].base_gen, reseed_gen_i
-                )) && (s1_slew_q[k].ahead.count == '0 || !gen_older(
-                s1_slew_q[k].ahead_gen, reseed_gen_i)), clk_i, rst_ni)
   end
-
-  // apply index and generation against the pass, decided in stage 1 for stage 2
-  index_t [G-1:0] s1_apply;
-  logic   [G-1:0] s1_due;
-  logic   [G-1:0] s1_past;
-  logic   [G-1:0] s1_older;
-
-  assign s1_apply[GrpFreq]   = s1_freq_q.meta.apply_index;
-  assign s1_apply[GrpCodeSl] = s1_slew_q[SlewCode].apply_index;
-  assign s1_apply[GrpCarrSl] = s1_slew_q[SlewCarr].apply_index;
-  assign s1_apply[GrpStatus] = s1_status_q.meta.apply_index;
-  assign s1_apply[GrpIntCtl] = s1_intctl_q.meta.apply_index;
-
-  for (genvar g = 0; g < G; g++) begin : g_when
-    // A waiting loop part is never old here, because the update port and the write-back judge
-    // every loop slew against the reseed generation this pass reads.
-    if (g == GrpCodeSl || g == GrpCarrSl) begin : g_slew_older
-      assign s1_older[g] = 1'b0;
-    end else begin : g_record_older
-      gen_t gen;
-      gen_t gen_diff;
-      assign gen = g == GrpFreq ? s1_freq_q.meta.gen
-          : g == GrpStatus ? s1_status_q.meta.gen : s1_intctl_q.meta.gen;
-      assign gen_diff = gen - reseed_gen_i;
-      assign s1_older[g] = gen_diff[GEN_W-1];
-    end
-
-    // Integration control is compared with r + 1, formed at the head, because it acts at the
-    // epoch after the pass. It waits for an epoch anyway, so it is never late.
-    if (g == GrpIntCtl) begin : g_epoch_due
-      assign s1_due[g]  = !index_before(s1_next_index_q, s1_apply[g]);
-      assign s1_past[g] = 1'b0;
-    end else begin : g_pass_due
-      logic early;
-      assign early = index_before(s1_index_q, s1_apply[g]);
-      assign s1_due[g] = !early;
-      assign s1_past[g] = !early && s1_index_q != s1_apply[g];
-    end
-  end
-
-  // Code periods of the active bank shorter than MinPeriod samples, at a record's code word and,
-  // for a pass that slews, at that word or the running one plus the largest slew step. As at the
-  // commit check, chips * 2^32 + (256 - MinPeriod) * rate < 256 * rate, which for 255 needs no
-  // adder beyond the carry of the slew step.
-  localparam int unsigned MinPeriodLog2 = 8;
-  localparam int unsigned Spare = (1 << MinPeriodLog2) - MinPeriod;
-  localparam int unsigned ScaledW = CHIP_W + 2 + NCO_W + MinPeriodLog2;
-  localparam logic [NCO_W:0] SlewStep = (NCO_W + 1)'(1) << SLEW_EXTRA_MAX_LOG2;
-
-  function automatic logic period_short(logic [CHIP_W-1:0] len_m1, logic [NCO_W:0] rate);
-    logic [ScaledW-1:0] chips;
-    chips = ScaledW'({1'b0, len_m1} + (CHIP_W + 1)'(1));
-    return (chips << NCO_W) + ScaledW'(Spare) * ScaledW'(rate) < ScaledW'(rate) << MinPeriodLog2;
-  endfunction
-
-  logic s1_word_short;
-  logic s1_word_slew_short;
-  logic s1_run_slew_short;
-
-  assign s1_word_short = period_short(len_m1_i, {1'b0, s1_freq_q.code_freq});
-  assign s1_word_slew_short = period_short(len_m1_i, {1'b0, s1_freq_q.code_freq} + SlewStep);
-  assign s1_run_slew_short = period_short(len_m1_i, {1'b0, code_freq_i} + SlewStep);
-
-  // stage 2
-  logic                                    s2_word_short_q;
-  logic                                    s2_word_slew_short_q;
-  logic                                    s2_run_slew_short_q;
-  logic                                    s2_slewing_q;
-  logic                                    s2_running_q;
-  upd_freq_t                               s2_freq_q;
-  upd_status_t                             s2_status_q;
-  upd_intctl_t                             s2_intctl_q;
-  logic        [        G-1:0]             s2_due_q;
-  logic        [        G-1:0]             s2_past_q;
-  logic        [        G-1:0]             s2_older_q;
-  logic        [SlewKinds-1:0][SlewHalf:0] s2_both_lo_q;
-  logic                                    s2_dropped_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s2_q <= '0;
-      s2_freq_q <= '0;
-      s2_slew_q <= '0;
-      s2_both_lo_q <= '0;
-      s2_dropped_q <= 1'b0;
-      s2_status_q <= '0;
-      s2_intctl_q <= '0;
-      s2_due_q <= '0;
-      s2_past_q <= '0;
-      s2_older_q <= '0;
-      s2_word_short_q <= 1'b0;
-      s2_word_slew_short_q <= 1'b0;
-      s2_run_slew_short_q <= 1'b0;
-      s2_slewing_q <= 1'b0;
-      s2_running_q <= 1'b0;
-    end else begin
-      s2_word_short_q <= s1_word_short;
-      s2_word_slew_short_q <= s1_word_slew_short;
-      s2_run_slew_short_q <= s1_run_slew_short;
-      s2_slewing_q <= slewing_i;
-      s2_running_q <= running_early_i;
-      s2_q <= s1_q;
-      s2_freq_q <= s1_freq_q;
-      s2_slew_q <= s1_slew_q;
-      s2_both_lo_q <= s1_both_lo;
-      s2_dropped_q <= s1_dropped_q;
-      s2_status_q <= s1_status_q;
-      s2_intctl_q <= s1_intctl_q;
-      s2_due_q <= s1_due;
-      s2_past_q <= s1_past;
-      s2_older_q <= s1_older;
-    end
-  end
-
-  // decisions
-  logic [G-1:0] s2_host;
-  logic [G-1:0] s2_keep;
-  logic [G-1:0] s2_late;
-  logic         s2_intctl_ready;
-
-  assign s2_host[GrpFreq]   = s2_freq_q.meta.host;
-  assign s2_host[GrpCodeSl] = s2_slew_q[SlewCode].host.count != '0;
-  assign s2_host[GrpCarrSl] = s2_slew_q[SlewCarr].host.count != '0;
-  assign s2_host[GrpStatus] = s2_status_q.meta.host;
-  assign s2_host[GrpIntCtl] = s2_intctl_q.meta.host;
-
-  // The running decode is taken from stage 1, so that the take reaches the sums from registers.
-  `CSH_ASSERT(RunningDecodedEarly, s2_running_q == running_i, clk_i, rst_ni)
-
-  for (genvar g = 0; g < G; g++) begin : g_decide
-    assign s2_drop[g]  = s2_q.pending[g] && (!s2_running_q || (!s2_host[g] && s2_older_q[g]));
-    assign s2_keep[g]  = s2_q.pending[g] && !s2_drop[g];
-    assign s2_apply[g] = s2_keep[g] && s2_due_q[g];
-    assign s2_late[g]  = s2_keep[g] && s2_q.unseen[g] && s2_past_q[g];
-    assign s2_clear[g] = (s2_q.pending[g] && !s2_keep[g]) || (g != GrpIntCtl && s2_apply[g]);
-  end
-
-  assign s2_intctl_ready = s2_apply[GrpIntCtl];
-
-  // refusals
-  // A code word is refused when its period is short, or when it is short at the largest slew
-  // step while a positive remainder drains or a code slew sum that is not negative applies here.
-  // Such a sum is refused when the period at the word in force after that, plus the largest slew
-  // step, is short. A refused record is taken as if applied.
-  upd_slew_t [SlewKinds-1:0] s2_slew;
-  logic                      s2_code_ahead;
-  logic                      s2_word_due;
-  logic                      s2_word_refused;
-  logic                      s2_slew_refused;
-  upd_freq_t                 s2_freq_used;
-
-  assign s2_code_ahead = s2_apply[GrpCodeSl] && !s2_slew[SlewCode].slew[SLEW_W-1];
-  assign s2_word_due = s2_apply[GrpFreq] && s2_freq_q.code_freq_vld;
-  assign s2_word_refused = s2_word_due && (s2_word_short_q
-      || ((s2_slewing_q || s2_code_ahead) && s2_word_slew_short_q));
-  assign s2_slew_refused = s2_code_ahead
-      && (s2_word_due && !s2_word_refused ? s2_word_slew_short_q : s2_run_slew_short_q);
-
-  always_comb begin
-    s2_freq_used = s2_freq_q;
-    if (s2_word_refused) begin
-      s2_freq_used.code_freq_vld = 1'b0;
-    end
-  end
-
-  // high halves of the slew sums
-
-  for (genvar k = 0; k < SlewKinds; k++) begin : g_slew_hi
-    carry_save_t                loop;
-    carry_save_t                both;
-    logic        [SlewHalf-1:0] both_high;
-
-    assign loop = add4(
-        s2_slew_q[k].base.partial,
-        s2_slew_q[k].base.carry,
-        s2_slew_q[k].ahead.partial,
-        s2_slew_q[k].ahead.carry
-    );
-    assign both = add4(
-        s2_slew_q[k].host.partial, s2_slew_q[k].host.carry, loop.partial, loop.carry
-    );
-    assign both_high = both.partial[SLEW_W-1:SlewHalf] + both.carry[SLEW_W-1:SlewHalf]
-                     + SlewHalf'(s2_both_lo_q[k][SlewHalf]);
-    assign s2_slew[k] = '{
-            slew: {both_high, s2_both_lo_q[k][SlewHalf-1:0]},
-            count: s2_slew_q[k].host.count + s2_slew_q[k].base.count + s2_slew_q[k].ahead.count
-        };
-  end
-
-  // stage 3
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      outcome_o <= '0;
-    end else begin
-      outcome_o <= '{
-          freq_apply: s2_apply[GrpFreq],
-          freq: s2_freq_used,
-          code_slew_apply: s2_apply[GrpCodeSl] && !s2_slew_refused,
-          code_slew: s2_slew[SlewCode],
-          carr_slew_apply: s2_apply[GrpCarrSl],
-          carr_slew: s2_slew[SlewCarr],
-          status_apply: s2_apply[GrpStatus],
-          status: s2_status_q,
-          intctl_ready: s2_intctl_ready,
-          intctl: s2_intctl_q,
-          discarded: |s2_drop || s2_dropped_q,
-          late: |s2_late,
-          refused: s2_word_refused || s2_slew_refused
-      };
-    end
-  end
-
-  // slot and tag of the integration-control record, up to the stage that takes it
-  slot_t [TagPipe-1:0] take_slot_q;
-  tag_t  [TagPipe-1:0] take_tag_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      take_slot_q <= '0;
-      take_tag_q  <= '0;
-    end else begin
-      take_slot_q[0] <= s2_q.slot;
-      take_tag_q[0]  <= s2_q.tag[GrpIntCtl];
-      for (int i = 1; i < TagPipe; i++) begin
-        take_slot_q[i] <= take_slot_q[i-1];
-        take_tag_q[i]  <= take_tag_q[i-1];
-      end
-    end
-  end
-
-  slot_t take_slot;
-  tag_t  take_tag;
-
-  assign take_slot = take_slot_q[TagPipe-1];
-  assign take_tag  = take_tag_q[TagPipe-1];
-
-  // pending bits: a new write wins over a clear of the same cycle
-  always_comb begin
-    pending_d = pending_q;
-    unseen_d = unseen_q;
-    tag_d = tag_q;
-
-    for (int g = 0; g < G; g++) begin
-      if (s2_q.pending[g] && tag_read[s2_q.slot][g] == s2_q.tag[g]) begin
-        unseen_d[s2_q.slot][g] = 1'b0;
-        if (s2_clear[g]) begin
-          pending_d[s2_q.slot][g] = 1'b0;
-        end
-      end
-    end
-
-    if (intctl_take_i && tag_read[take_slot][GrpIntCtl] == take_tag) begin
-      pending_d[take_slot][GrpIntCtl] = 1'b0;
-    end
-
-    // a write-back that drops a sum's only part ends it
-    for (int s = 0; s < SLOTS; s++) begin
-      if (wb_empty[SlewCode][s]) begin
-        pending_d[s][GrpCodeSl] = 1'b0;
-      end
-      if (wb_empty[SlewCarr][s]) begin
-        pending_d[s][GrpCarrSl] = 1'b0;
-      end
-    end
-
-    for (int s = 0; s < SLOTS; s++) begin
-      for (int g = 0; g < G; g++) begin
-        if (slot_write[s][g]) begin
-          pending_d[s][g] = 1'b1;
-          unseen_d[s][g] = 1'b1;
-          tag_d[s][g] = tag_q[s][g] + tag_t'(1);
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pending_q <= '0;
-      unseen_q <= '0;
-      tag_q <= '0;
-    end else begin
-      pending_q <= pending_d;
-      unseen_q <= unseen_d;
-      tag_q <= tag_d;
-    end
-  end
-
-  `CSH_ASSERT(ReseedCopyMatches, reseed_gen_i == reseed_q[s1_q.slot], clk_i, rst_ni)
-  `CSH_ASSERT(UpdateForThisLane, upd_valid_i |-> 32'(chan_t'(upd_i.chan - LaneBase)) < SLOTS,
-              clk_i, rst_ni)
-  `CSH_ASSERT_KNOWN(UpdateValidKnown, upd_valid_i, clk_i, rst_ni)
-  `CSH_ASSERT(
-      TakeOnlyPending,
-      intctl_take_i && tag_q[take_slot][GrpIntCtl] == take_tag |-> pending_q[take_slot][GrpIntCtl],
-      clk_i, rst_ni)
-  `CSH_ASSERT_STATIC(TakeAfterDecision, TakeStage > 3)
-  `CSH_ASSERT_STATIC(MinPeriodInRange, MinPeriod >= 1 && MinPeriod <= (1 << MinPeriodLog2))
-  `CSH_ASSERT_STATIC(TagOutlastsTake, 2 ** UPD_TAG_W > TakeStage)
 
 endmodule

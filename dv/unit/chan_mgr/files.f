@@ -1,6 +1,7 @@
 +incdir+rtl
 rtl/csh_pkg.sv
 rtl/csh_corr_lane_pkg.sv
+rtl/csh_lane_update_pkg.sv
 rtl/csh_code_gen_pkg.sv
 rtl/prim/csh_ram_sp_macro.sv
 rtl/prim/csh_ram_sp.sv
@@ -9,6 +10,8 @@ rtl/csh_chan_mgr.sv
 rtl/csh_host_if.sv
 rtl/csh_lane_carrier_table.sv
 rtl/csh_lane_ctrl.sv
+rtl/csh_lane_update_slew.sv
+rtl/csh_lane_update_pass.sv
 rtl/csh_lane_update.sv
 rtl/csh_lane_nco.sv
 rtl/csh_lane_corr.sv

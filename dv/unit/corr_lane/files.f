@@ -2,12 +2,15 @@
 +incdir+dv/unit/corr_lane
 rtl/csh_pkg.sv
 rtl/csh_corr_lane_pkg.sv
+rtl/csh_lane_update_pkg.sv
 rtl/csh_code_gen_pkg.sv
 rtl/prim/csh_regfile.sv
 rtl/prim/csh_ram_sp_macro.sv
 rtl/prim/csh_ram_sp.sv
 rtl/csh_lane_carrier_table.sv
 rtl/csh_lane_ctrl.sv
+rtl/csh_lane_update_slew.sv
+rtl/csh_lane_update_pass.sv
 rtl/csh_lane_update.sv
 rtl/csh_lane_nco.sv
 rtl/csh_lane_corr.sv
