@@ -143,8 +143,9 @@ bind csh_corr_lane csh_cover_lane u_cover_lane (
     .event_i       (event_o),
     .wb_i          (pipe_q[csh_corr_lane_pkg::LANE_WB]),
     .nco_wb_i      (pipe_q[csh_corr_lane_pkg::NCO_WB_STAGE]),
-    .seg_at_wrap_i (u_code_gen.s1_valid_q && u_code_gen.s1_req_q.advance && u_code_gen.cfg_seq.seg_en
-        && u_code_gen.s1_ahead == u_code_gen.cfg_seq.seg_chip
-        && u_code_gen.s1_ahead == u_code_gen.cfg_seq.len_m1),
-    .seg_slot_i    (u_code_gen.s1_req_q.slot)
+    .seg_at_wrap_i (u_code_gen.u_step.s1_valid_q && u_code_gen.u_step.s1_req_q.advance
+        && u_code_gen.u_step.cfg_seq.seg_en
+        && u_code_gen.u_step.s1_ahead == u_code_gen.u_step.cfg_seq.seg_chip
+        && u_code_gen.u_step.s1_ahead == u_code_gen.u_step.cfg_seq.len_m1),
+    .seg_slot_i    (u_code_gen.u_step.s1_req_q.slot)
 );
