@@ -235,6 +235,9 @@ holds the bin ``bitrev7(k)``. Bin ``b`` (-40 to +40) is position
 
 Each stage has a latency of ``D + 6`` cycles, so a frame leaves the pipeline
 169 cycles after it enters, followed by five cycles for the power.
+Each stage is a ``csh_acq_fft_stage`` with its index as a parameter, and the
+power is formed in ``csh_acq_fft_power``. The pipeline ``csh_acq_fft`` only
+connects them.
 
 Noncoherent accumulation and drift shift
 ----------------------------------------

@@ -141,6 +141,18 @@ u_window          14       16     224     Chips n-1, n, n+1 (known, bank, value)
 u_regs            14       50     700     Registers A and B of the lookahead chip
 ================  =======  =====  ======  =====================================================
 
+The arrays and the pipeline sit in three modules below ``csh_code_gen``, which
+holds only their connections and the checks of its ports.
+
+=========================  ==============================================================
+Module                     Contents
+=========================  ==============================================================
+csh_code_gen_lfsr_cfg      ``u_cfg_lfsr_a`` and ``u_cfg_lfsr_b`` with their stage 1 copies
+csh_code_gen_seq_cfg       ``u_cfg_seq``, ``u_cfg_sec`` and ``u_cfg_tap`` with their stage 1 copies
+csh_code_gen_step          ``u_window``, ``u_regs``, stages 1 and 2 and the response register
+csh_code_gen_pkg           Bank count and the sequence and tap field types
+=========================  ==============================================================
+
 Memory codes
 ------------
 

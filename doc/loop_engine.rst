@@ -148,7 +148,10 @@ starts from the magnitudes at once and takes 12 cycles, and one more cycle keeps
 the reads of the loop filter on the cycles that are not issue phases. The FLL
 products take 5 cycles (operands registered once for each product, the
 products, the cross and dot sums) before their normalization and CORDIC. The
-loop filters take 16 cycles: 4 to the terms, 6 for the three integrator adds,
+discriminators (``csh_loop_disc``) are built from two modules:
+``csh_loop_disc_envelope`` holds the five tap CORDICs, the reciprocal and the
+bump-jump compares, and ``csh_loop_disc_fll`` the FLL products, their
+normalization and CORDIC. The loop filters take 16 cycles: 4 to the terms, 6 for the three integrator adds,
 4 for the aiding term and 2 for the code word.
 
 Registers that only split a load are copies of one value, and synthesis must

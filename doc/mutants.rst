@@ -247,8 +247,8 @@ the test and the proof. The other rows were not run again for this change.
      - corr_lane_mutants
      - killed (slot status and head read checks)
    * - M020
-     - csh_loop_disc
-     - csh_loop_disc.sv:27
+     - csh_loop_disc_envelope
+     - csh_loop_disc_envelope.sv:24
      - ``for (genvar k = 0; k < TAPS; k++) begin : g_tap``
      - ``for (genvar k = 1; k < TAPS; k++) begin : g_tap``
      - data
@@ -263,8 +263,8 @@ the test and the proof. The other rows were not run again for this change.
      - corr_lane
      - killed (dump check)
    * - M023
-     - csh_lane_update
-     - csh_lane_update.sv:329
+     - csh_lane_update_pass
+     - csh_lane_update_pass.sv:612
      - ``take_tag_q <= '0;``
      - ``take_tag_q <= '1;``
      - data
@@ -295,8 +295,8 @@ the test and the proof. The other rows were not run again for this change.
      - host_if
      - killed (watchdog)
    * - M031
-     - csh_lane_update
-     - csh_lane_update.sv:252
+     - csh_lane_update_slew
+     - csh_lane_update_slew.sv:260
      - ``if (write) begin``
      - ``if (!(write)) begin``
      - control
