@@ -11,6 +11,7 @@ export ADDITIONAL_LEFS = $(sort $(wildcard $(ASAP7_DIR)/lef/fakeram7_*.lef $(ASA
 export ADDITIONAL_LIBS = $(sort $(wildcard $(ASAP7_DIR)/lib/NLDM/fakeram7_*.lib $(ASAP7_DIR)/lib/NLDM/fakeregfile_*.lib))
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
+export POST_MACRO_PLACE_TCL = $(abspath $(LAYOUT_DIR)/macro_pins.tcl)
 
 # built and repaired at the slow corner, and signed off at both
 export CORNER = WC
