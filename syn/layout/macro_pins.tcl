@@ -28,7 +28,11 @@ foreach inst [$block getInsts] {
   if {[[$inst getBBox] xMax] + $shift > [$core xMax]} {
     set shift [expr {-$shift}]
   }
+  # the macro placer locks what it places
+  set status [$inst getPlacementStatus]
+  $inst setPlacementStatus PLACED
   lassign [$inst getLocation] x y
   $inst setLocation [expr {$x + $shift}] $y
+  $inst setPlacementStatus $status
   puts "macro_pins: [$inst getName] moved by $shift, its pins were on an M5 track"
 }
