@@ -107,7 +107,9 @@ the capture, and both contribute 0. The mixer advances in every captured round.
 
 A START clears ACQ_CAP_INDEX, ACQ_CAP_BLANKED and the capture flags. The round
 sample is taken in slot 0 of its round, the start decision is made in slot 3,
-ACQ_CAP_INDEX takes ``r0`` in that slot, ``cap_start_i`` of the core is high
+ACQ_CAP_INDEX takes ``r0`` at the end of that slot, so a read that samples it
+in slot 3 of round ``r0`` returns 0 and one that samples it in slot 4 or later
+returns ``r0``, ``cap_start_i`` of the core is high
 in slot 4 of round ``r0``, and snapshot sample ``n`` is offered on
 ``cap_valid_i`` in slot 9 of round ``r0 + n*D + D - 1``. A blanked round
 sample is counted in ACQ_CAP_BLANKED at the end of slot 3 of its round, so a
@@ -323,8 +325,8 @@ and peak pipelines, and the list insertion of the last block. The first frame
 enters the FFT pipelines at the first 128-cycle boundary after the first item
 is done, and the hypotheses of the last block are inserted three cycles apart.
 With ``c`` the number of cells in the last block (at most ``H - 2*S``), the
-fixed part is as follows, and a search with no cells ends 11 cycles after
-``search_start_i``.
+fixed part is as follows. A search with no cells takes 11 cycles, counted the
+same way, so ``done_o`` is high 10 cycles after ``search_start_i``.
 
 =======  ===========  ==================  ==================
 spms     Fixed part   Bound, large build  Bound, small build
@@ -334,9 +336,11 @@ spms     Fixed part   Bound, large build  Bound, small build
 20,460   958 + 3c     1,054               982
 =======  ===========  ==================  ==================
 
-The search cycles of every case of ``make test-acq_search``, ``make
-test-acq_search_small`` and ``make test-acq_perf``, which their logs print,
-agree with these figures, but no test checks them. The full search of a
+The testbench of the search core computes the search time of every search
+from this rule, with the blocks of its window, and fails a search that takes
+another number of cycles. That covers every case of ``make test-acq_search``,
+``make test-acq_search_small``, ``make test-acq_perf`` and ``make
+test-acq_detect``. The full search of a
 2,046-chip code, 1 ms by 10 noncoherent, on the large build is measured by
 ``make test-acq_perf``, from ``search_start_i`` to ``done_o`` with the capture
 (which runs in real time) excluded. The specification's limit is 2.0 million
@@ -475,6 +479,14 @@ STATE   Name         Work                                                      L
 7       abort        Waits until the core is not busy                          core not busy
 ======  ===========  ========================================================  =====================
 
+The engine is idle from the cycle after the first cycle of state 7 in which
+the core is not busy. The core is idle in states 1 and 2 and stops in the
+cycle after an abort in state 3 (Search timing), so the engine is in state 7
+for exactly one cycle after every ABORT that ends a search. For an ABORT write
+with its request in cycle ``U`` (interface specification, Register access
+timing), a read of ACQ_STATUS that samples it in ``U + 2`` returns STATE 7 and
+one that samples it in ``U + 3`` or later returns 0.
+
 ``search_start_i`` pulses in the cycle after the last snapshot sample. The core
 gets this configuration, held from the START until the engine is idle again:
 
@@ -502,8 +514,10 @@ record's DETECTED, INVALID and HANDOFF and SEARCHES counts the record. A read
 of ACQ_STATUS answered in ``k + 2`` or later returns these values, and one
 answered in ``k + 1`` still returns the earlier ones.
 
-The ring DMA takes every record at once, or within two cycles of a pointer
-change, whether it writes or drops it. A record dropped at a full, disabled or
+The ring DMA takes the record at once, whether it writes or drops it, unless
+the acquisition ring had a pointer change in one of the two cycles before or
+would admit the record into its full queue (ring DMA chapter, Record
+sources). A record dropped at a full, disabled or
 stopped acquisition ring is counted in that ring's drop count, and
 ``acq_done`` pulses all the same. The handoff has already been made by then,
 so a full ring never stops one.
@@ -642,8 +656,11 @@ against the signal's hypothesis and bin, and the handoff request and the
 ACQ_HO registers against a model of the handoff arithmetic. It also checks the
 cycles stated above: ``cap_start_i`` in slot 4 and every sample in slot 9, the
 record offered at ``T + 8`` without a handoff and at ``T + 45`` after a late
-one, the request at ``T + 42`` and the record three cycles after the answer, and
-the late decision from the round index at ``T + 40``. The cases are a
+one, the request at ``T + 42`` and the record three cycles after the answer,
+the late decision from the round index at ``T + 40``, STATE 7 read two cycles
+after an ABORT request in states 1 and 2 and STATE 0 read three cycles after
+it, and ACQ_CAP_INDEX read in slot 3 (0) and slot 4 (``r0``) of the capture's
+first round. The cases are a
 detection handed off to an idle channel, busy and refused answers, a late
 handoff in a window that wraps to hypothesis 0, a full search without
 detection over a capture with invalid and blanked samples (the cell count of

@@ -99,6 +99,16 @@ format of the prompt record in the specification and enters the prompt FIFO two
 cycles after the dump is taken. The FIFO keeps 32 records in RAM and up to two more in its output stage.
 Records leave it in the order in which their dumps were taken.
 
+The cycles of a record are fixed. For a dump taken in cycle ``a`` the record
+is written into the RAM in ``a + 2``, when the RAM then holds fewer than 32
+records. It is read from the RAM in the first cycle ``r >= a + 3`` in which
+it is the oldest record there and the output stage holds at most one record,
+counting a record read in ``r - 1`` and not counting one that the ring DMA
+takes in ``r``. It is offered from ``r + 2``, or from the cycle after the
+ring DMA takes the record ahead of it if that is later, until it is taken.
+With the FIFO empty, the record of a dump taken in ``a`` is offered from
+``a + 5``.
+
 The prompt path never holds up collection. A record that finds the FIFO full
 is dropped, ``PROMPT_DROPS`` is incremented and ``irq_prompt_dropped_o``
 pulses in the next cycle. Records already in the FIFO are kept, so after a
@@ -232,6 +242,13 @@ against its own model of the lanes and of the posting rule above
 * Prompt records match their dumps and the mask. With the ring held, a burst of
   84 keeps 34 records and drops and counts 50, the collection still takes 84
   cycles, and the kept records are the oldest.
+* In every cycle of every test, ``prompt_valid_o`` and the drop pulse follow a
+  model of the prompt FIFO's cycles written from Prompt records above, and
+  every record enters the FIFO two cycles after a take.
+* An ``INTCFG`` write that sets ``ENABLE`` acts a cycle before, in and after
+  the cycle in which a first dump reads it, and the dump posts two periods in
+  the first two cases and nothing in the third. The counter cases give every
+  dump a new generation, so that each one posts.
 * Over 260 code periods of 84 channels, with starts, commits with and without
   reseed, and three rounds of new configurations, every update matches the
   model. A lane model applies the records, and every change to a longer

@@ -35,8 +35,10 @@ WR. A record can wrap at the ring end and continues at the base.
 The free space and the next reservation are computed in two pipeline stages
 from registered offsets. Every sum is split into a low part of 15 bits and a
 high part, which the first stage adds apart, and the second stage resolves the
-carry of the low part. After any change of the reservation, RD or SIZE of a
-ring, that ring admits nothing for two cycles.
+carry of the low part. A ring has a pointer change in every cycle in which it
+admits a record, restarts (Error responses) or an RD or SIZE write reaches it
+(Register access), whether or not the value changes. In the two cycles after
+a pointer change the ring takes no record, neither to admit nor to drop it.
 
 Software reads records from RD up to WR, then writes RD past them. RD must only
 move forward over records that the ring has written.
@@ -47,16 +49,22 @@ Record sources
 Prompt and acquisition records arrive with a valid and ready handshake. A
 record is taken when it will be dropped or when the ring's queue (four prompt
 records, two acquisition records) has room, so a record never waits for ring
-space. ``prompt_ready_o`` and ``acq_ready_o`` are low during the two cycles
-after a pointer change of their ring.
+space. ``prompt_ready_o`` and ``acq_ready_o`` are low in the two cycles after
+a pointer change of their ring and otherwise high unless the ring would
+admit the record and its queue is full. A record is taken in the cycle of its
+handshake, and it is admitted or dropped in that cycle by the ring's CTRL,
+stop flag, pointers and SIZE as they stand in it.
 
 The measurement record is decided at the round where ``round_i.start`` and
 ``round_i.meas_epoch`` are high. If ``meas_hold_o`` is high at that round, the
 lanes keep the previous epoch's entries and the epoch is skipped: it is counted
 in MEAS_SKIPS and in the skip count of the next header, and
 ``irq_meas_skipped_o`` pulses. Otherwise the record is admitted or dropped by
-the rules above. The decision is taken in the epoch round's first cycle, or, if
-a pointer of ring 0 changed in the two cycles before, up to two cycles later.
+the rules above, in the cycle of the decision, which is the record's take. The
+decision is taken in the first cycle, from the epoch round's first cycle on,
+that is not one of the two cycles after a pointer change of ring 0. A pointer
+change in the cycle before the epoch round therefore delays it by two cycles,
+and one two cycles before by one.
 An admitted record raises ``meas_hold_o`` in the cycle after the decision. A
 dropped one leaves it low.
 
@@ -115,6 +123,13 @@ follows no earlier than four cycles after it is taken. Such a record is
 treated as in flight. WR does not move for it, and it is counted in DROPS when
 its last response arrives. A record of that ring that reaches the writer from
 the next cycle on is dropped without being issued.
+
+The writer takes a prompt or acquisition record in the cycle after its
+admission when it is idle then (no record being split or having its words
+queued) and no measurement record, nor for a prompt record an acquisition
+record, waits. With the writer idle, a record admitted to a ring before the
+cycle of the handshake of a failing response of that ring is therefore issued,
+and one admitted in that cycle is dropped without a burst.
 
 Software restarts the ring by writing 1 to CTRL.ERR_CLEAR. The restart happens
 once STATUS.BUSY is low. Until then STATUS.CLEAR_PENDING is set. The
@@ -185,8 +200,8 @@ formats, and moves RD on. The memory model checks every burst's attributes,
 software read.
 
 The phases are normal traffic, backpressure with slow software, rings left
-full, back-to-back epochs (every second round) against a slave that is ready
-in 2 to 3 percent of cycles, errors (SLVERR and DECERR, on the first, second,
+full, back-to-back epochs (every second round) against a slave that is ready in
+2 to 3 percent of cycles, errors (SLVERR and DECERR, on the first, second,
 fourth and eighth burst of a record) on each ring while the others run, rings
 disabled, and a reset in the middle of traffic followed by a register read in
 the first cycle after it. After each phase DROPS, MEAS_SKIPS and the written
@@ -195,11 +210,17 @@ every read of DROPS while the rings are disabled, is also compared with the
 events that the model counted up to the cycle given under Register access.
 MEAS_SKIPS is read back to back while the stalled slave makes epochs skip, and
 DROPS of each ring while every record is dropped, so that answers fall both in
-the first cycle that returns an event and in the cycle before it. The test
-does not check the cycle up to which a record of a stopped ring can still be
-taken by the writer. The rings
-are placed across 4 KiB boundaries with sizes that records do not divide, so
-records wrap mid-record.
+the first cycle that returns an event and in the cycle before it. Every epoch
+outside the error phase is checked for the cycle of its decision:
+``meas_hold_o`` of an admitted record rises in the cycle after the cycle that
+Record sources gives, from the RD and SIZE writes of ring 0. A directed case
+places RD writes of ring 0 that reach it one and two cycles before an epoch
+round's first cycle and in that cycle, twice each. A directed case holds the
+failing response of a prompt record and admits the next prompt record one cycle
+before its handshake and in its cycle, with the writer idle, and checks that
+the first is issued and the second gives no burst. The rings are placed across
+4 KiB boundaries with sizes that records do not divide, so records wrap
+mid-record.
 The run is from a random initial state with assertions on and a cycle watchdog.
 CI runs the large build. The small build was run by hand with the testbench
 parameter ``LargeBuild=0`` and passed.
