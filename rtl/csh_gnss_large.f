@@ -6,6 +6,7 @@ rtl/csh_acq_snapshot.sv
 rtl/csh_acq_code.sv
 rtl/csh_acq_mac.sv
 rtl/csh_acq_fft_stage.sv
+rtl/csh_acq_fft_power.sv
 rtl/csh_acq_fft.sv
 rtl/csh_acq_accum.sv
 rtl/csh_acq_peak.sv
@@ -35,9 +36,16 @@ rtl/csh_mit_notch.sv
 rtl/csh_mitigation.sv
 rtl/csh_chan_mgr.sv
 rtl/csh_corr_lane_pkg.sv
+rtl/csh_lane_update_pkg.sv
+rtl/csh_code_gen_pkg.sv
+rtl/csh_code_gen_lfsr_cfg.sv
+rtl/csh_code_gen_seq_cfg.sv
+rtl/csh_code_gen_step.sv
 rtl/csh_code_gen.sv
 rtl/csh_lane_carrier_table.sv
 rtl/csh_lane_ctrl.sv
+rtl/csh_lane_update_slew.sv
+rtl/csh_lane_update_pass.sv
 rtl/csh_lane_update.sv
 rtl/csh_lane_nco.sv
 rtl/csh_lane_corr.sv
@@ -62,6 +70,8 @@ rtl/csh_loop_norm.sv
 rtl/csh_cordic.sv
 rtl/csh_recip.sv
 rtl/csh_loop_aid.sv
+rtl/csh_loop_disc_envelope.sv
+rtl/csh_loop_disc_fll.sv
 rtl/csh_loop_disc.sv
 rtl/csh_loop_filter.sv
 rtl/csh_loop_regs.sv
