@@ -228,44 +228,47 @@ Top-level tests in Verilator
 ----------------------------
 
 ``make test-verilator`` runs every top-level test under Verilator from a random
-start state, through the same result targets as ``make coverage``. It has not
-been run whole on the present tree, because each top-level test builds for
-about 190 to 360 CPU seconds and many run for several times their simulator
-time (240 to 2,200 CPU seconds each). Only ``pps_event``, which ``make ci``
-runs, has a result on the present tree. The table gives the other results,
-each from a tree that lacked some of the present changes, named in the
-table. A test marked not run has no Verilator result since its last change.
+start state, through the same result targets as ``make coverage``. Each
+top-level test builds for about 190 to 300 s and runs for 57 to 1,700 s on one
+core. The whole run was started with ``make -k -j3 test-verilator`` on commit
+419eede and stopped before it finished. At that point 18 of the 56 top-level
+tests had passed, none had failed, and the other 38 had no result. The
+results are those of ``build/test/<name>/verilator/result`` at seed 1.
 
-=====================  =======================================================================
-Test                   Result under Verilator
-=====================  =======================================================================
-``pps_event``          passed on the present tree (``make ci``)
-``acq_accuracy``,      passed on a tree with the blanker's and the capture's mends alone,
-``acq_boc``,           before this round's other design and testbench changes
-``acq_busy``,
-``acq_drift``,
-``acq_e6_full``,
-``acq_handoff``,
-``acq_reset``,
-``acq_ring``,
-``acq_secondary``,
-``agc_step``,
-``band_drift``,
-``band_phase``,
-``band_recentre``
-``code_bound``,        passed on a tree with the refusal of a commit without ``load_freq`` on
-``commit_disable``,    a code under 255 chips, in the block and in the model
-``commit_replace``,
-``queue_replace``,
-``reg_timing``,
-``slew_stale``
-``mit_write_timing``,  passed on a tree with the register timing tests and the band B reset
-``acq_abort_sample``,  model, before the lane's and the channel manager's changes
-``reset_domains``
-``sync_verify``,       passed on a tree with the model's sync verification, before the lane's
-``sync_bits``,         and the channel manager's changes
-``sync_secondary``
-``ring_errors``,       passed on a tree with the ring readers' record check, before the lane's
-``ring_recovery``      and the channel manager's changes
-others                 not run since their last change
-=====================  =======================================================================
+=====================  ==============================  ==============================
+Test                   Result under Verilator          Run seconds (build seconds)
+=====================  ==============================  ==============================
+``acq_abort_sample``   passed on 419eede               215 (281)
+``acq_accuracy``       passed on 419eede               1,264 (279)
+``acq_boc``            passed on 419eede               1,092 (295)
+``acq_busy``           passed on 419eede               934 (304)
+``acq_drift``          passed on 419eede               1,701 (201)
+``acq_e6_full``        passed on 419eede               656 (188)
+``acq_handoff``        passed on 419eede               785 (199)
+``acq_reset``          passed on 419eede               509 (188)
+``acq_ring``           passed on 419eede               1,142 (203)
+``acq_secondary``      passed on 419eede               951 (190)
+``agc_step``           passed on 419eede               426 (193)
+``band_drift``         passed on 419eede               70 (205)
+``band_phase``         passed on 419eede               58 (196)
+``band_recentre``      passed on 419eede               371 (200)
+``code_bound``         passed on 419eede               57 (200)
+``code_ram_load``      passed on 419eede               840 (195)
+``commit_disable``     passed on 419eede               211 (197)
+``commit_latency``     passed on 419eede               791 (205)
+``pps_event``          passed under ``make ci``        not timed here
+others                 not run on 419eede
+=====================  ==============================  ==============================
+
+The tests not run on 419eede are ``commit_epoch``, ``commit_epoch_late``,
+``commit_replace``, ``corners``, ``disable_cases``, ``effect_cycles``,
+``full_load``, ``handoff_disable``, ``irq_and_regs``, ``isolation``,
+``late_lock``, ``late_update``, ``loop_fll``, ``main_path``,
+``memory_codes``, ``mit_band_reset``, ``mit_dme``, ``mit_step``,
+``mit_swap``, ``mit_write_timing``, ``model_codes``, ``preset_running``,
+``queue_replace``, ``random_mix``, ``reconfig``, ``reg_timing``,
+``replace_commit``, ``reset_domains``, ``ring_errors``, ``ring_recovery``,
+``short_code``, ``slew_mix``, ``slew_stale``, ``sync_bits``,
+``sync_secondary``, ``sync_verify`` and ``update_delivery``. Some of them
+passed under Verilator on earlier trees, before the lane's and the channel
+manager's changes, but those results do not stand for the present tree.
