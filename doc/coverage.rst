@@ -229,10 +229,10 @@ Top-level tests in Verilator
 
 ``make test-verilator`` runs every top-level test under Verilator from a random
 start state, through the same result targets as ``make coverage``. Each
-top-level test builds for about 190 to 300 s and runs for 57 to 1,700 s on one
+top-level test builds for about 185 to 305 s and runs for 57 to 1,960 s on one
 core. The whole run was started with ``make -k -j3 test-verilator`` on commit
-419eede and stopped before it finished. At that point 18 of the 56 top-level
-tests had passed, none had failed, and the other 38 had no result. The
+419eede and stopped before it finished. At that point 20 of the 56 top-level
+tests had passed, none had failed, and the other 36 had no result. The
 results are those of ``build/test/<name>/verilator/result`` at seed 1.
 
 =====================  ==============================  ==============================
@@ -255,13 +255,14 @@ Test                   Result under Verilator          Run seconds (build second
 ``code_bound``         passed on 419eede               57 (200)
 ``code_ram_load``      passed on 419eede               840 (195)
 ``commit_disable``     passed on 419eede               211 (197)
+``commit_epoch``       passed on 419eede               1,954 (185)
+``commit_epoch_late``  passed on 419eede               1,865 (190)
 ``commit_latency``     passed on 419eede               791 (205)
 ``pps_event``          passed under ``make ci``        not timed here
 others                 not run on 419eede
 =====================  ==============================  ==============================
 
-The tests not run on 419eede are ``commit_epoch``, ``commit_epoch_late``,
-``commit_replace``, ``corners``, ``disable_cases``, ``effect_cycles``,
+The tests not run on 419eede are ``commit_replace``, ``corners``, ``disable_cases``, ``effect_cycles``,
 ``full_load``, ``handoff_disable``, ``irq_and_regs``, ``isolation``,
 ``late_lock``, ``late_update``, ``loop_fll``, ``main_path``,
 ``memory_codes``, ``mit_band_reset``, ``mit_dme``, ``mit_step``,
