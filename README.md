@@ -152,7 +152,7 @@ requirements' figures.
 | Mutants (deliberate test bugs on copies of the RTL) | every row killed or proved, at most 2 waived | met: 43 rows, 33 killed, 9 proved equivalent (M005 among them), 1 surviving under its waiver (M023); M035 keeps its waiver because its outcome depends on the start state (killed in this run), so the table holds 2 waivers | `make mutants` |
 | CI wall time on 8 cores | about 30 minutes | 17.5 minutes (1,050 s) on a clean clone with an empty HOME, the machine otherwise idle; the tests and mutants took 6,772 CPU seconds | `.ci/run` |
 | CI wall time held to 2 cores | under 80 minutes | 60.7 minutes (3,639 s) on a clean clone with an empty HOME, every step passed, while a synthesis run used other cores for its first 8 minutes | `taskset -c 0,1 bash .ci/run` |
-| Layout of every unit, routed, no DRC, no setup or hold violation at WC and BC, crossing bounds met, routed netlist equal to the RTL | every unit | missed: 30 of 32 unit and sub-unit runs pass every check with the routed netlist proved equal; `acq_accum` and `loop_regs` fail on router DRC at register-file macros; the code generator, the lane's update unit, the loop discriminator, the FFT pipeline and the glue of the larger units are in no run | `make pnr` |
+| Layout of every unit, routed, no DRC, no setup or hold violation at WC and BC, crossing bounds met, routed netlist equal to the RTL | every unit | missed: all 53 unit and sub-unit runs pass every check with the routed netlist proved equal, `acq_accum` and `loop_regs` included; the glue at the top of the lane, the loop engine, the search core and the acquisition engine, and the block's top, are in no run | `make pnr` |
 | Small build's netlist: one top-level test, and every control output known after reset from unknown values | both pass | missed so far: `reset_known` passes (13 s); `main_short` in Verilator on the netlist has not yet finished a run (about 105 of the target's 120 minutes needed at the measured rate) | `make netlist` |
 
 The acquisition and mitigation figures are long runs on the units (the search
@@ -175,18 +175,14 @@ proofs (`doc/formal.rst`) run in CI.
 ## Known issues
 
 - The layout covers the block only in part (`syn/README.rst`, Layout). `make
-  pnr` lays out 32 runs, unit by unit and sub-unit by sub-unit, and 30 of
-  them pass every check, the crossing bounds at both corners and the
-  equivalence of the routed netlist included. The two runs built on
-  register-file macros, `acq_accum` and `loop_regs`, end with router DRC
-  violations at the macro pins after two attempts to mend each and a rerun
-  on the present constraints (best 2,859 and 310 violations). `lock_cn0` at its smallest size of one lane has 40,915
-  cells, 2 % over the 40,000-cell limit. The code generator, the lane's
-  update unit, the loop discriminator and the FFT pipeline are each over
-  40,000 cells with no size parameter and are in no run, nor is the glue
-  logic of the lane, the loop engine, the search core, the acquisition
-  engine and the block's top. The channel manager's refusal of a commit
-  without `load_freq` on a short code came after its run.
+  pnr` lays out 53 runs, unit by unit and sub-unit by sub-unit, and every
+  one passes every check, the crossing bounds at both corners and the
+  equivalence of the routed netlist included. The glue at the top of the
+  correlator lane, the loop engine, the search core and the acquisition
+  engine, and the block's top, are in no run: none has a size parameter that
+  brings it under 40,000 cells, and no run lays out a top with its children
+  as abstracts. The proofs of `make formal-corr_lane` were not rerun on the
+  split lane update path.
 - The pointer bits of each band FIFO are bounded in skew through one
   launching edge and the clock skew that the layout reports, not by a direct
   skew check, and whether the layout's fast corner times the ports' driving
@@ -199,14 +195,10 @@ proofs (`doc/formal.rst`) run in CI.
   170 to 200 core cycles a second, and no run has reached its end, so no
   record has been compared with the model on a netlist (`syn/README.rst`,
   Netlist checks).
-- `make test-verilator` has not been run whole on the present tree. 14 of the
-  55 top-level tests (`acq_accuracy` to `code_bound` in name order) passed in
-  Verilator on a tree before this round's testbench and RTL changes, and
-  `sync_verify`, `queue_replace`, `code_bound`, `mit_write_timing`,
-  `acq_abort_sample`, `reg_timing`, `reset_domains`, `ring_recovery`,
-  `ring_errors`, `sync_bits` and `sync_secondary` passed in Verilator on
-  trees of this round's branches. The others have no Verilator result since
-  their last change (`doc/coverage.rst`, Top-level tests in Verilator).
+- `make test-verilator` has not been run whole on the present tree: the full
+  run takes several hours. 20 of the 56 top-level tests passed in it and none
+  failed; the others have no Verilator result on this tree
+  (`doc/coverage.rst`, Top-level tests in Verilator).
 - Single 2,000-update jitter runs range from -1.92 to +1.36 dB around the
   formula, so several single runs miss the 1 dB target, while the pooled
   figure of six runs meets it (`make test-loop_accuracy`).
