@@ -22,9 +22,7 @@ it reads their logs. Every result target is remade on each make call, so
 then reads the finished results (``REUSE_RESULTS``).
 
 The set holds one short top-level test, so the step adds one Verilator build
-to the runs that ``make test`` makes anyway. ``irq_and_regs`` would be cheaper,
-but it fails in both simulators on the present tree (a read of the unused
-offset 0x8020 answers 0 where the testbench expects 2), so ``pps_event`` is used. The unit tests alone reach the
+to the runs that ``make test`` makes anyway (``pps_event``). The unit tests alone reach the
 goal with a wide margin, and no cover point needs a top-level Verilator run,
 because every top-level test runs in the simulator.
 
